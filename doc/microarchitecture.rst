@@ -1,0 +1,216 @@
+Microarchitecture and unit interfaces
+=====================================
+
+The slice is one clock domain. Requests pass a front-end stage (S0) and a two-stage
+tag pipeline (T1, T2). T2 is the point of order: every decision about a request is
+taken there, in one cycle, and takes effect at the end of that cycle. The unit
+records passed between the units are defined in ``bzm_pkg`` and the wiring is in
+``bzm_top``.
+
+Pipeline timing
+---------------
+
+* S0: ``bzm_req`` picks one request (a fence at the head of the request port, then
+  a replay from ``bzm_fair``, then the request port), looks up its region, writes
+  write data into the write data buffer and reads the tag array for its set.
+* T1: tag array out, 16-way compare. ``bzm_req`` drives ``lookup`` with the
+  request that will sit in T2 in the next cycle. ``bzm_mshr``, ``bzm_fair`` and
+  ``bzm_wb`` register their compare results for it.
+* T2: ``bzm_req`` decides from the tag state, ``mshr_t2``, the fence result, the
+  queue order and the free counts, and issues at most one of each command:
+  MSHR allocate or merge, data command, write buffer allocation, fence, queue
+  update, write completion.
+
+Every unit presents its T2 result as computed from its state at the start of the
+cycle, that is after every update of earlier cycles. A unit that registers a
+compare on ``lookup`` in cycle t must correct it for the updates of cycle t (an
+allocation on the same line, above all) so that T2 in cycle t+1 never misses them.
+
+Within one cycle the T2 decision is ordered before the fill and walk events of the
+same cycle:
+
+* a merge into entry E in the cycle E's last beat is accepted is still a merge,
+  and its target is answered by E's walk;
+* an acquire that marks entry E in the cycle E fills still counts E, and E's fill
+  decrements the new slot in that cycle;
+* an entry freed in the cycle T2 names it for a wake-up counts as freed for that
+  wake-up.
+
+Request record and decisions (bzm_req)
+--------------------------------------
+
+``req_t`` carries the raw op, scope, line address, half (address bit 6), byte
+mask, write data buffer slot, requester id, tag, the policy captured at
+acceptance and the release colour of a counted write. ``need`` is the set of
+sectors the mask touches and ``full`` those it covers whole.
+
+The tag entry of a way holds a line-valid bit, the tag, per-sector valid, dirty
+and poison bits, and the line's freshness scope and epoch (64 bits). A valid
+sector is fresh for a read at scope S when it is dirty, or S is DIE, or the line
+scope is at least S and the line epoch equals the acquire epoch G. Under the
+uncached policy a read is served only from dirty sectors.
+
+T2 outcomes:
+
+* Bad request (unknown op, reserved scope, empty mask): error answer through a
+  ``DCMD_RESP`` data command, no other effect.
+* Read, every needed sector fresh: ``DCMD_READ`` answers it. A needed sector that
+  is poisoned gives an error answer.
+* Read miss on a line listed in the failed-write table: error answer.
+* Read miss with a merge candidate (``merge_valid``): merge when the candidate
+  will hold every needed sector that is not fresh in the array
+  (``merge_sectors``), or, for a no-allocate entry not yet issued, add the
+  missing sectors with ``add_fetch``. Uncached reads never merge and are never
+  merged into (their entries are born closed). Needs a free target slot.
+* Read miss otherwise: allocate. Write-back and write-through regions allocate a
+  way: the line's own way when present, else a victim chosen by tree-PLRU among
+  the unpinned ways, preferring invalid ways. A victim with dirty sectors needs
+  a write buffer entry and a victim capture in the same data command. Poisoned
+  dirty sectors are dropped and counted. The entry fetches every sector that is
+  invalid or clean and not fresh for it. Streaming and uncached regions allocate
+  a no-allocate entry: sectors that may be taken from the array (dirty or fresh
+  for streaming, dirty for uncached) are copied into the entry's fill buffer
+  slot by ``DCMD_NA_COPY`` and the rest is fetched. While another allocating
+  entry of the line is pending and cannot take the read, the read waits for it
+  (``WAKE_NAMED``).
+* Write to sectors that a pending entry will fill or whose read targets will read
+  from the array: in a write-back region, when an open allocating entry of the
+  line exists and no read target covers the sectors, the write becomes a write
+  target of that entry (its bytes are written into the way at T2 and recorded in
+  the write-target mask, and it is answered by the walk). Otherwise it waits for
+  the entry (``WAKE_NAMED``).
+* Write-back write otherwise: a write into valid sectors is performed at T2 and
+  answered there. Invalid sectors written whole are validated without a fetch.
+  Invalid sectors written in part allocate an entry with the write as its first
+  (write) target.
+* Write-through, streaming and uncached writes: a write buffer entry receives the
+  bytes and the write is answered at T2. The array is updated where the sector
+  is valid. Streaming and uncached writes never allocate.
+* Acquire and release: passed to ``bzm_scope`` on ``t2_fence``; the result says
+  whether it was taken or must be replayed on a wake condition.
+
+A request that cannot proceed goes to the replay queue with one wake condition
+(``rq_update``). A request from the request port whose line has an earlier
+request of its group in the queue, or an earlier queued write of any group, goes
+to the queue behind it (``t2_order_block``); a replay ignores this check because
+it left the queue only when it was at the head of its order.
+
+S0 takes a request from the request port only while the tag clear walk is
+finished, the replay queue has room for it and every request in S0 to T2, the
+data unit has room for their data commands (``dcmd_room``), and, for a write, a
+write data buffer slot is free. Writes are counted for releases at acceptance
+(``wr_accept``).
+
+MSHR file (bzm_mshr)
+--------------------
+
+Each entry holds the line, way and allocating flag, scope, issue epoch,
+merge-closed and superseded bits, fetch and copied sectors, write-target
+sectors, issued and filled flags, error flag, the fence wait mask and the head
+and tail of its target list. Targets live in a 512-slot table as linked lists
+with a free list.
+
+* ``lookup`` is compared with every entry (line match and set match) and
+  registered. ``o_t2`` is derived from it in T2 as listed in ``mshr_lookup_t``.
+  ``merge_valid`` names an open, unfilled entry of the line whose scope is at
+  least the request's. ``read_sectors`` are the sectors of the halves that read
+  targets will read from the array; ``pinned_ways`` are the ways of pending
+  allocating entries of the set.
+* On allocation every other open entry of the same line and scope is closed, so
+  there is never more than one merge-open entry per line and scope.
+* ``i_close`` closes every entry of the given scope or wider (``all``: every
+  entry). ``i_mark`` sets the slot's bit in the wait mask of every valid,
+  unfilled entry of the given scope or wider (``all``: every one).
+* New entries enter a read-issue queue; ``o_ar`` presents its head with the line,
+  fetch sectors and scope. The entry is issued on the handshake; sectors added by
+  a merge in the same cycle are included.
+* ``o_fill_info`` is a combinational look-up of the entry named by ``i_fill``.
+  The last beat accepted (``i_fill_valid`` and ``i_fill_ready`` with ``last``)
+  fills the entry: ``o_tag_fill`` (allocating entries that are not superseded:
+  fetched sectors become valid, write-target sectors dirty, poisoned on error,
+  line scope and epoch from the entry) and ``o_fill_done`` are pulsed and the
+  entry joins the walk queue.
+* The walk issues one target a cycle on ``o_walk``. The entry is freed
+  (``o_freed``) when its last target is accepted, and its way is unpinned then.
+
+Fence engine (bzm_scope)
+------------------------
+
+* Each requester has a current colour (``o_colours``) and two write counters.
+  Accepted writes count against the current colour; ``wr_done_t2`` (write-back
+  writes, performed at T2) and ``wr_done_b`` (write-through, streaming and
+  uncached writes, on B) count them down. A B error marks the colour.
+* A release at T2: if the requester has a release pending, replay on
+  ``WAKE_RELEASE``. Otherwise flip the colour; if the old colour's count is zero
+  it is acknowledged at once, else it takes a slot and is acknowledged when the
+  count reaches zero, with error if a counted write failed. No slot: replay on
+  ``WAKE_FENCE`` without flipping.
+* An acquire at scope S counts the unfilled entries it must wait for (scope S or
+  wider in scoped mode; every entry in conservative and no-merge modes as built
+  now), drives ``o_close`` and ``o_mark`` in the same cycle and advances G for
+  DEVICE and SYSTEM. A count of zero acknowledges it at T2 without a slot.
+* Each slot counter is decremented by every ``fill_done`` whose wait mask holds
+  its bit. A slot reaching zero queues its acknowledgment.
+* Acknowledgments leave on ``o_rsp`` ahead of every other response. The engine
+  refuses a fence (``WAKE_FENCE``) when its acknowledgment queue could overflow.
+
+Replay queue and admission (bzm_fair)
+-------------------------------------
+
+* 32 slots, each holding a request, its wake condition and its age. A replay
+  keeps its slot while it passes S0 to T2; ``rq_update`` then frees the slot or
+  re-arms it with a new wake condition in the same age position. New requests
+  that must wait are pushed by ``rq_update`` with ``replay`` clear.
+* A slot may replay when its wake condition holds and no older slot of the same
+  line is of its group or is a write. The oldest such slot is offered on
+  ``o_replay``.
+* ``o_t2_order_block`` is registered from ``lookup`` (with same-cycle pushes
+  forwarded): a valid slot of the same line that is of the same group or a write.
+* Admission: ``o_alloc_grant`` lets a new miss allocate while free entries exceed
+  the outstanding reservations and no queued request waits for an entry. While
+  requests wait for an entry, each free entry beyond the reservations is granted
+  to one waiter (groups in rotation), which then replays holding a reservation;
+  its T2 reports ``alloc`` with ``reserved`` or ``resv_drop``.
+
+Data path (bzm_data)
+--------------------
+
+* Four banks, bank b holding sector b of every line, 16 macros each (one per
+  way). One access per bank per cycle. Accesses are queued per bank in the order
+  they arrive, so accesses to one line keep their T2 order and a victim capture
+  always reads the way before a later write of the same data command or any
+  later fill.
+* Data commands: ``DCMD_READ`` reads the two sectors of the half and answers.
+  ``DCMD_WRITE`` reads the write data buffer slot and writes the bytes into the
+  way (read-modify-write for partial sectors), into the entry's write-target
+  mask, and into a write buffer entry, as its flags say, then answers if ``rsp``
+  is set. ``DCMD_NA_COPY`` copies sectors of the way into the entry's fill buffer
+  slot. ``DCMD_RESP`` only answers. ``free_wdb`` frees the write data buffer slot
+  once read. A victim capture writes the victim's sectors into its write buffer
+  entry and signals ``wb_capture``.
+* Fill beats: a beat whose sector is not in the fetch mask is dropped. An
+  allocating entry that is not superseded writes the array, keeping the bytes
+  under its write-target mask. Other entries write their fill buffer slot. The
+  fill buffer has one line slot per MSHR entry, so every R beat always has a
+  place and the read channel can never block on slots.
+* Walk: write targets are answered with ``WRITE_ACK``, read targets with the
+  half read from the way or from the fill buffer slot, with the entry's error.
+* Responses: fence acknowledgments first, then the other sources.
+
+Write buffer and AXI master (bzm_wb, bzm_axi)
+---------------------------------------------
+
+* 16 entries, one per AXI write. An eviction holds the victim's dirty sectors,
+  a write its bytes. An entry may send its AW once its data is captured and no
+  older entry of the same line is waiting for its B. AWID is the entry index and
+  AWUSER its scope; the burst runs from its first to its last sector, with
+  strobes only on held bytes.
+* Before an AR is sent, the write buffer is checked for the line: an entry that
+  has not received its B blocks the read, except that when the newest entry of
+  the line is a captured eviction holding every fetched sector, the fill is
+  served from it as ordinary fill beats.
+* ARID is the MSHR entry, one burst in flight per entry. R beats are routed as
+  fill beats with their sector.
+* B ends the entry. A write's B is reported to the fence engine. A BRESP error is
+  counted, sets the error status and enters the line into the failed-write
+  table, which ``o_t2_fwt_hit`` checks for T2 reads.

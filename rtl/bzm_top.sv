@@ -1,0 +1,571 @@
+// Miss-handling side of one L2 slice: request and response ports, APB registers and an AXI4 master.
+module bzm_top
+  import bzm_pkg::*;
+(
+  input  logic                   i_clk,
+  input  logic                   i_rst_n,
+
+  // REQUEST PORT
+  input  logic                   i_req_valid,
+  output logic                   o_req_ready,
+  input  logic [2:0]             i_req_op,
+  input  logic [1:0]             i_req_scope,
+  input  logic [ADDR_W-1:0]      i_req_addr,
+  input  logic [MASK_W-1:0]      i_req_mask,
+  input  logic [CHUNK_BITS-1:0]  i_req_data,
+  input  logic [REQ_ID_W-1:0]    i_req_id,
+  input  logic [TXN_TAG_W-1:0]   i_req_tag,
+
+  // RESPONSE PORT
+  output logic                   o_rsp_valid,
+  input  logic                   i_rsp_ready,
+  output logic [1:0]             o_rsp_op,
+  output logic [REQ_ID_W-1:0]    o_rsp_id,
+  output logic [TXN_TAG_W-1:0]   o_rsp_tag,
+  output logic [CHUNK_BITS-1:0]  o_rsp_data,
+  output logic                   o_rsp_error,
+
+  // APB
+  input  logic                   i_psel,
+  input  logic                   i_penable,
+  input  logic                   i_pwrite,
+  input  logic [APB_ADDR_W-1:0]  i_paddr,
+  input  logic [APB_DATA_W-1:0]  i_pwdata,
+  output logic [APB_DATA_W-1:0]  o_prdata,
+  output logic                   o_pready,
+  output logic                   o_pslverr,
+  output logic                   o_irq,
+
+  // AXI WRITE ADDRESS
+  output logic                   o_awvalid,
+  input  logic                   i_awready,
+  output logic [AXI_ID_W-1:0]    o_awid,
+  output logic [ADDR_W-1:0]      o_awaddr,
+  output logic [AXI_LEN_W-1:0]   o_awlen,
+  output logic [2:0]             o_awsize,
+  output logic [1:0]             o_awburst,
+  output logic [3:0]             o_awcache,
+  output logic [2:0]             o_awprot,
+  output logic [AXI_USER_W-1:0]  o_awuser,
+
+  // AXI WRITE DATA
+  output logic                   o_wvalid,
+  input  logic                   i_wready,
+  output logic [AXI_DATA_W-1:0]  o_wdata,
+  output logic [AXI_STRB_W-1:0]  o_wstrb,
+  output logic                   o_wlast,
+
+  // AXI WRITE RESPONSE
+  input  logic                   i_bvalid,
+  output logic                   o_bready,
+  input  logic [AXI_ID_W-1:0]    i_bid,
+  input  logic [1:0]             i_bresp,
+
+  // AXI READ ADDRESS
+  output logic                   o_arvalid,
+  input  logic                   i_arready,
+  output logic [AXI_ID_W-1:0]    o_arid,
+  output logic [ADDR_W-1:0]      o_araddr,
+  output logic [AXI_LEN_W-1:0]   o_arlen,
+  output logic [2:0]             o_arsize,
+  output logic [1:0]             o_arburst,
+  output logic [3:0]             o_arcache,
+  output logic [2:0]             o_arprot,
+  output logic [AXI_USER_W-1:0]  o_aruser,
+
+  // AXI READ DATA
+  input  logic                   i_rvalid,
+  output logic                   o_rready,
+  input  logic [AXI_ID_W-1:0]    i_rid,
+  input  logic [AXI_DATA_W-1:0]  i_rdata,
+  input  logic [1:0]             i_rresp,
+  input  logic                   i_rlast
+);
+
+  // REGISTERS
+  region_t [REGIONS-1:0]   regions;
+  policy_e                 default_policy;
+  merge_mode_e             merge_mode;
+  logic [PERIOD_W-1:0]     fair_period;
+  logic                    fwt_clear;
+  events_t                 events;
+
+  // FRONT END AND DATA
+  logic                    wdb_wr_valid;
+  wdb_write_t              wdb_wr;
+  logic                    wdb_free_valid;
+  logic [WDB_W-1:0]        wdb_free_idx;
+  logic                    dcmd_valid;
+  dcmd_t                   dcmd;
+  logic [DCMD_ROOM_W-1:0]  dcmd_room;
+
+  // LOOKUP OF THE NEXT T2 OCCUPANT
+  lookup_t                 lookup;
+
+  // PIPELINE AND MSHR FILE
+  mshr_lookup_t            mshr_t2;
+  logic [ENTRY_CNT_W-1:0]  mshr_free_count;
+  logic [ENTRY_W-1:0]      mshr_free_entry;
+  logic [TARGET_CNT_W-1:0] target_free_count;
+  logic                    mshr_alloc_valid;
+  mshr_alloc_t             mshr_alloc;
+  logic                    mshr_merge_valid;
+  mshr_merge_t             mshr_merge;
+  logic                    tag_fill_valid;
+  tag_fill_t               tag_fill;
+
+  // PIPELINE AND REPLAY QUEUE
+  logic                    replay_valid;
+  replay_t                 replay;
+  logic                    replay_ready;
+  logic [RQ_CNT_W-1:0]     rq_free;
+  logic                    t2_order_block;
+  rq_update_t              rq_update;
+  logic                    alloc_grant;
+  logic                    entry_waiters;
+  logic                    alloc_evt_valid;
+  logic [GROUP_W-1:0]      alloc_evt_group;
+  logic                    alloc_evt_reserved;
+  logic                    resv_drop;
+
+  // PIPELINE AND FENCE ENGINE
+  logic                    wr_accept_valid;
+  logic [REQ_ID_W-1:0]     wr_accept_id;
+  logic [REQUESTERS-1:0]   colours;
+  logic                    t2_fence_valid;
+  fence_req_t              t2_fence;
+  fence_result_t           t2_fence_result;
+  logic                    wr_done_t2_valid;
+  write_done_t             wr_done_t2;
+  logic [EPOCH_W-1:0]      epoch;
+  logic                    scrub_ok;
+
+  // FENCE ENGINE AND MSHR FILE
+  fence_mark_t             fence_close;
+  fence_mark_t             fence_mark;
+  logic                    fill_done_valid;
+  fill_done_t              fill_done;
+
+  // FENCE ENGINE AND REPLAY QUEUE
+  logic [REQUESTERS-1:0]   rel_pending;
+  logic                    fence_slot_free;
+
+  // FENCE ACKNOWLEDGMENTS
+  logic                    fence_rsp_valid;
+  rsp_head_t               fence_rsp;
+  logic                    fence_rsp_ready;
+
+  // PIPELINE AND WRITE BUFFER
+  logic                    t2_fwt_hit;
+  logic [WB_CNT_W-1:0]     wb_free_count;
+  logic [WB_W-1:0]         wb_free_idx;
+  logic                    wb_alloc_valid;
+  wb_alloc_t               wb_alloc;
+
+  // DATA AND WRITE BUFFER
+  logic                    wbd_wr_valid;
+  wb_data_write_t          wbd_wr;
+  logic                    wb_capture_valid;
+  logic [WB_W-1:0]         wb_capture_idx;
+
+  // READ ISSUE AND FILL
+  logic                    ar_req_valid;
+  ar_req_t                 ar_req;
+  logic                    ar_req_ready;
+  logic                    fill_valid;
+  fill_beat_t              fill;
+  logic                    fill_ready;
+  fill_info_t              fill_info;
+  logic                    walk_valid;
+  walk_t                   walk;
+  logic                    walk_ready;
+  logic                    entry_freed_valid;
+  logic [ENTRY_W-1:0]      entry_freed;
+
+  // WRITE BUFFER AND AXI MASTER
+  logic                    aw_req_valid;
+  logic [WB_W-1:0]         aw_req_idx;
+  logic                    aw_req_ready;
+  logic                    wbd_rd_en;
+  logic [WB_W-1:0]         wbd_rd_idx;
+  logic [SECTOR_W-1:0]     wbd_rd_sector;
+  logic [SECTOR_BITS-1:0]  wbd_rd_data;
+  logic [SECTOR_BYTES-1:0] wbd_rd_strobe;
+  logic [LINE_W-1:0]       wb_line;
+  logic [SECTOR_W-1:0]     wb_first;
+  logic [SECTOR_W-1:0]     wb_last;
+  scope_e                  wb_scope;
+  logic                    b_valid;
+  logic [WB_W-1:0]         b_idx;
+  logic                    b_error;
+  logic [LINE_W-1:0]       ar_check_line;
+  logic [SECTORS-1:0]      ar_check_sectors;
+  logic                    ar_block;
+  logic                    ar_fwd;
+  logic [WB_W-1:0]         ar_fwd_idx;
+  logic [LINE_W-1:0]       park_check_line;
+  logic [SECTORS-1:0]      park_check_sectors;
+  logic                    park_block;
+  logic                    park_fwd;
+  logic [WB_W-1:0]         park_fwd_idx;
+  logic                    wb_pin_valid;
+  logic [WB_W-1:0]         wb_pin_idx;
+  logic                    wr_done_b_valid;
+  write_done_t             wr_done_b;
+
+  // EVENT BITS
+  logic                    evt_merge;
+  logic                    evt_poison_drop;
+  logic [FENCE_W:0]        evt_acq_waiting;
+  logic                    evt_rd_beat;
+  logic                    evt_wr_beat;
+  logic                    evt_wr_error;
+  logic                    evt_fwt_full;
+  logic [FWT_CNT_W-1:0]    fwt_count;
+
+  bzm_csr u_csr (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_psel           (i_psel),
+    .i_penable        (i_penable),
+    .i_pwrite         (i_pwrite),
+    .i_paddr          (i_paddr),
+    .i_pwdata         (i_pwdata),
+    .o_prdata         (o_prdata),
+    .o_pready         (o_pready),
+    .o_pslverr        (o_pslverr),
+    .o_irq            (o_irq),
+    .o_regions        (regions),
+    .o_default_policy (default_policy),
+    .o_merge_mode     (merge_mode),
+    .o_fair_period    (fair_period),
+    .o_fwt_clear      (fwt_clear),
+    .i_fwt_count      (fwt_count),
+    .i_events         (events)
+  );
+
+  bzm_req u_req (
+    .i_clk                (i_clk),
+    .i_rst_n              (i_rst_n),
+    .i_req_valid          (i_req_valid),
+    .o_req_ready          (o_req_ready),
+    .i_req_op             (i_req_op),
+    .i_req_scope          (i_req_scope),
+    .i_req_addr           (i_req_addr),
+    .i_req_mask           (i_req_mask),
+    .i_req_data           (i_req_data),
+    .i_req_id             (i_req_id),
+    .i_req_tag            (i_req_tag),
+    .i_regions            (regions),
+    .i_default_policy     (default_policy),
+    .i_merge_mode         (merge_mode),
+    .o_wdb_wr_valid       (wdb_wr_valid),
+    .o_wdb_wr             (wdb_wr),
+    .i_wdb_free_valid     (wdb_free_valid),
+    .i_wdb_free_idx       (wdb_free_idx),
+    .o_dcmd_valid         (dcmd_valid),
+    .o_dcmd               (dcmd),
+    .i_dcmd_room          (dcmd_room),
+    .o_lookup             (lookup),
+    .i_mshr_t2            (mshr_t2),
+    .i_mshr_free_count    (mshr_free_count),
+    .i_mshr_free_entry    (mshr_free_entry),
+    .i_target_free_count  (target_free_count),
+    .o_mshr_alloc_valid   (mshr_alloc_valid),
+    .o_mshr_alloc         (mshr_alloc),
+    .o_mshr_merge_valid   (mshr_merge_valid),
+    .o_mshr_merge         (mshr_merge),
+    .i_tag_fill_valid     (tag_fill_valid),
+    .i_tag_fill           (tag_fill),
+    .i_replay_valid       (replay_valid),
+    .i_replay             (replay),
+    .o_replay_ready       (replay_ready),
+    .i_rq_free            (rq_free),
+    .i_t2_order_block     (t2_order_block),
+    .o_rq_update          (rq_update),
+    .i_alloc_grant        (alloc_grant),
+    .i_entry_waiters      (entry_waiters),
+    .o_alloc_evt_valid    (alloc_evt_valid),
+    .o_alloc_evt_group    (alloc_evt_group),
+    .o_alloc_evt_reserved (alloc_evt_reserved),
+    .o_resv_drop          (resv_drop),
+    .o_wr_accept_valid    (wr_accept_valid),
+    .o_wr_accept_id       (wr_accept_id),
+    .i_colours            (colours),
+    .o_t2_fence_valid     (t2_fence_valid),
+    .o_t2_fence           (t2_fence),
+    .i_t2_fence_result    (t2_fence_result),
+    .o_wr_done_valid      (wr_done_t2_valid),
+    .o_wr_done            (wr_done_t2),
+    .i_epoch              (epoch),
+    .o_scrub_ok           (scrub_ok),
+    .i_t2_fwt_hit         (t2_fwt_hit),
+    .i_wb_free_count      (wb_free_count),
+    .i_wb_free_idx        (wb_free_idx),
+    .o_wb_alloc_valid     (wb_alloc_valid),
+    .o_wb_alloc           (wb_alloc),
+    .o_evt_merge          (evt_merge),
+    .o_evt_poison_drop    (evt_poison_drop)
+  );
+
+  bzm_mshr u_mshr (
+    .i_clk                (i_clk),
+    .i_rst_n              (i_rst_n),
+    .i_lookup             (lookup),
+    .o_t2                 (mshr_t2),
+    .o_free_count         (mshr_free_count),
+    .o_free_entry         (mshr_free_entry),
+    .o_target_free_count  (target_free_count),
+    .i_alloc_valid        (mshr_alloc_valid),
+    .i_alloc              (mshr_alloc),
+    .i_merge_valid        (mshr_merge_valid),
+    .i_merge              (mshr_merge),
+    .i_close              (fence_close),
+    .i_mark               (fence_mark),
+    .o_ar_valid           (ar_req_valid),
+    .o_ar                 (ar_req),
+    .i_ar_ready           (ar_req_ready),
+    .i_fill_valid         (fill_valid),
+    .i_fill               (fill),
+    .i_fill_ready         (fill_ready),
+    .o_fill_info          (fill_info),
+    .o_tag_fill_valid     (tag_fill_valid),
+    .o_tag_fill           (tag_fill),
+    .o_fill_done_valid    (fill_done_valid),
+    .o_fill_done          (fill_done),
+    .o_walk_valid         (walk_valid),
+    .o_walk               (walk),
+    .i_walk_ready         (walk_ready),
+    .o_freed_valid        (entry_freed_valid),
+    .o_freed              (entry_freed)
+  );
+
+  bzm_scope u_scope (
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_merge_mode        (merge_mode),
+    .i_wr_accept_valid   (wr_accept_valid),
+    .i_wr_accept_id      (wr_accept_id),
+    .o_colours           (colours),
+    .i_wr_done_t2_valid  (wr_done_t2_valid),
+    .i_wr_done_t2        (wr_done_t2),
+    .i_wr_done_b_valid   (wr_done_b_valid),
+    .i_wr_done_b         (wr_done_b),
+    .i_t2_fence_valid    (t2_fence_valid),
+    .i_t2_fence          (t2_fence),
+    .o_t2_fence_result   (t2_fence_result),
+    .i_alloc_valid       (mshr_alloc_valid),
+    .i_alloc_scope       (mshr_alloc.scope),
+    .i_fill_done_valid   (fill_done_valid),
+    .i_fill_done         (fill_done),
+    .o_close             (fence_close),
+    .o_mark              (fence_mark),
+    .o_epoch             (epoch),
+    .i_scrub_ok          (scrub_ok),
+    .o_rel_pending       (rel_pending),
+    .o_slot_free         (fence_slot_free),
+    .o_rsp_valid         (fence_rsp_valid),
+    .o_rsp               (fence_rsp),
+    .i_rsp_ready         (fence_rsp_ready),
+    .o_acq_waiting       (evt_acq_waiting)
+  );
+
+  bzm_fair u_fair (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_fair_period      (fair_period),
+    .i_lookup           (lookup),
+    .o_t2_order_block   (t2_order_block),
+    .i_update           (rq_update),
+    .o_replay_valid     (replay_valid),
+    .o_replay           (replay),
+    .i_replay_ready     (replay_ready),
+    .o_free             (rq_free),
+    .i_mshr_free_count  (mshr_free_count),
+    .i_target_free_count(target_free_count),
+    .i_freed_valid      (entry_freed_valid),
+    .i_freed            (entry_freed),
+    .i_wb_free_count    (wb_free_count),
+    .i_fence_slot_free  (fence_slot_free),
+    .i_rel_pending      (rel_pending),
+    .i_scrub_ok         (scrub_ok),
+    .o_alloc_grant      (alloc_grant),
+    .o_entry_waiters    (entry_waiters),
+    .i_alloc_valid      (alloc_evt_valid),
+    .i_alloc_group      (alloc_evt_group),
+    .i_alloc_reserved   (alloc_evt_reserved),
+    .i_resv_drop        (resv_drop)
+  );
+
+  bzm_data u_data (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_wdb_wr_valid     (wdb_wr_valid),
+    .i_wdb_wr           (wdb_wr),
+    .o_wdb_free_valid   (wdb_free_valid),
+    .o_wdb_free_idx     (wdb_free_idx),
+    .i_dcmd_valid       (dcmd_valid),
+    .i_dcmd             (dcmd),
+    .o_dcmd_room        (dcmd_room),
+    .i_fill_valid       (fill_valid),
+    .i_fill             (fill),
+    .o_fill_ready       (fill_ready),
+    .i_fill_info        (fill_info),
+    .i_walk_valid       (walk_valid),
+    .i_walk             (walk),
+    .o_walk_ready       (walk_ready),
+    .o_wbd_wr_valid     (wbd_wr_valid),
+    .o_wbd_wr           (wbd_wr),
+    .o_wb_capture_valid (wb_capture_valid),
+    .o_wb_capture_idx   (wb_capture_idx),
+    .i_fence_rsp_valid  (fence_rsp_valid),
+    .i_fence_rsp        (fence_rsp),
+    .o_fence_rsp_ready  (fence_rsp_ready),
+    .o_rsp_valid        (o_rsp_valid),
+    .i_rsp_ready        (i_rsp_ready),
+    .o_rsp_op           (o_rsp_op),
+    .o_rsp_id           (o_rsp_id),
+    .o_rsp_tag          (o_rsp_tag),
+    .o_rsp_data         (o_rsp_data),
+    .o_rsp_error        (o_rsp_error)
+  );
+
+  bzm_wb u_wb (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_lookup           (lookup),
+    .o_t2_fwt_hit       (t2_fwt_hit),
+    .i_fwt_clear        (fwt_clear),
+    .o_free_count       (wb_free_count),
+    .o_free_idx         (wb_free_idx),
+    .i_alloc_valid      (wb_alloc_valid),
+    .i_alloc            (wb_alloc),
+    .i_wbd_wr_valid     (wbd_wr_valid),
+    .i_wbd_wr           (wbd_wr),
+    .i_capture_valid    (wb_capture_valid),
+    .i_capture_idx      (wb_capture_idx),
+    .o_aw_req_valid     (aw_req_valid),
+    .o_aw_req_idx       (aw_req_idx),
+    .o_aw_line          (wb_line),
+    .o_aw_first         (wb_first),
+    .o_aw_last          (wb_last),
+    .o_aw_scope         (wb_scope),
+    .i_aw_req_ready     (aw_req_ready),
+    .i_rd_en            (wbd_rd_en),
+    .i_rd_idx           (wbd_rd_idx),
+    .i_rd_sector        (wbd_rd_sector),
+    .o_rd_data          (wbd_rd_data),
+    .o_rd_strobe        (wbd_rd_strobe),
+    .i_b_valid          (b_valid),
+    .i_b_idx            (b_idx),
+    .i_b_error          (b_error),
+    .i_ar_line          (ar_check_line),
+    .i_ar_sectors       (ar_check_sectors),
+    .o_ar_block         (ar_block),
+    .o_ar_fwd           (ar_fwd),
+    .o_ar_fwd_idx       (ar_fwd_idx),
+    .i_park_line        (park_check_line),
+    .i_park_sectors     (park_check_sectors),
+    .o_park_block       (park_block),
+    .o_park_fwd         (park_fwd),
+    .o_park_fwd_idx     (park_fwd_idx),
+    .i_pin_valid        (wb_pin_valid),
+    .i_pin_idx          (wb_pin_idx),
+    .o_wr_done_valid    (wr_done_b_valid),
+    .o_wr_done          (wr_done_b),
+    .o_evt_wr_error     (evt_wr_error),
+    .o_evt_fwt_full     (evt_fwt_full),
+    .o_fwt_count        (fwt_count)
+  );
+
+  bzm_axi u_axi (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_ar_valid       (ar_req_valid),
+    .i_ar             (ar_req),
+    .o_ar_ready       (ar_req_ready),
+    .o_ar_check_line  (ar_check_line),
+    .o_ar_check_sectors(ar_check_sectors),
+    .i_ar_block       (ar_block),
+    .i_ar_fwd         (ar_fwd),
+    .i_ar_fwd_idx     (ar_fwd_idx),
+    .o_park_check_line(park_check_line),
+    .o_park_check_sectors(park_check_sectors),
+    .i_park_block     (park_block),
+    .i_park_fwd       (park_fwd),
+    .i_park_fwd_idx   (park_fwd_idx),
+    .o_pin_valid      (wb_pin_valid),
+    .o_pin_idx        (wb_pin_idx),
+    .o_fill_valid     (fill_valid),
+    .o_fill           (fill),
+    .i_fill_ready     (fill_ready),
+    .i_aw_req_valid   (aw_req_valid),
+    .i_aw_req_idx     (aw_req_idx),
+    .i_aw_line        (wb_line),
+    .i_aw_first       (wb_first),
+    .i_aw_last        (wb_last),
+    .i_aw_scope       (wb_scope),
+    .o_aw_req_ready   (aw_req_ready),
+    .o_rd_en          (wbd_rd_en),
+    .o_rd_idx         (wbd_rd_idx),
+    .o_rd_sector      (wbd_rd_sector),
+    .i_rd_data        (wbd_rd_data),
+    .i_rd_strobe      (wbd_rd_strobe),
+    .o_b_valid        (b_valid),
+    .o_b_idx          (b_idx),
+    .o_b_error        (b_error),
+    .o_awvalid        (o_awvalid),
+    .i_awready        (i_awready),
+    .o_awid           (o_awid),
+    .o_awaddr         (o_awaddr),
+    .o_awlen          (o_awlen),
+    .o_awsize         (o_awsize),
+    .o_awburst        (o_awburst),
+    .o_awcache        (o_awcache),
+    .o_awprot         (o_awprot),
+    .o_awuser         (o_awuser),
+    .o_wvalid         (o_wvalid),
+    .i_wready         (i_wready),
+    .o_wdata          (o_wdata),
+    .o_wstrb          (o_wstrb),
+    .o_wlast          (o_wlast),
+    .i_bvalid         (i_bvalid),
+    .o_bready         (o_bready),
+    .i_bid            (i_bid),
+    .i_bresp          (i_bresp),
+    .o_arvalid        (o_arvalid),
+    .i_arready        (i_arready),
+    .o_arid           (o_arid),
+    .o_araddr         (o_araddr),
+    .o_arlen          (o_arlen),
+    .o_arsize         (o_arsize),
+    .o_arburst        (o_arburst),
+    .o_arcache        (o_arcache),
+    .o_arprot         (o_arprot),
+    .o_aruser         (o_aruser),
+    .i_rvalid         (i_rvalid),
+    .o_rready         (o_rready),
+    .i_rid            (i_rid),
+    .i_rdata          (i_rdata),
+    .i_rresp          (i_rresp),
+    .i_rlast          (i_rlast),
+    .o_evt_rd_beat    (evt_rd_beat),
+    .o_evt_wr_beat    (evt_wr_beat)
+  );
+
+  // EVENTS
+  always_comb begin
+    events             = '0;
+    events.merge       = evt_merge;
+    events.alloc       = alloc_evt_valid;
+    events.alloc_group = alloc_evt_group;
+    events.acq_waiting = evt_acq_waiting;
+    events.rd_beat     = evt_rd_beat;
+    events.wr_beat     = evt_wr_beat;
+    events.rd_error    = fill_done_valid && fill_done.error;
+    events.wr_error    = evt_wr_error;
+    events.poison_drop = evt_poison_drop;
+    events.fwt_full    = evt_fwt_full;
+  end
+
+endmodule
