@@ -1,0 +1,41 @@
+// Simulation model of the ASAP7 fakeram7_256x256 one-port macro.
+module fakeram7_256x256 (
+  input  logic         clk,
+  input  logic         ce_in,
+  input  logic         we_in,
+  input  logic [  7:0] addr_in,
+  input  logic [255:0] wd_in,
+  output logic [255:0] rd_out
+);
+
+  localparam int unsigned DEPTH = 256;
+  localparam int unsigned WIDTH = 256;
+
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  // ACCESS
+  // A cycle without a read leaves rd_out as it was. An unknown enable or address
+  // corrupts whatever the access might have touched, so that X is never hidden.
+  always_ff @(posedge clk) begin
+    if (ce_in !== 1'b0 && we_in !== 1'b0) begin
+      if ($isunknown(addr_in)) begin
+        for (int i = 0; i < DEPTH; i++) begin
+          mem[i] <= 'x;
+        end
+      end else if (ce_in === 1'b1 && we_in === 1'b1) begin
+        mem[addr_in] <= wd_in;
+      end else begin
+        mem[addr_in] <= 'x;
+      end
+    end
+
+    if (ce_in !== 1'b0 && we_in !== 1'b1) begin
+      if (ce_in === 1'b1 && we_in === 1'b0 && !$isunknown(addr_in)) begin
+        rd_out <= mem[addr_in];
+      end else begin
+        rd_out <= 'x;
+      end
+    end
+  end
+
+endmodule
