@@ -1,0 +1,394 @@
+// APB register file: region table, modes, counters and error status.
+module bzm_csr
+  import bzm_pkg::*;
+(
+  input  logic                         i_clk,
+  input  logic                         i_rst_n,
+  input  logic                         i_psel,
+  input  logic                         i_penable,
+  input  logic                         i_pwrite,
+  input  logic        [APB_ADDR_W-1:0] i_paddr,
+  input  logic        [APB_DATA_W-1:0] i_pwdata,
+  output logic        [APB_DATA_W-1:0] o_prdata,
+  output logic                         o_pready,
+  output logic                         o_pslverr,
+  output logic                         o_irq,
+  output region_t     [   REGIONS-1:0] o_regions,
+  output policy_e                      o_default_policy,
+  output merge_mode_e                  o_merge_mode,
+  output logic        [  PERIOD_W-1:0] o_fair_period,
+  output logic                         o_fwt_clear,
+  input  logic        [ FWT_CNT_W-1:0] i_fwt_count,
+  input  events_t                      i_events
+);
+
+  // REGISTER MAP
+  localparam logic [APB_ADDR_W-1:0] ID_OFFSET = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] CTRL_OFFSET = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] FAIR_PERIOD_OFFSET = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ERR_STATUS_OFFSET = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] IRQ_ENABLE_OFFSET = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] FWT_CTRL_OFFSET = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] CNT_CTRL_OFFSET = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] CNT_MERGE_OFFSET = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] CNT_ACQ_STALL_OFFSET = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] CNT_RD_BYTES_LO_OFFSET = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] CNT_RD_BYTES_HI_OFFSET = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] CNT_WR_BYTES_LO_OFFSET = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] CNT_WR_BYTES_HI_OFFSET = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] CNT_RD_ERR_OFFSET = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] CNT_WR_ERR_OFFSET = 12'h03C;
+  localparam logic [APB_ADDR_W-1:0] CNT_POISON_DROP_OFFSET = 12'h040;
+  localparam logic [5:0] CNT_ALLOC_BLOCK = 6'h02;  // 0x080 to 0x0BC, one word per group
+  localparam logic [3:0] REGION_BLOCK = 4'h1;  // 0x100 to 0x1FF, 0x20 per region
+
+  // word within a region's block
+  localparam logic [2:0] REGION_BASE_LO = 3'd0;
+  localparam logic [2:0] REGION_BASE_HI = 3'd1;
+  localparam logic [2:0] REGION_LIMIT_LO = 3'd2;
+  localparam logic [2:0] REGION_LIMIT_HI = 3'd3;
+  localparam logic [2:0] REGION_CTRL = 3'd4;
+
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h425A_4D01;
+  localparam logic [PERIOD_W-1:0] FAIR_PERIOD_RESET_VALUE = PERIOD_W'(FAIR_PERIOD_RESET);
+
+  // SIZES
+  localparam int unsigned COUNT_W = 32;
+  localparam int unsigned BYTE_COUNT_W = 64;
+  localparam int unsigned BEAT_SHIFT = $clog2(AXI_DATA_W / 8);  // 32 bytes per beat
+  localparam int unsigned BEAT_COUNT_W = BYTE_COUNT_W - BEAT_SHIFT;
+  localparam int unsigned PAGE_W = ADDR_W - REGION_GRAIN_W;
+  localparam int unsigned PAGE_LO_W = APB_DATA_W - REGION_GRAIN_W;
+  localparam int unsigned PAGE_HI_W = PAGE_W - PAGE_LO_W;
+  localparam int unsigned ERR_BITS = 4;
+
+  // ERR_STATUS bits
+  localparam int unsigned ERR_RD = 0;
+  localparam int unsigned ERR_WR = 1;
+  localparam int unsigned ERR_POISON_DROP = 2;
+  localparam int unsigned ERR_FWT_FULL = 3;
+
+  // STATE
+  logic [1:0] merge_mode_r;
+  policy_e default_policy_r;
+  logic [PERIOD_W-1:0] fair_period_r;
+  logic [ERR_BITS-1:0] err_status_r;
+  logic [ERR_BITS-1:0] irq_enable_r;
+  logic fwt_clear_r;
+  logic [COUNT_W-1:0] merge_count_r;
+  logic [COUNT_W-1:0] acq_stall_count_r;
+  logic [BEAT_COUNT_W-1:0] rd_beat_count_r;
+  logic [BEAT_COUNT_W-1:0] wr_beat_count_r;
+  logic [COUNT_W-1:0] rd_err_count_r;
+  logic [COUNT_W-1:0] wr_err_count_r;
+  logic [COUNT_W-1:0] poison_count_r;
+  logic [COUNT_W-1:0] rd_bytes_hi_r;  // snapshot taken by a read of the LO word
+  logic [COUNT_W-1:0] wr_bytes_hi_r;
+  region_t [REGIONS-1:0] regions_r;
+  logic [APB_DATA_W-1:0] prdata_r;
+  logic pslverr_r;
+
+  // per group and per region
+  logic [GROUPS-1:0][COUNT_W-1:0] alloc_count_r;
+  logic [REGIONS-1:0][PAGE_W-1:0] base_stage_r;
+  logic [REGIONS-1:0][PAGE_W-1:0] limit_stage_r;
+
+  // ADDRESS DECODE
+  logic word_aligned;
+  logic in_alloc_block;
+  logic in_region_block;
+  logic [GROUP_W-1:0] group_index;
+  logic [REGION_W-1:0] region_index;
+  logic [2:0] region_word;
+  logic mapped;
+  logic writable;
+  logic [APB_DATA_W-1:0] read_value;
+  logic [PAGE_W-1:0] base_staged;
+  logic [PAGE_W-1:0] limit_staged;
+  logic [BYTE_COUNT_W-1:0] rd_bytes;
+  logic [BYTE_COUNT_W-1:0] wr_bytes;
+
+  assign word_aligned    = i_paddr[1:0] == 2'b00;
+  assign in_alloc_block  = word_aligned && i_paddr[APB_ADDR_W-1:6] == CNT_ALLOC_BLOCK;
+  assign in_region_block = word_aligned && i_paddr[APB_ADDR_W-1:8] == REGION_BLOCK;
+  assign group_index     = i_paddr[2+:GROUP_W];
+  assign region_index    = i_paddr[5+:REGION_W];
+  assign region_word     = i_paddr[4:2];
+  assign base_staged     = base_stage_r[region_index];
+  assign limit_staged    = limit_stage_r[region_index];
+  assign rd_bytes        = {rd_beat_count_r, BEAT_SHIFT'(0)};
+  assign wr_bytes        = {wr_beat_count_r, BEAT_SHIFT'(0)};
+
+  always_comb begin
+    mapped     = 1'b1;
+    writable   = 1'b0;
+    read_value = '0;
+
+    if (in_alloc_block) begin
+      read_value = alloc_count_r[group_index];
+    end else if (in_region_block) begin
+      writable = 1'b1;
+      case (region_word)
+        REGION_BASE_LO:  read_value = {base_staged[PAGE_LO_W-1:0], REGION_GRAIN_W'(0)};
+        REGION_BASE_HI:  read_value = APB_DATA_W'(base_staged[PAGE_W-1:PAGE_LO_W]);
+        REGION_LIMIT_LO: read_value = {limit_staged[PAGE_LO_W-1:0], REGION_GRAIN_W'(0)};
+        REGION_LIMIT_HI: read_value = APB_DATA_W'(limit_staged[PAGE_W-1:PAGE_LO_W]);
+        REGION_CTRL: begin
+          read_value[0]   = regions_r[region_index].enable;
+          read_value[5:4] = regions_r[region_index].policy;
+        end
+        default: begin
+          mapped   = 1'b0;
+          writable = 1'b0;
+        end
+      endcase
+    end else begin
+      case (i_paddr)
+        ID_OFFSET:              read_value = ID_VALUE;
+        CTRL_OFFSET: begin
+          writable        = 1'b1;
+          read_value[1:0] = merge_mode_r;
+          read_value[5:4] = default_policy_r;
+        end
+        FAIR_PERIOD_OFFSET: begin
+          writable   = 1'b1;
+          read_value = APB_DATA_W'(fair_period_r);
+        end
+        ERR_STATUS_OFFSET: begin
+          writable   = 1'b1;
+          read_value = APB_DATA_W'(err_status_r);
+        end
+        IRQ_ENABLE_OFFSET: begin
+          writable   = 1'b1;
+          read_value = APB_DATA_W'(irq_enable_r);
+        end
+        FWT_CTRL_OFFSET: begin
+          writable   = 1'b1;
+          read_value = APB_DATA_W'(i_fwt_count);
+        end
+        CNT_CTRL_OFFSET:        writable = 1'b1;
+        CNT_MERGE_OFFSET:       read_value = merge_count_r;
+        CNT_ACQ_STALL_OFFSET:   read_value = acq_stall_count_r;
+        CNT_RD_BYTES_LO_OFFSET: read_value = rd_bytes[COUNT_W-1:0];
+        CNT_RD_BYTES_HI_OFFSET: read_value = rd_bytes_hi_r;
+        CNT_WR_BYTES_LO_OFFSET: read_value = wr_bytes[COUNT_W-1:0];
+        CNT_WR_BYTES_HI_OFFSET: read_value = wr_bytes_hi_r;
+        CNT_RD_ERR_OFFSET:      read_value = rd_err_count_r;
+        CNT_WR_ERR_OFFSET:      read_value = wr_err_count_r;
+        CNT_POISON_DROP_OFFSET: read_value = poison_count_r;
+        default:                mapped = 1'b0;
+      endcase
+    end
+  end
+
+  // APB PHASES
+  // Read data and PSLVERR are decoded in the setup phase and registered, so the access
+  // phase drives them from flops with no path from the APB inputs.
+  logic setup;
+  logic write;
+
+  assign setup = i_psel && !i_penable;
+  assign write = i_psel && i_penable && i_pwrite && mapped && writable;
+
+  // WRITE STROBES
+  logic write_ctrl;
+  logic write_fair_period;
+  logic write_err_status;
+  logic write_irq_enable;
+  logic write_fwt_ctrl;
+  logic write_cnt_ctrl;
+  logic write_region;
+
+  assign write_ctrl        = write && i_paddr == CTRL_OFFSET;
+  assign write_fair_period = write && i_paddr == FAIR_PERIOD_OFFSET;
+  assign write_err_status  = write && i_paddr == ERR_STATUS_OFFSET;
+  assign write_irq_enable  = write && i_paddr == IRQ_ENABLE_OFFSET;
+  assign write_fwt_ctrl    = write && i_paddr == FWT_CTRL_OFFSET;
+  assign write_cnt_ctrl    = write && i_paddr == CNT_CTRL_OFFSET;
+  assign write_region      = write && in_region_block;
+
+  logic [PAGE_LO_W-1:0] page_lo;
+  logic [PAGE_HI_W-1:0] page_hi;
+
+  assign page_lo = i_pwdata[APB_DATA_W-1:REGION_GRAIN_W];
+  assign page_hi = i_pwdata[PAGE_HI_W-1:0];
+
+  // COUNTERS
+  // A clear and an event in one cycle leave the counter at the event's increment.
+  logic                                 count_clear;
+  logic [    ERR_BITS-1:0]              err_set;
+  logic [    ERR_BITS-1:0]              err_clear;
+  logic [    ERR_BITS-1:0]              err_status_nxt;
+  logic [     COUNT_W-1:0]              merge_count_nxt;
+  logic [     COUNT_W-1:0]              acq_stall_count_nxt;
+  logic [BEAT_COUNT_W-1:0]              rd_beat_count_nxt;
+  logic [BEAT_COUNT_W-1:0]              wr_beat_count_nxt;
+  logic [     COUNT_W-1:0]              rd_err_count_nxt;
+  logic [     COUNT_W-1:0]              wr_err_count_nxt;
+  logic [     COUNT_W-1:0]              poison_count_nxt;
+
+  logic [      GROUPS-1:0][COUNT_W-1:0] alloc_count_nxt;
+
+  assign count_clear = write_cnt_ctrl && i_pwdata[0];
+
+  function automatic logic [COUNT_W-1:0] count_next(
+    input logic [COUNT_W-1:0] count, input logic clear, input logic [COUNT_W-1:0] increment);
+    return (clear ? '0 : count) + increment;
+  endfunction
+
+  assign merge_count_nxt = count_next(merge_count_r, count_clear, COUNT_W'(i_events.merge));
+  assign acq_stall_count_nxt = count_next(
+    acq_stall_count_r, count_clear, COUNT_W'(i_events.acq_waiting)
+  );
+  assign rd_err_count_nxt = count_next(rd_err_count_r, count_clear, COUNT_W'(i_events.rd_error));
+  assign wr_err_count_nxt = count_next(wr_err_count_r, count_clear, COUNT_W'(i_events.wr_error));
+  assign poison_count_nxt = count_next(poison_count_r, count_clear, COUNT_W'(i_events.poison_drop));
+  assign rd_beat_count_nxt = (count_clear ? '0 : rd_beat_count_r) + BEAT_COUNT_W'(i_events.rd_beat);
+  assign wr_beat_count_nxt = (count_clear ? '0 : wr_beat_count_r) + BEAT_COUNT_W'(i_events.wr_beat);
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_alloc
+    logic allocated;
+    assign allocated          = i_events.alloc && i_events.alloc_group == GROUP_W'(g);
+    assign alloc_count_nxt[g] = count_next(alloc_count_r[g], count_clear, COUNT_W'(allocated));
+  end
+
+  // ERROR STATUS
+  // A new error wins over a clear of the same bit in one cycle, so none is lost.
+  always_comb begin
+    err_set                  = '0;
+    err_set[ERR_RD]          = i_events.rd_error;
+    err_set[ERR_WR]          = i_events.wr_error;
+    err_set[ERR_POISON_DROP] = i_events.poison_drop;
+    err_set[ERR_FWT_FULL]    = i_events.fwt_full;
+  end
+
+  assign err_clear      = write_err_status ? i_pwdata[ERR_BITS-1:0] : '0;
+  assign err_status_nxt = (err_status_r & ~err_clear) | err_set;
+
+  // REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      merge_mode_r      <= MODE_SCOPED;
+      default_policy_r  <= POLICY_WB;
+      fair_period_r     <= FAIR_PERIOD_RESET_VALUE;
+      err_status_r      <= '0;
+      irq_enable_r      <= '0;
+      fwt_clear_r       <= 1'b0;
+      merge_count_r     <= '0;
+      acq_stall_count_r <= '0;
+      rd_beat_count_r   <= '0;
+      wr_beat_count_r   <= '0;
+      rd_err_count_r    <= '0;
+      wr_err_count_r    <= '0;
+      poison_count_r    <= '0;
+      rd_bytes_hi_r     <= '0;
+      wr_bytes_hi_r     <= '0;
+      regions_r         <= '0;
+      prdata_r          <= '0;
+      pslverr_r         <= 1'b0;
+      alloc_count_r     <= '0;
+      base_stage_r      <= '0;
+      limit_stage_r     <= '0;
+    end else begin
+      // control
+      if (write_ctrl) begin
+        merge_mode_r     <= i_pwdata[1:0];
+        default_policy_r <= policy_e'(i_pwdata[5:4]);
+      end
+      if (write_fair_period) begin
+        fair_period_r <= i_pwdata[PERIOD_W-1:0];
+      end
+      if (write_irq_enable) begin
+        irq_enable_r <= i_pwdata[ERR_BITS-1:0];
+      end
+      err_status_r      <= err_status_nxt;
+      fwt_clear_r       <= write_fwt_ctrl && i_pwdata[0];
+
+      // counters
+      merge_count_r     <= merge_count_nxt;
+      acq_stall_count_r <= acq_stall_count_nxt;
+      rd_beat_count_r   <= rd_beat_count_nxt;
+      wr_beat_count_r   <= wr_beat_count_nxt;
+      rd_err_count_r    <= rd_err_count_nxt;
+      wr_err_count_r    <= wr_err_count_nxt;
+      poison_count_r    <= poison_count_nxt;
+      alloc_count_r     <= alloc_count_nxt;
+
+      // region staging and commit
+      if (write_region) begin
+        case (region_word)
+          REGION_BASE_LO: base_stage_r[region_index][PAGE_LO_W-1:0] <= page_lo;
+          REGION_BASE_HI: base_stage_r[region_index][PAGE_W-1:PAGE_LO_W] <= page_hi;
+          REGION_LIMIT_LO: limit_stage_r[region_index][PAGE_LO_W-1:0] <= page_lo;
+          REGION_LIMIT_HI: limit_stage_r[region_index][PAGE_W-1:PAGE_LO_W] <= page_hi;
+          REGION_CTRL: begin
+            regions_r[region_index].enable <= i_pwdata[0];
+            regions_r[region_index].policy <= policy_e'(i_pwdata[5:4]);
+            regions_r[region_index].base   <= base_staged;
+            regions_r[region_index].limit  <= limit_staged;
+          end
+          default: ;
+        endcase
+      end
+
+      // read data, and the HI snapshot taken with the LO word
+      if (setup) begin
+        prdata_r  <= i_pwrite ? '0 : read_value;
+        pslverr_r <= !mapped || (i_pwrite && !writable);
+        if (!i_pwrite && i_paddr == CNT_RD_BYTES_LO_OFFSET) begin
+          rd_bytes_hi_r <= rd_bytes[BYTE_COUNT_W-1:COUNT_W];
+        end
+        if (!i_pwrite && i_paddr == CNT_WR_BYTES_LO_OFFSET) begin
+          wr_bytes_hi_r <= wr_bytes[BYTE_COUNT_W-1:COUNT_W];
+        end
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign o_prdata         = prdata_r;
+  assign o_pready         = 1'b1;
+  assign o_pslverr        = i_psel && i_penable && pslverr_r;
+  assign o_irq            = |(err_status_r & irq_enable_r);
+  assign o_regions        = regions_r;
+  assign o_default_policy = default_policy_r;
+  assign o_merge_mode     = merge_mode_r == 2'd3 ? MODE_CONSERVATIVE : merge_mode_e'(merge_mode_r);
+  assign o_fair_period    = fair_period_r == '0 ? PERIOD_W'(1) : fair_period_r;
+  assign o_fwt_clear      = fwt_clear_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic                access;
+  logic                controls_known;
+  logic                address_known;
+  logic [APB_ADDR_W:0] request_r;
+
+  assign access         = i_psel && i_penable;
+  assign controls_known = !$isunknown({i_psel, i_events});
+  assign address_known  = !$isunknown({i_penable, i_pwrite, i_paddr});
+
+  always_ff @(posedge i_clk) begin
+    request_r <= {i_pwrite, i_paddr};
+  end
+
+  // The setup-phase decode relies on every access phase following its own setup phase.
+  a_access_after_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $past(setup))
+  else $error("bzm_csr: APB access phase without a setup phase");
+
+  a_setup_then_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    setup |=> access && {i_pwrite, i_paddr} == request_r)
+  else $error("bzm_csr: APB setup phase not followed by a stable access phase");
+
+  a_fwt_clear_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fwt_clear |=> !o_fwt_clear)
+  else $error("bzm_csr: failed-write table clear longer than one cycle");
+
+  a_apb_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    controls_known && (!i_psel || address_known))
+  else $error("bzm_csr: unknown APB control or event");
+`endif
+
+endmodule
