@@ -1,0 +1,425 @@
+// Request front end and the two-stage tag pipeline.
+module bzm_req
+  import bzm_pkg::*;
+(
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_req_valid,
+    output logic                             o_req_ready,
+    input  logic          [             2:0] i_req_op,
+    input  logic          [             1:0] i_req_scope,
+    input  logic          [      ADDR_W-1:0] i_req_addr,
+    input  logic          [      MASK_W-1:0] i_req_mask,
+    input  logic          [  CHUNK_BITS-1:0] i_req_data,
+    input  logic          [    REQ_ID_W-1:0] i_req_id,
+    input  logic          [   TXN_TAG_W-1:0] i_req_tag,
+    input  region_t       [     REGIONS-1:0] i_regions,
+    input  policy_e                          i_default_policy,
+    input  merge_mode_e                      i_merge_mode,
+    output logic                             o_wdb_wr_valid,
+    output wdb_write_t                       o_wdb_wr,
+    input  logic                             i_wdb_free_valid,
+    input  logic          [       WDB_W-1:0] i_wdb_free_idx,
+    output logic                             o_dcmd_valid,
+    output dcmd_t                            o_dcmd,
+    input  logic          [ DCMD_ROOM_W-1:0] i_dcmd_room,
+    output lookup_t                          o_lookup,
+    input  mshr_lookup_t                     i_mshr_t2,
+    input  logic          [ ENTRY_CNT_W-1:0] i_mshr_free_count,
+    input  logic          [     ENTRY_W-1:0] i_mshr_free_entry,
+    input  logic          [TARGET_CNT_W-1:0] i_target_free_count,
+    output logic                             o_mshr_alloc_valid,
+    output mshr_alloc_t                      o_mshr_alloc,
+    output logic                             o_mshr_merge_valid,
+    output mshr_merge_t                      o_mshr_merge,
+    input  logic                             i_tag_fill_valid,
+    input  tag_fill_t                        i_tag_fill,
+    input  logic                             i_replay_valid,
+    input  replay_t                          i_replay,
+    output logic                             o_replay_ready,
+    input  logic          [    RQ_CNT_W-1:0] i_rq_free,
+    input  logic                             i_t2_order_block,
+    output rq_update_t                       o_rq_update,
+    input  logic                             i_alloc_grant,
+    input  logic                             i_entry_waiters,
+    output logic                             o_alloc_evt_valid,
+    output logic          [     GROUP_W-1:0] o_alloc_evt_group,
+    output logic                             o_alloc_evt_reserved,
+    output logic                             o_resv_drop,
+    output logic                             o_wr_accept_valid,
+    output logic          [    REQ_ID_W-1:0] o_wr_accept_id,
+    input  logic          [  REQUESTERS-1:0] i_colours,
+    output logic                             o_t2_fence_valid,
+    output fence_req_t                       o_t2_fence,
+    input  fence_result_t                    i_t2_fence_result,
+    output logic                             o_wr_done_valid,
+    output write_done_t                      o_wr_done,
+    input  logic          [     EPOCH_W-1:0] i_epoch,
+    output logic                             o_scrub_ok,
+    input  logic                             i_t2_fwt_hit,
+    input  logic          [    WB_CNT_W-1:0] i_wb_free_count,
+    input  logic          [        WB_W-1:0] i_wb_free_idx,
+    output logic                             o_wb_alloc_valid,
+    output wb_alloc_t                        o_wb_alloc,
+    output logic                             o_evt_merge,
+    output logic                             o_evt_poison_drop
+);
+
+  // PIPELINE STATE
+  logic                         t1_valid_r;
+  logic                         t1_replay_r;
+  replay_t                      t1_r;
+  logic                         t2_valid_r;
+  logic                         t2_replay_r;
+  replay_t                      t2_r;
+  tag_entry_t [       WAYS-1:0] t2_entries_r;
+  logic       [       WAYS-1:0] t2_hit_r;
+  logic       [     PLRU_W-1:0] t2_plru_r;
+  logic                         t2_fresh_r;  // the last lookup was for the T2 occupant
+  logic       [            3:0] hold_count_r;
+
+  // CONTROL
+  logic                         walk_done;
+  logic                         walk_valid;
+  logic       [      SET_W-1:0] walk_set;
+  logic                         tags_hold;
+  logic                         early_hold;
+  logic                         decide;
+  logic                         late_hold;
+  logic                         advance;
+  logic                         hold_allowed;
+  logic                         fence_waiting;
+  logic                         open;
+  logic                         port_room;
+  logic       [   RQ_CNT_W-1:0] upstream_in_flight;
+  logic       [DCMD_ROOM_W-1:0] in_flight;
+
+  // S0
+  logic                         s0_valid;
+  logic                         s0_replay;
+  replay_t                      s0;
+
+  // T1
+  tag_entry_t [       WAYS-1:0] t1_entries;
+  logic       [      SET_W-1:0] t1_set;
+  logic       [       WAYS-1:0] t1_match;
+  logic       [    SECTORS-1:0] t1_need;
+  logic                         t1_covered;
+  logic                         t1_same_kind;
+  logic       [     PLRU_W-1:0] t1_plru;
+  tag_entry_t [       WAYS-1:0] t2_entries_nxt;
+  logic       [       WAYS-1:0] t2_hit_nxt;
+
+  // T2 UPDATES
+  tag_write_t                   t2_write;
+  tag_write_t                   fill_write;
+  logic                         plru_valid;
+  logic       [     PLRU_W-1:0] plru_bits;
+  logic                         t2_allocated;
+
+  // LOOKUP
+  logic                         lookup_valid;
+  req_t                         lookup_req;
+
+  function automatic tag_entry_t apply_write(input tag_entry_t entry, input tag_entry_t data,
+                                             input tag_entry_t mask);
+    return tag_entry_t'((entry & ~mask) | (data & mask));
+  endfunction
+
+  // HOLD AND ADVANCE
+  // A decision to hold comes late in T2, after this cycle's lookup has gone out for
+  // the request behind. The next cycle therefore only repeats the lookup for the
+  // held request and re-reads the tags of the request behind (a refresh cycle).
+  assign early_hold = t2_valid_r && (!t2_fresh_r || tags_hold);
+  assign decide     = t2_valid_r && t2_fresh_r && !tags_hold;
+  assign advance    = !t2_valid_r || (!early_hold && !late_hold);
+
+  assign t1_set     = line_set(t1_r.req.line);
+  assign t1_need    = chunk_sectors(t1_r.req.half, t1_r.req.mask);
+
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      t1_match[w] = t1_entries[w].line_valid && t1_entries[w].tag == line_tag(t1_r.req.line);
+    end
+    t1_covered = 1'b0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (t1_match[w] && (t1_need & ~t1_entries[w].valid) == '0) begin
+        t1_covered = 1'b1;
+      end
+    end
+  end
+
+  // A miss holds only for a request behind it that is a read miss of the same kind.
+  assign t1_same_kind = t1_valid_r && t1_r.req.op == OP_READ && !t1_r.req.bad && !t1_covered &&
+                        ((t1_r.req.policy == POLICY_WB || t1_r.req.policy == POLICY_WT) ==
+                         (t2_r.req.policy == POLICY_WB || t2_r.req.policy == POLICY_WT));
+  assign hold_allowed = hold_count_r < 4'(HOLD_CYCLES) && !i_entry_waiters && t1_same_kind && !fence_waiting;
+
+  // S0 ROOM
+  assign upstream_in_flight = RQ_CNT_W'(t1_valid_r && !t1_replay_r) + RQ_CNT_W'(t2_valid_r && !t2_replay_r);
+  assign in_flight = DCMD_ROOM_W'(t1_valid_r) + DCMD_ROOM_W'(t2_valid_r);
+  assign port_room = i_rq_free > upstream_in_flight;
+  assign open = walk_done && !early_hold && i_dcmd_room > in_flight;
+
+  bzm_req_front u_front (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_req_valid      (i_req_valid),
+      .o_req_ready      (o_req_ready),
+      .i_req_op         (i_req_op),
+      .i_req_scope      (i_req_scope),
+      .i_req_addr       (i_req_addr),
+      .i_req_mask       (i_req_mask),
+      .i_req_data       (i_req_data),
+      .i_req_id         (i_req_id),
+      .i_req_tag        (i_req_tag),
+      .i_regions        (i_regions),
+      .i_default_policy (i_default_policy),
+      .i_colours        (i_colours),
+      .i_replay_valid   (i_replay_valid),
+      .i_replay         (i_replay),
+      .o_replay_ready   (o_replay_ready),
+      .o_wdb_wr_valid   (o_wdb_wr_valid),
+      .o_wdb_wr         (o_wdb_wr),
+      .i_wdb_free_valid (i_wdb_free_valid),
+      .i_wdb_free_idx   (i_wdb_free_idx),
+      .o_wr_accept_valid(o_wr_accept_valid),
+      .o_wr_accept_id   (o_wr_accept_id),
+      .i_open           (open),
+      .i_port_room      (port_room),
+      .i_advance        (advance),
+      .o_s0_valid       (s0_valid),
+      .o_s0_replay      (s0_replay),
+      .o_s0             (s0),
+      .o_fence_waiting  (fence_waiting)
+  );
+
+  // TAG ARRAY
+  // A stalled T1 re-reads its own set, so its array data and forwarding stay current.
+  always_comb begin
+    fill_write             = '0;
+    fill_write.valid       = i_tag_fill_valid;
+    fill_write.way         = i_tag_fill.way;
+    fill_write.set         = i_tag_fill.set;
+    fill_write.data.valid  = i_tag_fill.valid;
+    fill_write.mask.valid  = i_tag_fill.valid;
+    fill_write.data.dirty  = i_tag_fill.dirty;
+    fill_write.mask.dirty  = i_tag_fill.dirty;
+    fill_write.data.poison = i_tag_fill.poison;
+    fill_write.mask.poison = i_tag_fill.valid;
+    fill_write.data.scope  = i_tag_fill.scope;
+    fill_write.mask.scope  = scope_e'('1);
+    fill_write.data.epoch  = i_tag_fill.epoch;
+    fill_write.mask.epoch  = '1;
+  end
+
+  bzm_req_tags u_tags (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_walk_done (walk_done),
+      .o_walk_valid(walk_valid),
+      .o_walk_set  (walk_set),
+      .i_read_valid(early_hold ? t1_valid_r : s0_valid),
+      .i_read_set  (early_hold ? t1_set : line_set(s0.req.line)),
+      .i_t1_set    (t1_set),
+      .o_t1_entries(t1_entries),
+      .i_t2_write  (t2_write),
+      .i_fill_write(fill_write),
+      .o_hold      (tags_hold)
+  );
+
+  bzm_req_plru u_plru (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear_valid (walk_valid),
+      .i_clear_set   (walk_set),
+      .i_read_set    (t1_set),
+      .o_read_bits   (t1_plru),
+      .i_update_valid(plru_valid),
+      .i_update_set  (line_set(t2_r.req.line)),
+      .i_update_bits (plru_bits)
+  );
+
+  // T2 DECISION
+  bzm_req_decide u_decide (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_decide            (decide),
+      .i_replay            (t2_replay_r),
+      .i_t2                (t2_r),
+      .i_entries           (t2_entries_r),
+      .i_hit               (t2_hit_r),
+      .i_plru              (t2_plru_r),
+      .i_hold_allowed      (hold_allowed),
+      .o_hold              (late_hold),
+      .i_merge_mode        (i_merge_mode),
+      .i_epoch             (i_epoch),
+      .i_mshr_t2           (i_mshr_t2),
+      .i_mshr_free_count   (i_mshr_free_count),
+      .i_mshr_free_entry   (i_mshr_free_entry),
+      .i_target_free_count (i_target_free_count),
+      .i_t2_order_block    (i_t2_order_block),
+      .i_alloc_grant       (i_alloc_grant),
+      .i_t2_fence_result   (i_t2_fence_result),
+      .i_t2_fwt_hit        (i_t2_fwt_hit),
+      .i_wb_free_count     (i_wb_free_count),
+      .i_wb_free_idx       (i_wb_free_idx),
+      .o_dcmd_valid        (o_dcmd_valid),
+      .o_dcmd              (o_dcmd),
+      .o_mshr_alloc_valid  (o_mshr_alloc_valid),
+      .o_mshr_alloc        (o_mshr_alloc),
+      .o_mshr_merge_valid  (o_mshr_merge_valid),
+      .o_mshr_merge        (o_mshr_merge),
+      .o_rq_update         (o_rq_update),
+      .o_alloc_evt_valid   (o_alloc_evt_valid),
+      .o_alloc_evt_group   (o_alloc_evt_group),
+      .o_alloc_evt_reserved(o_alloc_evt_reserved),
+      .o_resv_drop         (o_resv_drop),
+      .o_t2_fence_valid    (o_t2_fence_valid),
+      .o_t2_fence          (o_t2_fence),
+      .o_wr_done_valid     (o_wr_done_valid),
+      .o_wr_done           (o_wr_done),
+      .o_wb_alloc_valid    (o_wb_alloc_valid),
+      .o_wb_alloc          (o_wb_alloc),
+      .o_tag_write         (t2_write),
+      .o_plru_valid        (plru_valid),
+      .o_plru_bits         (plru_bits),
+      .o_evt_merge         (o_evt_merge),
+      .o_evt_poison_drop   (o_evt_poison_drop)
+  );
+
+  // LOOKUP
+  // While T2 holds, the lookup names the T2 request again so that the other units
+  // refresh their compares for it.
+  assign lookup_valid = early_hold ? t2_valid_r : t1_valid_r;
+  assign lookup_req   = early_hold ? t2_r.req : t1_r.req;
+
+  always_comb begin
+    o_lookup.valid    = lookup_valid && !lookup_req.bad && (lookup_req.op == OP_READ || lookup_req.op == OP_WRITE);
+    o_lookup.line = lookup_req.line;
+    o_lookup.scope = lookup_req.scope;
+    o_lookup.sectors = chunk_sectors(lookup_req.half, lookup_req.mask);
+    o_lookup.group = id_group(lookup_req.id);
+    o_lookup.is_write = lookup_req.op == OP_WRITE;
+    o_lookup.is_read = lookup_req.op == OP_READ;
+  end
+
+  logic unused_lookup;
+  assign unused_lookup = ^{lookup_req.wdb, lookup_req.tag, lookup_req.policy, lookup_req.colour};
+
+  assign o_scrub_ok = 1'b1;
+
+  // T1 TO T2
+  // This cycle's T2 write and fill are ordered after T2's own view but before the
+  // request behind it, so they are merged in on the way into the T2 registers.
+  assign t2_allocated = t2_write.valid && t2_write.mask.line_valid && t2_write.set == t1_set;
+
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      tag_entry_t entry;
+      if (advance) begin
+        entry         = t1_entries[w];
+        t2_hit_nxt[w] = t1_match[w];
+        if (t2_write.valid && t2_write.way == WAY_W'(w) && t2_write.set == t1_set) begin
+          entry = apply_write(entry, t2_write.data, t2_write.mask);
+        end
+        if (t2_allocated && t2_write.way == WAY_W'(w)) begin
+          t2_hit_nxt[w] = t2_r.req.line == t1_r.req.line;
+        end
+        if (fill_write.valid && fill_write.way == WAY_W'(w) && fill_write.set == t1_set) begin
+          entry = apply_write(entry, fill_write.data, fill_write.mask);
+        end
+      end else begin
+        entry         = t2_entries_r[w];
+        t2_hit_nxt[w] = t2_hit_r[w];
+        if (fill_write.valid && fill_write.way == WAY_W'(w) && fill_write.set == line_set(
+                t2_r.req.line
+            )) begin
+          entry = apply_write(entry, fill_write.data, fill_write.mask);
+        end
+      end
+      t2_entries_nxt[w] = entry;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      t1_valid_r   <= 1'b0;
+      t2_valid_r   <= 1'b0;
+      t2_fresh_r   <= 1'b1;
+      hold_count_r <= '0;
+    end else if (advance) begin
+      t1_valid_r   <= s0_valid;
+      t2_valid_r   <= t1_valid_r;
+      t2_fresh_r   <= 1'b1;
+      hold_count_r <= '0;
+    end else begin
+      t2_fresh_r   <= !late_hold;
+      hold_count_r <= hold_count_r == 4'(HOLD_CYCLES) ? hold_count_r : hold_count_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      t1_replay_r <= s0_replay;
+      t1_r        <= s0;
+      t2_replay_r <= t1_replay_r;
+      t2_r        <= t1_r;
+      t2_plru_r   <= t1_plru;
+    end
+    t2_entries_r <= t2_entries_nxt;
+    t2_hit_r     <= t2_hit_nxt;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_not_ready_in_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !walk_done |-> !o_req_ready && !o_replay_ready)
+  else $error("bzm_req: request port ready during the tag clear walk");
+  a_dcmd_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dcmd_valid |-> i_dcmd_room != '0)
+  else $error("bzm_req: data command issued without room");
+  a_rq_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rq_update.valid && o_rq_update.requeue && !o_rq_update.replay |-> i_rq_free != '0)
+  else $error("bzm_req: request queued without room in the replay queue");
+  a_hold_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    late_hold |-> hold_count_r < 4'(HOLD_CYCLES))
+  else $error("bzm_req: T2 held past %0d cycles", HOLD_CYCLES);
+  a_decide_only_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_mshr_alloc_valid || o_mshr_merge_valid || o_dcmd_valid || o_t2_fence_valid || o_rq_update.valid)
+    |-> decide && !late_hold)
+  else $error("bzm_req: T2 command without a current lookup");
+  a_lookup_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      o_lookup.valid
+  ) && (!o_lookup.valid || !$isunknown(
+      o_lookup.line
+  )))
+  else $error("bzm_req: unknown lookup");
+  a_alloc_entry_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mshr_alloc_valid |-> !$isunknown(
+      o_mshr_alloc
+  ))
+  else $error("bzm_req: unknown allocation record");
+  a_ready_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {
+        o_req_ready,
+        o_replay_ready,
+        o_dcmd_valid,
+        o_mshr_alloc_valid,
+        o_mshr_merge_valid,
+        o_rq_update.valid,
+        o_t2_fence_valid,
+        o_wb_alloc_valid,
+        o_wr_done_valid
+      }
+  ))
+  else $error("bzm_req: unknown control output");
+`endif
+
+endmodule

@@ -1,0 +1,236 @@
+// Request acceptance, region lookup, write data buffer slots and S0 arbitration.
+module bzm_req_front
+  import bzm_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // REQUEST PORT
+    input  logic                  i_req_valid,
+    output logic                  o_req_ready,
+    input  logic [           2:0] i_req_op,
+    input  logic [           1:0] i_req_scope,
+    input  logic [    ADDR_W-1:0] i_req_addr,
+    input  logic [    MASK_W-1:0] i_req_mask,
+    input  logic [CHUNK_BITS-1:0] i_req_data,
+    input  logic [  REQ_ID_W-1:0] i_req_id,
+    input  logic [ TXN_TAG_W-1:0] i_req_tag,
+
+    // REGISTERS AND RELEASE COLOURS
+    input region_t [   REGIONS-1:0] i_regions,
+    input policy_e                  i_default_policy,
+    input logic    [REQUESTERS-1:0] i_colours,
+
+    // REPLAY QUEUE
+    input  logic    i_replay_valid,
+    input  replay_t i_replay,
+    output logic    o_replay_ready,
+
+    // WRITE DATA BUFFER
+    output logic                      o_wdb_wr_valid,
+    output wdb_write_t                o_wdb_wr,
+    input  logic                      i_wdb_free_valid,
+    input  logic       [   WDB_W-1:0] i_wdb_free_idx,
+    output logic                      o_wr_accept_valid,
+    output logic       [REQ_ID_W-1:0] o_wr_accept_id,
+
+    // PIPELINE
+    input  logic    i_open,          // S0 may take a request
+    input  logic    i_port_room,     // replay queue room for one more upstream request
+    input  logic    i_advance,       // S0 moves to T1 at the end of this cycle
+    output logic    o_s0_valid,
+    output logic    o_s0_replay,
+    output replay_t o_s0,
+    output logic    o_fence_waiting
+);
+
+  // SKID
+  // A request taken in a cycle where T2 decides to hold waits here, and S0 takes
+  // nothing else until it has moved on. This keeps the late hold off both ready outputs.
+  logic                                skid_valid_r;
+  logic                                skid_replay_r;
+  replay_t                             skid_r;
+
+  // UPSTREAM DECODE
+  logic    [ADDR_W-REGION_GRAIN_W-1:0] page;
+  logic    [              REGIONS-1:0] region_hit;
+  policy_e                             policy;
+  logic                                port_fence;
+  logic                                port_write;
+  logic                                port_bad;
+  replay_t                             port_entry;
+
+  // WRITE DATA BUFFER SLOTS
+  logic    [          WDB_ENTRIES-1:0] wdb_free_r;  // one bit per free slot
+  logic    [          WDB_ENTRIES-1:0] wdb_free_nxt;
+  logic    [                WDB_W-1:0] wdb_slot;
+  logic                                wdb_any;
+
+  // HANDSHAKES
+  logic                                open;
+  logic                                port_ok;
+  logic                                port_take;
+  logic                                replay_take;
+
+  assign page = i_req_addr[ADDR_W-1:REGION_GRAIN_W];
+
+  always_comb begin
+    for (int unsigned r = 0; r < REGIONS; r++) begin
+      region_hit[r] = i_regions[r].enable && page >= i_regions[r].base && page <= i_regions[r].limit;
+    end
+    policy = i_default_policy;
+    for (int r = REGIONS - 1; r >= 0; r--) begin
+      if (region_hit[r]) begin
+        policy = i_regions[r].policy;
+      end
+    end
+  end
+
+  assign port_fence = i_req_op == OP_ACQUIRE || i_req_op == OP_RELEASE;
+  assign port_bad = i_req_op > OP_RELEASE || i_req_scope == 2'd3 ||
+                    ((i_req_op == OP_READ || i_req_op == OP_WRITE) && i_req_mask == '0);
+  assign port_write = i_req_op == OP_WRITE && !port_bad;
+
+  always_comb begin
+    wdb_slot = '0;
+    for (int s = WDB_ENTRIES - 1; s >= 0; s--) begin
+      if (wdb_free_r[s]) begin
+        wdb_slot = WDB_W'(s);
+      end
+    end
+  end
+
+  assign wdb_any = |wdb_free_r;
+
+  always_comb begin
+    port_entry            = '0;
+    port_entry.req.op     = i_req_op;
+    port_entry.req.scope  = scope_e'(i_req_scope);
+    port_entry.req.line   = i_req_addr[ADDR_W-1:OFFSET_W];
+    port_entry.req.half   = i_req_addr[OFFSET_W-1];
+    port_entry.req.mask   = i_req_mask;
+    port_entry.req.wdb    = port_write ? wdb_slot : '0;
+    port_entry.req.id     = i_req_id;
+    port_entry.req.tag    = i_req_tag;
+    port_entry.req.policy = policy;
+    port_entry.req.colour = i_colours[i_req_id];
+    port_entry.req.bad    = port_bad;
+  end
+
+  // ARBITRATION
+  // A fence at the head of the port goes first, then a replay, then the port.
+  assign open           = i_open && !skid_valid_r;
+  assign port_ok        = open && i_port_room && (!port_write || wdb_any);
+  assign o_req_ready    = port_ok && (port_fence || !i_replay_valid);
+  assign o_replay_ready = open && !(i_req_valid && port_fence && port_ok);
+  assign port_take      = i_req_valid && o_req_ready;
+  assign replay_take    = i_replay_valid && o_replay_ready;
+
+  always_comb begin
+    o_s0_valid  = 1'b0;
+    o_s0_replay = 1'b0;
+    o_s0        = port_entry;
+    if (skid_valid_r) begin
+      o_s0_valid  = 1'b1;
+      o_s0_replay = skid_replay_r;
+      o_s0        = skid_r;
+    end else if (replay_take) begin
+      o_s0_valid  = 1'b1;
+      o_s0_replay = 1'b1;
+      o_s0        = i_replay;
+    end else if (port_take) begin
+      o_s0_valid = 1'b1;
+    end
+  end
+
+  assign o_fence_waiting = (i_req_valid && port_fence) ||
+                           (skid_valid_r && (skid_r.req.op == OP_ACQUIRE || skid_r.req.op == OP_RELEASE));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skid_valid_r <= 1'b0;
+    end else if (i_advance) begin
+      skid_valid_r <= 1'b0;
+    end else if (o_s0_valid) begin
+      skid_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_advance && o_s0_valid && !skid_valid_r) begin
+      skid_replay_r <= o_s0_replay;
+      skid_r        <= o_s0;
+    end
+  end
+
+  // WRITE DATA
+  assign o_wdb_wr_valid    = port_take && port_write;
+  assign o_wdb_wr.idx      = wdb_slot;
+  assign o_wdb_wr.data     = i_req_data;
+  assign o_wdb_wr.mask     = i_req_mask;
+  assign o_wr_accept_valid = port_take && port_write;
+  assign o_wr_accept_id    = i_req_id;
+
+  always_comb begin
+    wdb_free_nxt = wdb_free_r;
+    if (o_wdb_wr_valid) begin
+      wdb_free_nxt[wdb_slot] = 1'b0;
+    end
+    if (i_wdb_free_valid) begin
+      wdb_free_nxt[i_wdb_free_idx] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wdb_free_r <= '1;
+    end else begin
+      wdb_free_r <= wdb_free_nxt;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_req_valid && !o_req_ready |=> i_req_valid && $stable(
+      i_req_op
+  ) && $stable(
+      i_req_scope
+  ) && $stable(
+      i_req_addr
+  ) && $stable(
+      i_req_mask
+  ) && $stable(
+      i_req_data
+  ) && $stable(
+      i_req_id
+  ) && $stable(
+      i_req_tag
+  ))
+  else $error("bzm_req_front: request withdrawn or changed before it was accepted");
+  a_replay_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_replay_valid && !o_replay_ready |=> i_replay_valid)
+  else $error("bzm_req_front: replay withdrawn before it was accepted");
+  a_wdb_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wdb_wr_valid |-> wdb_free_r[wdb_slot])
+  else $error("bzm_req_front: write data buffer slot %0d allocated twice", wdb_slot);
+  a_wdb_free_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wdb_free_valid |-> !wdb_free_r[i_wdb_free_idx])
+  else $error("bzm_req_front: write data buffer slot %0d freed while free", i_wdb_free_idx);
+  a_wdb_free_other :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wdb_free_valid && o_wdb_wr_valid |-> i_wdb_free_idx != wdb_slot)
+  else $error("bzm_req_front: write data buffer slot freed and allocated together");
+  a_skid_blocks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    skid_valid_r |-> !port_take && !replay_take)
+  else $error("bzm_req_front: new request taken while the skid is full");
+  a_one_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(port_take && replay_take))
+  else $error("bzm_req_front: port and replay taken in one cycle");
+`endif
+
+endmodule
