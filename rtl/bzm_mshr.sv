@@ -1,0 +1,640 @@
+// MSHR file: entries, address CAM, target lists and the completion walk.
+module bzm_mshr
+  import bzm_pkg::*;
+(
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  lookup_t                         i_lookup,
+    output mshr_lookup_t                    o_t2,
+    output logic         [ ENTRY_CNT_W-1:0] o_free_count,
+    output logic         [     ENTRY_W-1:0] o_free_entry,
+    output logic         [TARGET_CNT_W-1:0] o_target_free_count,
+    input  logic                            i_alloc_valid,
+    input  mshr_alloc_t                     i_alloc,
+    input  logic                            i_merge_valid,
+    input  mshr_merge_t                     i_merge,
+    input  fence_mark_t                     i_close,
+    input  fence_mark_t                     i_mark,
+    output logic                            o_ar_valid,
+    output ar_req_t                         o_ar,
+    input  logic                            i_ar_ready,
+    input  logic                            i_fill_valid,
+    input  fill_beat_t                      i_fill,
+    input  logic                            i_fill_ready,
+    output fill_info_t                      o_fill_info,
+    output logic                            o_tag_fill_valid,
+    output tag_fill_t                       o_tag_fill,
+    output logic                            o_fill_done_valid,
+    output fill_done_t                      o_fill_done,
+    output logic                            o_walk_valid,
+    output walk_t                           o_walk,
+    input  logic                            i_walk_ready,
+    output logic                            o_freed_valid,
+    output logic         [     ENTRY_W-1:0] o_freed
+);
+
+  localparam int unsigned HALVES = 2;
+  localparam int unsigned TARGET_BITS = $bits(target_t);
+  localparam int unsigned SLOT_W = TARGET_BITS + TARGET_W;  // a target and its next pointer
+
+  typedef struct packed {
+    target_t             target;
+    logic [TARGET_W-1:0] next;
+  } slot_t;
+
+  // PRIORITY HELPERS
+  function automatic logic [ENTRIES-1:0] lowest_one(input logic [ENTRIES-1:0] vec);
+    logic [ENTRIES-1:0] below;
+    below = vec << 1;
+    for (int step = 1; step < ENTRIES; step = step * 2) begin
+      below = below | (below << step);
+    end
+    return vec & ~below;
+  endfunction
+
+  function automatic logic [ENTRY_W-1:0] onehot_index(input logic [ENTRIES-1:0] onehot);
+    logic [ENTRY_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      index = index | (onehot[i] ? ENTRY_W'(i) : '0);
+    end
+    return index;
+  endfunction
+
+  function automatic logic [SECTORS-1:0] half_sectors(input logic [HALVES-1:0] halves);
+    return {{2{halves[1]}}, {2{halves[0]}}};
+  endfunction
+
+  // ENTRY STATE
+  logic [ENTRIES-1:0] valid_r;
+  logic [LINE_W-1:0] line_r[ENTRIES];
+  logic [ENTRIES-1:0] allocating_r;
+  logic [WAY_W-1:0] way_r[ENTRIES];
+  scope_e scope_r[ENTRIES];
+  logic [EPOCH_W-1:0] epoch_r[ENTRIES];
+  logic [ENTRIES-1:0] closed_r;
+  logic [ENTRIES-1:0] superseded_r;
+  logic [SECTORS-1:0] fetch_r[ENTRIES];
+  logic [SECTORS-1:0] copied_r[ENTRIES];
+  logic [SECTORS-1:0] wt_r[ENTRIES];
+  logic [HALVES-1:0] read_halves_r[ENTRIES];  // halves with a read target
+  logic [ENTRIES-1:0] issued_r;
+  logic [ENTRIES-1:0] filled_r;
+  logic [ENTRIES-1:0] error_r;
+  logic [FENCES-1:0] wait_r[ENTRIES];
+  logic [TARGET_W-1:0] head_r[ENTRIES];
+  logic [TARGET_W-1:0] tail_r[ENTRIES];
+  target_t tail_target_r[ENTRIES];  // the tail's record is written on the next append
+  logic [ENTRY_CNT_W-1:0] free_count_r;
+
+  // CAM STAGE 1 RESULTS
+  logic [ENTRIES-1:0] line_match_r;
+  logic [ENTRIES-1:0] set_match_r;
+  logic [ENTRIES-1:0] scope_ok_r;
+
+  // FREE ENTRY
+  logic [ENTRIES-1:0] free_onehot;
+
+  assign free_onehot  = lowest_one(~valid_r);
+  assign o_free_entry = onehot_index(free_onehot);
+  assign o_free_count = free_count_r;
+
+  // TARGET SLOTS
+  logic                slot_take;
+  logic [TARGET_W-1:0] slot_new;
+  logic                slot_give;
+  logic [TARGET_W-1:0] slot_given;
+
+  assign slot_take = i_alloc_valid || i_merge_valid;
+
+  bzm_mshr_slots u_slots (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_take      (slot_take),
+      .o_slot      (slot_new),
+      .o_free_count(o_target_free_count),
+      .i_give      (slot_give),
+      .i_give_slot (slot_given)
+  );
+
+  // EVENTS PER ENTRY
+  logic [ENTRIES-1:0] line_now;
+  logic [ENTRIES-1:0] alloc_hit;
+  logic [ENTRIES-1:0] merge_hit;
+  logic [ENTRIES-1:0] close_hit;
+  logic [ENTRIES-1:0] supersede_hit;
+  logic [ENTRIES-1:0] mark_hit;
+  logic [ENTRIES-1:0] issue_hit;
+  logic [ENTRIES-1:0] beat_hit;
+  logic [ENTRIES-1:0] last_hit;
+  logic [ENTRIES-1:0] free_hit;
+  logic               ar_fire;
+  logic [ENTRY_W-1:0] ar_entry;
+  logic               beat_fire;
+  logic               last_fire;
+  logic               walk_fire;
+  logic               walk_last;
+  logic [ENTRY_W-1:0] walk_entry_r;
+  logic [ FENCES-1:0] mark_bit;
+
+  assign line_now  = line_match_r & valid_r;
+  assign ar_fire   = o_ar_valid && i_ar_ready;
+  assign beat_fire = i_fill_valid && i_fill_ready;
+  assign last_fire = beat_fire && i_fill.last;
+  assign mark_bit  = FENCES'(1) << i_mark.slot;
+
+  // The allocation's line is the T2 request's line, so the registered match serves for
+  // closing and superseding.
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      alloc_hit[i] = i_alloc_valid && free_onehot[i];
+      merge_hit[i] = i_merge_valid && i_merge.entry == ENTRY_W'(i);
+      close_hit[i]     = (i_close.valid && valid_r[i]
+                          && (i_close.all || scope_r[i] >= i_close.scope))
+                       || (i_alloc_valid && line_now[i] && scope_r[i] == i_alloc.scope);
+      supersede_hit[i] = i_alloc_valid && i_alloc.supersede && line_now[i]
+                       && allocating_r[i] && !filled_r[i];
+      mark_hit[i]      = i_mark.valid && valid_r[i] && !filled_r[i]
+                       && (i_mark.all || scope_r[i] >= i_mark.scope);
+      issue_hit[i] = ar_fire && ar_entry == ENTRY_W'(i);
+      beat_hit[i] = beat_fire && i_fill.entry == ENTRY_W'(i);
+      last_hit[i] = last_fire && i_fill.entry == ENTRY_W'(i);
+      free_hit[i] = walk_fire && walk_last && walk_entry_r == ENTRY_W'(i);
+    end
+  end
+
+  // ENTRY UPDATE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r      <= '0;
+      allocating_r <= '0;
+      closed_r     <= '0;
+      superseded_r <= '0;
+      issued_r     <= '0;
+      filled_r     <= '0;
+      error_r      <= '0;
+      free_count_r <= ENTRY_CNT_W'(ENTRIES);
+      for (int i = 0; i < ENTRIES; i++) begin
+        line_r[i]        <= '0;
+        way_r[i]         <= '0;
+        scope_r[i]       <= SCOPE_DIE;
+        epoch_r[i]       <= '0;
+        fetch_r[i]       <= '0;
+        copied_r[i]      <= '0;
+        wt_r[i]          <= '0;
+        read_halves_r[i] <= '0;
+        wait_r[i]        <= '0;
+        head_r[i]        <= '0;
+        tail_r[i]        <= '0;
+        tail_target_r[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (alloc_hit[i]) begin
+          valid_r[i]       <= 1'b1;
+          line_r[i]        <= i_alloc.line;
+          allocating_r[i]  <= i_alloc.allocating;
+          way_r[i]         <= i_alloc.way;
+          scope_r[i]       <= i_alloc.scope;
+          epoch_r[i]       <= i_alloc.epoch;
+          closed_r[i]      <= i_alloc.closed;
+          superseded_r[i]  <= 1'b0;
+          fetch_r[i]       <= i_alloc.fetch;
+          copied_r[i]      <= i_alloc.copied;
+          wt_r[i]          <= i_alloc.wt_sectors;
+          read_halves_r[i] <= i_alloc.target.is_write ? '0 : HALVES'(1) << i_alloc.target.half;
+          issued_r[i]      <= 1'b0;
+          filled_r[i]      <= 1'b0;
+          error_r[i]       <= 1'b0;
+          wait_r[i]        <= '0;
+          head_r[i]        <= slot_new;
+          tail_r[i]        <= slot_new;
+          tail_target_r[i] <= i_alloc.target;
+        end else begin
+          if (free_hit[i]) begin
+            valid_r[i] <= 1'b0;
+          end
+          if (close_hit[i]) begin
+            closed_r[i] <= 1'b1;
+          end
+          if (supersede_hit[i]) begin
+            superseded_r[i] <= 1'b1;
+          end
+          if (merge_hit[i]) begin
+            fetch_r[i]       <= fetch_r[i] | i_merge.add_fetch;
+            wt_r[i]          <= wt_r[i] | i_merge.wt_sectors;
+            tail_r[i]        <= slot_new;
+            tail_target_r[i] <= i_merge.target;
+            if (!i_merge.target.is_write) begin
+              read_halves_r[i] <= read_halves_r[i] | (HALVES'(1) << i_merge.target.half);
+            end
+          end
+          if (issue_hit[i]) begin
+            issued_r[i] <= 1'b1;
+          end
+          if (beat_hit[i] && i_fill.error) begin
+            error_r[i] <= 1'b1;
+          end
+          if (last_hit[i]) begin
+            filled_r[i] <= 1'b1;
+          end
+          if (mark_hit[i]) begin
+            wait_r[i] <= wait_r[i] | mark_bit;
+          end
+        end
+      end
+      if (i_alloc_valid && !(walk_fire && walk_last)) begin
+        free_count_r <= free_count_r - 1'b1;
+      end else if (walk_fire && walk_last && !i_alloc_valid) begin
+        free_count_r <= free_count_r + 1'b1;
+      end
+    end
+  end
+
+  // CAM STAGE 1
+  // Compare the next T2 occupant with every entry, taking this cycle's allocation into
+  // account, so T2 sees an entry created by the request ahead of it.
+  logic alloc_line_match;
+  logic alloc_set_match;
+  logic alloc_scope_ok;
+
+  assign alloc_line_match = i_alloc.line == i_lookup.line;
+  assign alloc_set_match  = line_set(i_alloc.line) == line_set(i_lookup.line);
+  assign alloc_scope_ok   = i_alloc.scope >= i_lookup.scope;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_match_r <= '0;
+      set_match_r  <= '0;
+      scope_ok_r   <= '0;
+    end else begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (alloc_hit[i]) begin
+          line_match_r[i] <= i_lookup.valid && alloc_line_match;
+          set_match_r[i]  <= i_lookup.valid && alloc_set_match;
+          scope_ok_r[i]   <= alloc_scope_ok;
+        end else begin
+          line_match_r[i] <= i_lookup.valid && line_r[i] == i_lookup.line;
+          set_match_r[i]  <= i_lookup.valid && line_set(line_r[i]) == line_set(i_lookup.line);
+          scope_ok_r[i]   <= scope_r[i] >= i_lookup.scope;
+        end
+      end
+    end
+  end
+
+  // CAM STAGE 2
+  logic [ENTRIES-1:0] open_now;
+  logic [ENTRIES-1:0] merge_pick;
+  logic [ENTRIES-1:0] alloc_pick;
+  logic [ENTRIES-1:0] line_pick;
+  logic [ENTRIES-1:0] way_owner;
+  logic [ENTRIES-1:0] way_pick;
+  logic [ENTRIES-1:0] pinning;
+  logic [ENTRIES-1:0] pin_pick;
+
+  assign open_now   = valid_r & ~closed_r & ~filled_r;
+  assign merge_pick = lowest_one(line_now & scope_ok_r & open_now);
+  assign alloc_pick = lowest_one(line_now & allocating_r & ~superseded_r & open_now);
+  assign line_pick  = lowest_one(line_now);
+  assign way_owner  = line_now & allocating_r;
+  assign way_pick   = lowest_one(way_owner);
+  assign pinning    = set_match_r & valid_r & allocating_r;
+  assign pin_pick   = lowest_one(pinning);
+
+  always_comb begin
+    o_t2                   = '0;
+    o_t2.merge_valid       = merge_pick != '0;
+    o_t2.merge_entry       = onehot_index(merge_pick);
+    o_t2.alloc_entry_valid = alloc_pick != '0;
+    o_t2.alloc_entry       = onehot_index(alloc_pick);
+    o_t2.line_pending      = line_pick != '0;
+    o_t2.line_entry        = onehot_index(line_pick);
+    o_t2.alloc_pending     = way_pick != '0;
+    o_t2.pin_entry         = onehot_index(pin_pick);
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (merge_pick[i]) begin
+        o_t2.merge_allocating = allocating_r[i];
+        o_t2.merge_issued     = issued_r[i];
+        o_t2.merge_sectors    = allocating_r[i] ? fetch_r[i] : fetch_r[i] | copied_r[i];
+      end
+      if (way_pick[i]) begin
+        o_t2.alloc_way = way_r[i];
+      end
+      if (line_now[i] && !filled_r[i]) begin
+        o_t2.fill_sectors = o_t2.fill_sectors | fetch_r[i];
+      end
+      if (line_now[i] && allocating_r[i] && !superseded_r[i]) begin
+        o_t2.read_sectors = o_t2.read_sectors | half_sectors(read_halves_r[i]);
+      end
+      if (line_now[i]) begin
+        o_t2.wt_sectors = o_t2.wt_sectors | wt_r[i];
+      end
+      if (pinning[i]) begin
+        o_t2.pinned_ways = o_t2.pinned_ways | (WAYS'(1) << way_r[i]);
+      end
+    end
+  end
+
+  // READ ISSUE
+  logic               ar_queue_valid;
+  logic [SECTORS-1:0] ar_add_fetch;
+
+  bzm_mshr_fifo #(
+      .DEPTH(ENTRIES),
+      .WIDTH(ENTRY_W)
+  ) u_ar_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_alloc_valid),
+      .i_data (o_free_entry),
+      .i_pop  (ar_fire),
+      .o_valid(ar_queue_valid),
+      .o_data (ar_entry)
+  );
+
+  // Sectors added by a merge in this cycle ride on the read being presented.
+  assign ar_add_fetch = (i_merge_valid && i_merge.entry == ar_entry) ? i_merge.add_fetch : '0;
+  assign o_ar_valid   = ar_queue_valid;
+  assign o_ar.line    = line_r[ar_entry];
+  assign o_ar.fetch   = fetch_r[ar_entry] | ar_add_fetch;
+  assign o_ar.scope   = scope_r[ar_entry];
+  assign o_ar.entry   = ar_entry;
+
+  // FILL
+  logic [ENTRY_W-1:0] fill_entry;
+  logic               fill_superseded;
+  logic               fill_error;
+
+  assign fill_entry = i_fill.entry;
+
+  always_comb begin
+    o_fill_info            = '0;
+    o_fill_info.set        = line_set(line_r[fill_entry]);
+    o_fill_info.way        = way_r[fill_entry];
+    o_fill_info.allocating = allocating_r[fill_entry];
+    o_fill_info.in_fetch   = fetch_r[fill_entry][i_fill.sector];
+    o_fill_info.superseded = superseded_r[fill_entry];
+  end
+
+  // A supersede in the same cycle counts ahead of the last beat, so no tag update is made.
+  assign fill_superseded = superseded_r[fill_entry] || supersede_hit[fill_entry];
+  assign fill_error      = error_r[fill_entry] || i_fill.error;
+
+  always_comb begin
+    o_tag_fill_valid  = last_fire && allocating_r[fill_entry] && !fill_superseded;
+    o_tag_fill        = '0;
+    o_tag_fill.set    = line_set(line_r[fill_entry]);
+    o_tag_fill.way    = way_r[fill_entry];
+    o_tag_fill.valid  = fetch_r[fill_entry];
+    o_tag_fill.dirty  = wt_r[fill_entry];
+    o_tag_fill.poison = fill_error ? fetch_r[fill_entry] : '0;
+    o_tag_fill.scope  = scope_r[fill_entry];
+    o_tag_fill.epoch  = epoch_r[fill_entry];
+  end
+
+  always_comb begin
+    o_fill_done_valid     = last_fire;
+    o_fill_done           = '0;
+    o_fill_done.entry     = fill_entry;
+    o_fill_done.scope     = scope_r[fill_entry];
+    o_fill_done.wait_mask = wait_r[fill_entry] | (mark_hit[fill_entry] ? mark_bit : '0);
+    o_fill_done.error     = fill_error;
+  end
+
+  // TARGET TABLE
+  // Appending writes the old tail's record, now complete with its next pointer.
+  logic                 table_re;
+  logic  [TARGET_W-1:0] table_raddr;
+  logic  [  SLOT_W-1:0] table_rdata;
+  logic                 table_we;
+  logic  [TARGET_W-1:0] table_waddr;
+  slot_t                table_wslot;
+  slot_t                table_rslot;
+
+  assign table_we           = i_merge_valid;
+  assign table_waddr        = tail_r[i_merge.entry];
+  assign table_wslot.target = tail_target_r[i_merge.entry];
+  assign table_wslot.next   = slot_new;
+  assign table_rslot        = slot_t'(table_rdata);
+
+  bzm_ram_1r1w #(
+      .DEPTH(TARGETS),
+      .WIDTH(SLOT_W)
+  ) u_table (
+      .i_clk  (i_clk),
+      .i_re   (table_re),
+      .i_raddr(table_raddr),
+      .o_rdata(table_rdata),
+      .i_we   (table_we),
+      .i_waddr(table_waddr),
+      .i_wdata(table_wslot),
+      .i_wmask({SLOT_W{1'b1}})
+  );
+
+  // WALK
+  // The table is read one cycle ahead of o_walk, from the head of a new entry or the
+  // next pointer of the slot being answered, so one target leaves per cycle.
+  logic                walk_queue_valid;
+  logic [ ENTRY_W-1:0] walk_queue_entry;
+  logic                walk_queue_pop;
+  logic                walk_valid_r;
+  logic [TARGET_W-1:0] walk_slot_r;
+  logic                walk_advance;
+  logic                walk_continue;
+
+  bzm_mshr_fifo #(
+      .DEPTH(ENTRIES),
+      .WIDTH(ENTRY_W)
+  ) u_walk_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (last_fire),
+      .i_data (fill_entry),
+      .i_pop  (walk_queue_pop),
+      .o_valid(walk_queue_valid),
+      .o_data (walk_queue_entry)
+  );
+
+  assign walk_last      = walk_slot_r == tail_r[walk_entry_r];
+  assign walk_fire      = walk_valid_r && i_walk_ready;
+  assign walk_advance   = !walk_valid_r || i_walk_ready;
+  assign walk_continue  = walk_valid_r && !walk_last;
+  assign walk_queue_pop = walk_advance && !walk_continue && walk_queue_valid;
+  assign table_re       = walk_advance && (walk_continue || walk_queue_valid);
+  assign table_raddr    = walk_continue ? table_rslot.next : head_r[walk_queue_entry];
+  assign slot_give      = walk_fire;
+  assign slot_given     = walk_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_valid_r <= 1'b0;
+      walk_entry_r <= '0;
+      walk_slot_r  <= '0;
+    end else if (walk_advance) begin
+      walk_valid_r <= table_re;
+      if (walk_queue_pop) begin
+        walk_entry_r <= walk_queue_entry;
+      end
+      if (table_re) begin
+        walk_slot_r <= table_raddr;
+      end
+    end
+  end
+
+  always_comb begin
+    o_walk            = '0;
+    o_walk.target     = walk_last ? tail_target_r[walk_entry_r] : table_rslot.target;
+    o_walk.entry      = walk_entry_r;
+    o_walk.from_array = allocating_r[walk_entry_r] && !superseded_r[walk_entry_r];
+    o_walk.set        = line_set(line_r[walk_entry_r]);
+    o_walk.way        = way_r[walk_entry_r];
+    o_walk.error      = error_r[walk_entry_r];
+    o_walk.last       = walk_last;
+  end
+
+  assign o_walk_valid  = walk_valid_r;
+  assign o_freed_valid = walk_fire && walk_last;
+  assign o_freed       = walk_entry_r;
+
+  // UNUSED FIELDS
+  logic unused_inputs;
+  assign unused_inputs = ^{i_alloc.group, i_fill.data, i_lookup.sectors, i_lookup.group,
+                           i_lookup.is_write, i_lookup.is_read, i_close.slot};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Shadow state for the checks only.
+  logic                    t2_valid_r;
+  logic [      LINE_W-1:0] t2_line_r;
+  logic [     TARGETS-1:0] slot_busy_r;
+  logic [TARGET_CNT_W-1:0] target_count_r[ENTRIES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      t2_valid_r  <= 1'b0;
+      t2_line_r   <= '0;
+      slot_busy_r <= '0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        target_count_r[i] <= '0;
+      end
+    end else begin
+      t2_valid_r <= i_lookup.valid;
+      t2_line_r  <= i_lookup.line;
+      if (slot_give) begin
+        slot_busy_r[slot_given] <= 1'b0;
+      end
+      if (slot_take) begin
+        slot_busy_r[slot_new] <= 1'b1;
+      end
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (alloc_hit[i]) begin
+          target_count_r[i] <= TARGET_CNT_W'(1);
+        end else if (merge_hit[i] && !(walk_fire && walk_entry_r == ENTRY_W'(i))) begin
+          target_count_r[i] <= target_count_r[i] + 1'b1;
+        end else if (walk_fire && walk_entry_r == ENTRY_W'(i) && !merge_hit[i]) begin
+          target_count_r[i] <= target_count_r[i] - 1'b1;
+        end
+      end
+    end
+  end
+
+  function automatic int unsigned open_count(input scope_e scope);
+    int unsigned count;
+    count = 0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      count = count + 32'(line_now[i] && open_now[i] && scope_r[i] == scope);
+    end
+    return count;
+  endfunction
+
+  a_alloc_has_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> free_count_r != '0)
+  else $error("bzm_mshr: allocation with no free entry");
+  a_free_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(free_count_r) == ENTRIES - $countones(
+      valid_r
+  ))
+  else $error("bzm_mshr: free entry count %0d does not match the valid bits", free_count_r);
+  a_take_has_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_take |-> o_target_free_count != '0)
+  else $error("bzm_mshr: target added with no free slot");
+  a_alloc_or_merge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_alloc_valid && i_merge_valid))
+  else $error("bzm_mshr: allocation and merge in one cycle");
+  a_alloc_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_valid |-> t2_valid_r && i_alloc.line == t2_line_r)
+  else $error("bzm_mshr: allocation line differs from the looked-up T2 line");
+  a_merge_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_merge_valid |-> open_now[i_merge.entry])
+  else $error("bzm_mshr: merge into entry %0d, which is free, filled or closed", i_merge.entry);
+  a_add_fetch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_merge_valid && i_merge.add_fetch != '0
+    |-> !issued_r[i_merge.entry] && !allocating_r[i_merge.entry])
+  else $error("bzm_mshr: sectors added to entry %0d after issue", i_merge.entry);
+  a_slot_take_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_take |-> !slot_busy_r[slot_new])
+  else $error("bzm_mshr: slot %0d handed out twice", slot_new);
+  a_slot_no_double_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_give |-> slot_busy_r[slot_given])
+  else $error("bzm_mshr: slot %0d freed while free", slot_given);
+  a_walk_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_walk_valid |-> target_count_r[walk_entry_r] != '0)
+  else $error("bzm_mshr: walk of entry %0d beyond its targets", walk_entry_r);
+  a_walk_last_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_walk_valid && walk_last |-> target_count_r[walk_entry_r] == TARGET_CNT_W'(1))
+  else $error("bzm_mshr: entry %0d reaches its tail with targets left", walk_entry_r);
+  a_walk_filled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_walk_valid |-> valid_r[walk_entry_r] && filled_r[walk_entry_r])
+  else $error("bzm_mshr: walk of entry %0d before its fill", walk_entry_r);
+  a_walk_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_walk_valid && !i_walk_ready |=> o_walk_valid && $stable(
+      o_walk
+  ))
+  else $error("bzm_mshr: walk output changed while stalled");
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ar_valid && !i_ar_ready
+    |=> o_ar_valid && o_ar.entry == $past(
+      o_ar.entry
+  ) && o_ar.line == $past(
+      o_ar.line
+  ) && o_ar.scope == $past(
+      o_ar.scope
+  ) && (o_ar.fetch & $past(
+      o_ar.fetch
+  )) == $past(
+      o_ar.fetch
+  ))
+  else $error("bzm_mshr: read request changed while stalled");
+  a_ar_unissued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ar_valid |-> valid_r[ar_entry] && !issued_r[ar_entry])
+  else $error("bzm_mshr: read presented for entry %0d, free or issued", ar_entry);
+  a_fill_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_fire |-> valid_r[fill_entry] && issued_r[fill_entry] && !filled_r[fill_entry])
+  else $error("bzm_mshr: fill beat for entry %0d, free, unissued or filled", fill_entry);
+  a_table_no_collision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    table_re && table_we |-> table_raddr != table_waddr)
+  else $error("bzm_mshr: target table read and write of slot %0d in one cycle", table_raddr);
+  a_one_open_die :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_count(SCOPE_DIE) <= 1)
+  else $error("bzm_mshr: two merge-open die entries on one line");
+  a_one_open_device :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_count(SCOPE_DEVICE) <= 1)
+  else $error("bzm_mshr: two merge-open device entries on one line");
+  a_one_open_system :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_count(SCOPE_SYSTEM) <= 1)
+  else $error("bzm_mshr: two merge-open system entries on one line");
+`endif
+
+endmodule
