@@ -1,0 +1,509 @@
+// Fence engine: release colours, acquire slots and the acquire epoch.
+module bzm_scope
+  import bzm_pkg::*;
+(
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  merge_mode_e                    i_merge_mode,
+    input  logic                           i_wr_accept_valid,
+    input  logic          [  REQ_ID_W-1:0] i_wr_accept_id,
+    output logic          [REQUESTERS-1:0] o_colours,
+    input  logic                           i_wr_done_t2_valid,
+    input  write_done_t                    i_wr_done_t2,
+    input  logic                           i_wr_done_b_valid,
+    input  write_done_t                    i_wr_done_b,
+    input  logic                           i_t2_fence_valid,
+    input  fence_req_t                     i_t2_fence,
+    output fence_result_t                  o_t2_fence_result,
+    input  logic                           i_alloc_valid,
+    input  scope_e                         i_alloc_scope,
+    input  logic                           i_fill_done_valid,
+    // The fill's entry and error are not needed here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  fill_done_t                     i_fill_done,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output fence_mark_t                    o_close,
+    output fence_mark_t                    o_mark,
+    output logic          [   EPOCH_W-1:0] o_epoch,
+    input  logic                           i_scrub_ok,
+    output logic          [REQUESTERS-1:0] o_rel_pending,
+    output logic                           o_slot_free,
+    output logic                           o_rsp_valid,
+    output rsp_head_t                      o_rsp,
+    input  logic                           i_rsp_ready,
+    output logic          [     FENCE_W:0] o_acq_waiting
+);
+
+  localparam int unsigned SCOPES = 3;
+  localparam int unsigned COLOURS = 2;
+  localparam int unsigned ACK_DEPTH = 4;  // acknowledgments given at T2
+  localparam int unsigned ACK_W = 2;
+  localparam int unsigned ACK_CNT_W = 3;
+
+  typedef enum logic [1:0] {
+    SLOT_FREE = 2'd0,
+    SLOT_WAIT = 2'd1,
+    SLOT_DONE = 2'd2   // acknowledgment ready to send
+  } slot_state_e;
+
+  typedef struct packed {
+    slot_state_e            state;
+    logic                   acquire;
+    logic [REQ_ID_W-1:0]    id;
+    logic [TXN_TAG_W-1:0]   tag;
+    logic                   colour;   // release: the colour it waits on
+    logic                   error;
+    logic [ENTRY_CNT_W-1:0] count;    // acquire: unfilled entries it waits on
+  } slot_t;
+
+  // RELEASE COLOURS AND WRITE COUNTS
+  logic [REQUESTERS-1:0] colour_r;
+  logic [REQUESTERS-1:0] colour_nxt;
+  logic [REQUESTERS-1:0] rel_pending_r;
+  logic [REQUESTERS-1:0] rel_pending_nxt;
+  logic [WCOUNT_W-1:0] wcount_r[REQUESTERS][COLOURS];
+  logic [WCOUNT_W-1:0] wcount_nxt[REQUESTERS][COLOURS];
+  logic [COLOURS-1:0] werror_r[REQUESTERS];
+  logic [COLOURS-1:0] wzero[REQUESTERS];
+  logic [COLOURS-1:0] werror_nxt[REQUESTERS];
+
+  // UNFILLED ENTRY COUNTS
+  // pending_r[s] counts the unfilled entries of scope s or wider.
+  logic [ENTRY_CNT_W-1:0] pending_r[SCOPES];
+  logic [ENTRY_CNT_W-1:0] pending_nxt[SCOPES];
+  logic [SCOPES-1:0] alloc_in_scope;
+  logic [SCOPES-1:0] fill_in_scope;
+  logic [EPOCH_W-1:0] epoch_r;
+  logic [EPOCH_W-1:0] epoch_nxt;
+
+  // FENCE SLOTS
+  slot_t slot_r[FENCES];
+  slot_t slot_nxt[FENCES];
+  logic [FENCES-1:0] slot_free;
+  logic [FENCES-1:0] slot_done;
+  logic [FENCES-1:0] acq_wait;
+  logic any_free;
+  logic [FENCE_W-1:0] free_slot;
+
+  // T2 ACKNOWLEDGMENT QUEUE
+  rsp_head_t ack_q_r[ACK_DEPTH];
+  logic [ACK_W-1:0] ack_head_r;
+  logic [ACK_W-1:0] ack_tail_r;
+  logic [ACK_CNT_W-1:0] ack_count_r;
+  logic ack_room;
+  logic ack_push;
+  rsp_head_t ack_push_data;
+  logic ack_pop;
+
+  // RESPONSE SELECT
+  logic lock_r;  // an offer waits for ready and must not change
+  logic lock_queue_r;
+  logic [FENCE_W-1:0] lock_slot_r;
+  logic prefer_slot_r;
+  logic [FENCE_W-1:0] rr_ptr_r;
+  logic slot_any_done;
+  logic [FENCE_W-1:0] rr_slot;
+  logic send_queue;
+  logic [FENCE_W-1:0] send_slot;
+  logic rsp_fire;
+
+  // T2 FENCE
+  logic is_acquire;
+  logic is_release;
+  logic wide_acquire;
+  logic all_entries;
+  logic [ENTRY_CNT_W-1:0] wait_count;
+  logic new_dec;
+  logic rel_colour;
+  logic rel_zero;
+  logic take_slot;
+  logic take_ack;
+  logic accept;
+
+  // FREE SLOT AND DONE SLOTS
+  always_comb begin
+    any_free  = 1'b0;
+    free_slot = '0;
+    for (int s = FENCES - 1; s >= 0; s--) begin
+      slot_free[s] = slot_r[s].state == SLOT_FREE;
+      slot_done[s] = slot_r[s].state == SLOT_DONE;
+      acq_wait[s]  = slot_r[s].state == SLOT_WAIT && slot_r[s].acquire;
+      if (slot_free[s]) begin
+        any_free  = 1'b1;
+        free_slot = FENCE_W'(s);
+      end
+    end
+  end
+
+  always_comb begin
+    o_acq_waiting = '0;
+    for (int s = 0; s < FENCES; s++) begin
+      o_acq_waiting = o_acq_waiting + (FENCE_W + 1)'(acq_wait[s]);
+    end
+  end
+
+  assign ack_room     = ack_count_r < ACK_CNT_W'(ACK_DEPTH);
+  assign o_slot_free  = any_free && ack_room;
+
+  // T2 DECISION
+  assign is_acquire   = i_t2_fence.op == OP_ACQUIRE;
+  assign is_release   = i_t2_fence.op == OP_RELEASE;
+  assign wide_acquire = i_t2_fence.scope != SCOPE_DIE;
+  assign all_entries  = i_merge_mode != MODE_SCOPED;
+  assign rel_colour   = colour_r[i_t2_fence.id];
+  assign rel_zero     = wzero[i_t2_fence.id][rel_colour];
+
+  always_comb begin
+    for (int r = 0; r < REQUESTERS; r++) begin
+      for (int c = 0; c < COLOURS; c++) begin
+        wzero[r][c] = wcount_r[r][c] == '0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (all_entries) begin
+      wait_count = pending_r[SCOPE_DIE];
+    end else begin
+      case (i_t2_fence.scope)
+        SCOPE_DEVICE: wait_count = pending_r[SCOPE_DEVICE];
+        SCOPE_SYSTEM: wait_count = pending_r[SCOPE_SYSTEM];
+        default:      wait_count = pending_r[SCOPE_DIE];
+      endcase
+    end
+  end
+
+  // A fill done in the marking cycle already carries the new slot's bit.
+  assign new_dec = i_fill_done_valid && i_fill_done.wait_mask[free_slot];
+
+  always_comb begin
+    o_t2_fence_result.accept = 1'b0;
+    o_t2_fence_result.wake   = WAKE_FENCE;
+    take_slot                = 1'b0;
+    take_ack                 = 1'b0;
+    if (i_t2_fence_valid && is_acquire) begin
+      if (wide_acquire && !i_scrub_ok) begin
+        o_t2_fence_result.wake = WAKE_SCRUB;
+      end else if (wait_count == '0) begin
+        take_ack = ack_room;
+      end else begin
+        take_slot = any_free;
+      end
+    end else if (i_t2_fence_valid && is_release) begin
+      if (rel_pending_r[i_t2_fence.id]) begin
+        o_t2_fence_result.wake = WAKE_RELEASE;
+      end else if (rel_zero) begin
+        take_ack = ack_room;
+      end else begin
+        take_slot = any_free;
+      end
+    end
+    accept                   = take_slot || take_ack;
+    o_t2_fence_result.accept = accept;
+  end
+
+  always_comb begin
+    o_close.valid = i_t2_fence_valid && is_acquire && accept;
+    o_close.scope = i_t2_fence.scope;
+    o_close.all   = all_entries;
+    o_close.slot  = free_slot;
+    o_mark        = o_close;
+    o_mark.valid  = i_t2_fence_valid && is_acquire && take_slot;
+  end
+
+  assign epoch_nxt = epoch_r + EPOCH_W'(o_close.valid && wide_acquire);
+
+  // T2 ACKNOWLEDGMENT
+  always_comb begin
+    ack_push            = take_ack;
+    ack_push_data.op    = is_acquire ? RSP_ACQUIRE_ACK : RSP_RELEASE_ACK;
+    ack_push_data.id    = i_t2_fence.id;
+    ack_push_data.tag   = i_t2_fence.tag;
+    ack_push_data.error = is_release && werror_r[i_t2_fence.id][rel_colour];
+  end
+
+  // UNFILLED ENTRY COUNTS
+  always_comb begin
+    for (int s = 0; s < SCOPES; s++) begin
+      alloc_in_scope[s] = i_alloc_valid && i_alloc_scope >= scope_e'(s);
+      fill_in_scope[s] = i_fill_done_valid && i_fill_done.scope >= scope_e'(s);
+      pending_nxt[s]    = pending_r[s] + ENTRY_CNT_W'(alloc_in_scope[s])
+                        - ENTRY_CNT_W'(fill_in_scope[s]);
+    end
+  end
+
+  // WRITE COUNTS
+  always_comb begin
+    colour_nxt      = colour_r;
+    rel_pending_nxt = rel_pending_r;
+    werror_nxt      = werror_r;
+    for (int r = 0; r < REQUESTERS; r++) begin
+      for (int c = 0; c < COLOURS; c++) begin
+        wcount_nxt[r][c] = wcount_r[r][c]
+            + WCOUNT_W'(i_wr_accept_valid && i_wr_accept_id == REQ_ID_W'(r) && colour_r[r] == c[0])
+            - WCOUNT_W'(i_wr_done_t2_valid && i_wr_done_t2.id == REQ_ID_W'(r)
+                        && i_wr_done_t2.colour == c[0])
+            - WCOUNT_W'(i_wr_done_b_valid && i_wr_done_b.id == REQ_ID_W'(r)
+                        && i_wr_done_b.colour == c[0]);
+      end
+    end
+
+    // release accepted at T2
+    if (i_t2_fence_valid && is_release && accept) begin
+      colour_nxt[i_t2_fence.id] = !rel_colour;
+      if (take_ack) begin
+        werror_nxt[i_t2_fence.id][rel_colour] = 1'b0;
+      end else begin
+        rel_pending_nxt[i_t2_fence.id] = 1'b1;
+      end
+    end
+
+    // releases that finish waiting
+    for (int s = 0; s < FENCES; s++) begin
+      if (slot_r[s].state == SLOT_WAIT && !slot_r[s].acquire
+          && wzero[slot_r[s].id][slot_r[s].colour]) begin
+        werror_nxt[slot_r[s].id][slot_r[s].colour] = 1'b0;
+      end
+    end
+
+    // sent release acknowledgments
+    if (rsp_fire && !send_queue && !slot_r[send_slot].acquire) begin
+      rel_pending_nxt[slot_r[send_slot].id] = 1'b0;
+    end
+
+    // write errors, after the clears
+    if (i_wr_done_t2_valid && i_wr_done_t2.error) begin
+      werror_nxt[i_wr_done_t2.id][i_wr_done_t2.colour] = 1'b1;
+    end
+    if (i_wr_done_b_valid && i_wr_done_b.error) begin
+      werror_nxt[i_wr_done_b.id][i_wr_done_b.colour] = 1'b1;
+    end
+  end
+
+  // SLOT UPDATE
+  always_comb begin
+    for (int s = 0; s < FENCES; s++) begin
+      slot_nxt[s] = slot_r[s];
+      case (slot_r[s].state)
+        SLOT_WAIT: begin
+          if (slot_r[s].acquire) begin
+            slot_nxt[s].count = slot_r[s].count
+                              - ENTRY_CNT_W'(i_fill_done_valid && i_fill_done.wait_mask[s]);
+            if (slot_nxt[s].count == '0) begin
+              slot_nxt[s].state = SLOT_DONE;
+            end
+          end else if (wzero[slot_r[s].id][slot_r[s].colour]) begin
+            slot_nxt[s].state = SLOT_DONE;
+            slot_nxt[s].error = werror_r[slot_r[s].id][slot_r[s].colour];
+          end
+        end
+        SLOT_DONE: begin
+          if (rsp_fire && !send_queue && send_slot == FENCE_W'(s)) begin
+            slot_nxt[s].state = SLOT_FREE;
+          end
+        end
+        default: begin
+          if (take_slot && free_slot == FENCE_W'(s)) begin
+            slot_nxt[s].state   = SLOT_WAIT;
+            slot_nxt[s].acquire = is_acquire;
+            slot_nxt[s].id      = i_t2_fence.id;
+            slot_nxt[s].tag     = i_t2_fence.tag;
+            slot_nxt[s].colour  = rel_colour;
+            slot_nxt[s].error   = 1'b0;
+            slot_nxt[s].count   = wait_count - ENTRY_CNT_W'(is_acquire && new_dec);
+            if (is_acquire && slot_nxt[s].count == '0) begin
+              slot_nxt[s].state = SLOT_DONE;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // RESPONSE SELECT
+  always_comb begin
+    slot_any_done = 1'b0;
+    rr_slot       = '0;
+    for (int k = FENCES - 1; k >= 0; k--) begin
+      if (slot_done[FENCE_W'(rr_ptr_r+FENCE_W'(k))]) begin
+        slot_any_done = 1'b1;
+        rr_slot       = rr_ptr_r + FENCE_W'(k);
+      end
+    end
+
+    if (lock_r) begin
+      send_queue = lock_queue_r;
+      send_slot  = lock_slot_r;
+    end else begin
+      send_queue = ack_count_r != '0 && (!slot_any_done || !prefer_slot_r);
+      send_slot  = rr_slot;
+    end
+
+    o_rsp_valid = ack_count_r != '0 || slot_any_done;
+    if (send_queue) begin
+      o_rsp = ack_q_r[ack_head_r];
+    end else begin
+      o_rsp.op    = slot_r[send_slot].acquire ? RSP_ACQUIRE_ACK : RSP_RELEASE_ACK;
+      o_rsp.id    = slot_r[send_slot].id;
+      o_rsp.tag   = slot_r[send_slot].tag;
+      o_rsp.error = slot_r[send_slot].error;
+    end
+  end
+
+  assign rsp_fire = o_rsp_valid && i_rsp_ready;
+  assign ack_pop  = rsp_fire && send_queue;
+
+  // REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      colour_r      <= '0;
+      rel_pending_r <= '0;
+      epoch_r       <= '0;
+      ack_head_r    <= '0;
+      ack_tail_r    <= '0;
+      ack_count_r   <= '0;
+      lock_r        <= 1'b0;
+      lock_queue_r  <= 1'b0;
+      lock_slot_r   <= '0;
+      prefer_slot_r <= 1'b0;
+      rr_ptr_r      <= '0;
+      for (int r = 0; r < REQUESTERS; r++) begin
+        werror_r[r] <= '0;
+        for (int c = 0; c < COLOURS; c++) begin
+          wcount_r[r][c] <= '0;
+        end
+      end
+      for (int s = 0; s < SCOPES; s++) begin
+        pending_r[s] <= '0;
+      end
+      for (int s = 0; s < FENCES; s++) begin
+        slot_r[s] <= '0;
+      end
+    end else begin
+      colour_r      <= colour_nxt;
+      rel_pending_r <= rel_pending_nxt;
+      epoch_r       <= epoch_nxt;
+      werror_r      <= werror_nxt;
+      wcount_r      <= wcount_nxt;
+      pending_r     <= pending_nxt;
+      slot_r        <= slot_nxt;
+
+      if (ack_push) begin
+        ack_tail_r <= ack_tail_r + 1'b1;
+      end
+      if (ack_pop) begin
+        ack_head_r <= ack_head_r + 1'b1;
+      end
+      ack_count_r  <= ack_count_r + ACK_CNT_W'(ack_push) - ACK_CNT_W'(ack_pop);
+
+      lock_r       <= o_rsp_valid && !i_rsp_ready;
+      lock_queue_r <= send_queue;
+      lock_slot_r  <= send_slot;
+      if (rsp_fire) begin
+        prefer_slot_r <= send_queue;
+        if (!send_queue) begin
+          rr_ptr_r <= send_slot + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Queue payload needs no reset because the count guards every read.
+  always_ff @(posedge i_clk) begin
+    if (ack_push) begin
+      ack_q_r[ack_tail_r] <= ack_push_data;
+    end
+  end
+
+  assign o_colours     = colour_r;
+  assign o_rel_pending = rel_pending_r;
+  assign o_epoch       = epoch_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [FENCES-1:0] sent_slot;
+  always_comb begin
+    for (int s = 0; s < FENCES; s++) begin
+      sent_slot[s] = rsp_fire && !send_queue && send_slot == FENCE_W'(s);
+    end
+  end
+
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_wcount_check
+    for (genvar c = 0; c < COLOURS; c++) begin : g_colour
+      a_no_underflow :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (32'(i_wr_done_t2_valid && i_wr_done_t2.id == REQ_ID_W'(r) && i_wr_done_t2.colour == c[0])
+           + 32'(i_wr_done_b_valid && i_wr_done_b.id == REQ_ID_W'(r) && i_wr_done_b.colour == c[0]))
+          <= 32'(wcount_r[r][c]))
+      else $error("bzm_scope: write count of requester %0d colour %0d underflows", r, c);
+
+      a_no_overflow :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(i_wr_accept_valid && i_wr_accept_id == REQ_ID_W'(r) && colour_r[r] == c[0]
+            && wcount_r[r][c] == '1))
+      else $error("bzm_scope: write count of requester %0d colour %0d overflows", r, c);
+    end
+  end
+
+  for (genvar s = 0; s < SCOPES; s++) begin : g_pending_check
+    a_pending_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        fill_in_scope[s] && !alloc_in_scope[s] |-> pending_r[s] != '0)
+    else $error("bzm_scope: unfilled count of scope %0d underflows", s);
+
+    a_pending_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r[s] <= ENTRY_CNT_W'(ENTRIES))
+    else $error("bzm_scope: more unfilled entries than entries");
+  end
+
+  for (genvar s = 0; s < FENCES; s++) begin : g_slot_check
+    a_count_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_fill_done_valid && i_fill_done.wait_mask[s] && !(o_mark.valid && o_mark.slot == FENCE_W'(s))
+        |-> slot_r[s].state == SLOT_WAIT && slot_r[s].acquire && slot_r[s].count != '0)
+    else $error("bzm_scope: fill decrements slot %0d that is not waiting", s);
+
+    a_one_ack :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        sent_slot[s] |-> slot_r[s].state == SLOT_DONE ##1 slot_r[s].state == SLOT_FREE)
+    else $error("bzm_scope: slot %0d acknowledged twice", s);
+
+    a_ack_needs_wait :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        slot_r[s].state == SLOT_DONE && !sent_slot[s] |=> slot_r[s].state == SLOT_DONE)
+    else $error("bzm_scope: slot %0d lost its acknowledgment", s);
+  end
+
+  a_ack_queue_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ack_push |-> ack_count_r < ACK_CNT_W'(ACK_DEPTH))
+  else $error("bzm_scope: acknowledgment queue overflows");
+
+  a_slot_taken_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_slot |-> slot_free[free_slot])
+  else $error("bzm_scope: fence slot taken twice");
+
+  a_same_cycle_mark :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mark.valid && i_fill_done_valid |->
+      i_fill_done.wait_mask[o_mark.slot] == (o_mark.all || i_fill_done.scope >= o_mark.scope))
+  else $error("bzm_scope: fill in the marking cycle does not carry the new slot");
+
+  a_fence_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_t2_fence_valid |-> (is_acquire || is_release) && i_t2_fence.scope != 2'd3)
+  else $error("bzm_scope: fence with a bad op or scope");
+
+  a_rsp_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(
+      o_rsp
+  ))
+  else $error("bzm_scope: acknowledgment changed while waiting");
+
+  a_alloc_scope :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> i_alloc_scope != 2'd3)
+  else $error("bzm_scope: allocation with a reserved scope");
+`endif
+
+endmodule
