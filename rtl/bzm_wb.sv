@@ -1,0 +1,436 @@
+// Eviction and write-through buffer with the failed-write table.
+module bzm_wb
+  import bzm_pkg::*;
+(
+  input  logic                              i_clk,
+  input  logic                              i_rst_n,
+  input  lookup_t                           i_lookup,
+  output logic                              o_t2_fwt_hit,
+  input  logic                              i_fwt_clear,
+  output logic           [    WB_CNT_W-1:0] o_free_count,
+  output logic           [        WB_W-1:0] o_free_idx,
+  input  logic                              i_alloc_valid,
+  input  wb_alloc_t                         i_alloc,
+  input  logic                              i_wbd_wr_valid,
+  input  wb_data_write_t                    i_wbd_wr,
+  input  logic                              i_capture_valid,
+  input  logic           [        WB_W-1:0] i_capture_idx,
+  output logic                              o_aw_req_valid,
+  output logic           [        WB_W-1:0] o_aw_req_idx,
+  output logic           [      LINE_W-1:0] o_aw_line,
+  output logic           [    SECTOR_W-1:0] o_aw_first,
+  output logic           [    SECTOR_W-1:0] o_aw_last,
+  output scope_e                            o_aw_scope,
+  input  logic                              i_aw_req_ready,
+  input  logic                              i_rd_en,
+  input  logic           [        WB_W-1:0] i_rd_idx,
+  input  logic           [    SECTOR_W-1:0] i_rd_sector,
+  output logic           [ SECTOR_BITS-1:0] o_rd_data,
+  output logic           [SECTOR_BYTES-1:0] o_rd_strobe,
+  input  logic                              i_b_valid,
+  input  logic           [        WB_W-1:0] i_b_idx,
+  input  logic                              i_b_error,
+  input  logic           [      LINE_W-1:0] i_ar_line,
+  input  logic           [     SECTORS-1:0] i_ar_sectors,
+  output logic                              o_ar_block,
+  output logic                              o_ar_fwd,
+  output logic           [        WB_W-1:0] o_ar_fwd_idx,
+  input  logic           [      LINE_W-1:0] i_park_line,
+  input  logic           [     SECTORS-1:0] i_park_sectors,
+  output logic                              o_park_block,
+  output logic                              o_park_fwd,
+  output logic           [        WB_W-1:0] o_park_fwd_idx,
+  input  logic                              i_pin_valid,
+  input  logic           [        WB_W-1:0] i_pin_idx,
+  output logic                              o_wr_done_valid,
+  output write_done_t                       o_wr_done,
+  output logic                              o_evt_wr_error,
+  output logic                              o_evt_fwt_full,
+  output logic           [   FWT_CNT_W-1:0] o_fwt_count
+);
+
+  localparam int unsigned RAM_DEPTH = WB_ENTRIES * SECTORS;
+  localparam int unsigned RAM_ADDR_W = WB_W + SECTOR_W;
+  localparam int unsigned RAM_W = SECTOR_BITS + SECTOR_BYTES;
+  localparam int unsigned CHECKS = 2;  // the read at the head of the issue queue and the parked head
+  localparam int unsigned FWT_W = $clog2(FWT_ENTRIES);
+
+  // ENTRY STATE
+  logic [WB_ENTRIES-1:0] valid_r;
+  logic [WB_ENTRIES-1:0] valid_nxt;
+  logic [WB_ENTRIES-1:0] captured_r;
+  logic [WB_ENTRIES-1:0] captured_nxt;
+  logic [WB_ENTRIES-1:0] aw_sent_r;
+  logic [WB_ENTRIES-1:0] aw_sent_nxt;
+  logic [WB_ENTRIES-1:0] b_done_r;  // B received, storage kept while pinned
+  logic [WB_ENTRIES-1:0] b_done_nxt;
+  logic [WB_ENTRIES-1:0] older_r[WB_ENTRIES];  // [i][j]: j was allocated before i
+  logic [WB_ENTRIES-1:0] older_nxt[WB_ENTRIES];
+  logic [WB_ENTRIES-1:0] ahead_r[WB_ENTRIES];  // [i][j]: j is an older entry of the same line
+  logic [WB_ENTRIES-1:0] ahead_nxt[WB_ENTRIES];
+  logic [WB_ENTRIES-1:0] evict_r;
+  logic [WB_ENTRIES-1:0] colour_r;
+  logic [LINE_W-1:0] line_r[WB_ENTRIES];
+  scope_e scope_r[WB_ENTRIES];
+  logic [REQ_ID_W-1:0] id_r[WB_ENTRIES];
+  logic [SECTORS-1:0] sectors_r[WB_ENTRIES];
+
+  logic [WB_ENTRIES-1:0] live;  // allocated and still waiting for its B
+  logic [WB_ENTRIES-1:0] alloc_line_hit;
+  logic [WB_ENTRIES-1:0] freeing;
+  logic [WB_W-1:0] alloc_idx;
+
+  // FREE ENTRIES
+  always_comb begin
+    alloc_idx = '0;
+    for (int i = WB_ENTRIES - 1; i >= 0; i--) begin
+      if (!valid_r[i]) begin
+        alloc_idx = WB_W'(i);
+      end
+    end
+  end
+
+  assign o_free_idx   = alloc_idx;
+  assign o_free_count = WB_CNT_W'($countones(~valid_r));
+  assign live         = valid_r & ~b_done_r;
+
+  // An entry is freed the cycle after its B, so that a forward that starts in
+  // the cycle of the B has pinned it by then.
+  always_comb begin
+    for (int j = 0; j < WB_ENTRIES; j++) begin
+      alloc_line_hit[j] = live[j] && line_r[j] == i_alloc.line;
+      freeing[j] = valid_r[j] && b_done_r[j] && !(i_pin_valid && i_pin_idx == WB_W'(j));
+    end
+  end
+
+  // ENTRY UPDATE
+  always_comb begin
+    valid_nxt    = valid_r & ~freeing;
+    captured_nxt = captured_r;
+    aw_sent_nxt  = aw_sent_r;
+    b_done_nxt   = b_done_r;
+    older_nxt    = older_r;
+    ahead_nxt    = ahead_r;
+
+    if (i_capture_valid) begin
+      captured_nxt[i_capture_idx] = 1'b1;
+    end
+
+    if (o_aw_req_valid && i_aw_req_ready) begin
+      aw_sent_nxt[o_aw_req_idx] = 1'b1;
+    end
+
+    if (i_b_valid) begin
+      b_done_nxt[i_b_idx] = 1'b1;
+    end
+
+    if (i_alloc_valid) begin
+      valid_nxt[alloc_idx]    = 1'b1;
+      captured_nxt[alloc_idx] = 1'b0;
+      aw_sent_nxt[alloc_idx]  = 1'b0;
+      b_done_nxt[alloc_idx]   = 1'b0;
+      for (int i = 0; i < WB_ENTRIES; i++) begin
+        older_nxt[i][alloc_idx] = 1'b0;
+        ahead_nxt[i][alloc_idx] = 1'b0;
+      end
+      older_nxt[alloc_idx] = valid_r;
+      ahead_nxt[alloc_idx] = alloc_line_hit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r    <= '0;
+      captured_r <= '0;
+      aw_sent_r  <= '0;
+      b_done_r   <= '0;
+      for (int i = 0; i < WB_ENTRIES; i++) begin
+        older_r[i] <= '0;
+        ahead_r[i] <= '0;
+      end
+    end else begin
+      valid_r    <= valid_nxt;
+      captured_r <= captured_nxt;
+      aw_sent_r  <= aw_sent_nxt;
+      b_done_r   <= b_done_nxt;
+      older_r    <= older_nxt;
+      ahead_r    <= ahead_nxt;
+    end
+  end
+
+  // Payload fields are only read while the entry is valid.
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid) begin
+      evict_r[alloc_idx]   <= i_alloc.evict;
+      colour_r[alloc_idx]  <= i_alloc.colour;
+      line_r[alloc_idx]    <= i_alloc.line;
+      scope_r[alloc_idx]   <= i_alloc.scope;
+      id_r[alloc_idx]      <= i_alloc.id;
+      sectors_r[alloc_idx] <= i_alloc.sectors;
+    end
+  end
+
+  // WRITE ADDRESS ISSUE
+  logic [WB_ENTRIES-1:0] aw_ready;
+  logic [WB_ENTRIES-1:0] aw_pick;
+  logic [SECTORS-1:0]    aw_sectors;
+
+  always_comb begin
+    for (int i = 0; i < WB_ENTRIES; i++) begin
+      aw_ready[i] = live[i] && captured_r[i] && !aw_sent_r[i] && !(|(ahead_r[i] & live));
+    end
+    for (int i = 0; i < WB_ENTRIES; i++) begin
+      aw_pick[i] = aw_ready[i] && !(|(aw_ready & older_r[i]));
+    end
+  end
+
+  always_comb begin
+    o_aw_req_idx = '0;
+    for (int i = 0; i < WB_ENTRIES; i++) begin
+      if (aw_pick[i]) begin
+        o_aw_req_idx = WB_W'(i);
+      end
+    end
+  end
+
+  assign o_aw_req_valid = |aw_ready;
+  assign o_aw_line      = line_r[o_aw_req_idx];
+  assign o_aw_scope     = scope_r[o_aw_req_idx];
+  assign aw_sectors     = sectors_r[o_aw_req_idx];
+
+  always_comb begin
+    o_aw_first = '0;
+    o_aw_last  = '0;
+    for (int s = SECTORS - 1; s >= 0; s--) begin
+      if (aw_sectors[s]) begin
+        o_aw_first = SECTOR_W'(s);
+      end
+    end
+    for (int s = 0; s < SECTORS; s++) begin
+      if (aw_sectors[s]) begin
+        o_aw_last = SECTOR_W'(s);
+      end
+    end
+  end
+
+  // READ CHECKS
+  logic [LINE_W-1:0] check_line[CHECKS];
+  logic [SECTORS-1:0] check_sectors[CHECKS];
+  logic [WB_ENTRIES-1:0] check_hit[CHECKS];
+  logic [WB_ENTRIES-1:0] check_fwd[CHECKS];
+  logic [WB_ENTRIES-1:0] younger[WB_ENTRIES];  // [j][i]: i is a younger entry of the same line
+  logic [CHECKS-1:0] check_block;
+  logic [CHECKS-1:0] check_forward;
+  logic [WB_W-1:0] check_fwd_idx[CHECKS];
+
+  assign check_line[0]    = i_ar_line;
+  assign check_sectors[0] = i_ar_sectors;
+  assign check_line[1]    = i_park_line;
+  assign check_sectors[1] = i_park_sectors;
+
+  always_comb begin
+    for (int j = 0; j < WB_ENTRIES; j++) begin
+      for (int i = 0; i < WB_ENTRIES; i++) begin
+        younger[j][i] = ahead_r[i][j];
+      end
+    end
+  end
+
+  // The newest live entry of the line decides. Only a captured eviction that
+  // holds every sector asked for can serve the read, anything else blocks it.
+  always_comb begin
+    for (int p = 0; p < CHECKS; p++) begin
+      check_fwd_idx[p] = '0;
+      for (int j = 0; j < WB_ENTRIES; j++) begin
+        check_hit[p][j] = live[j] && line_r[j] == check_line[p];
+      end
+      for (int j = 0; j < WB_ENTRIES; j++) begin
+        check_fwd[p][j] = check_hit[p][j] && !(|(check_hit[p] & younger[j])) && evict_r[j]
+                          && captured_r[j] && (check_sectors[p] & ~sectors_r[j]) == '0;
+        if (check_fwd[p][j]) begin
+          check_fwd_idx[p] = WB_W'(j);
+        end
+      end
+      check_forward[p] = |check_fwd[p];
+      check_block[p]   = |check_hit[p] && !check_forward[p];
+    end
+  end
+
+  assign o_ar_block     = check_block[0];
+  assign o_ar_fwd       = check_forward[0];
+  assign o_ar_fwd_idx   = check_fwd_idx[0];
+  assign o_park_block   = check_block[1];
+  assign o_park_fwd     = check_forward[1];
+  assign o_park_fwd_idx = check_fwd_idx[1];
+
+  // DATA STORAGE
+  logic [RAM_ADDR_W-1:0] ram_waddr;
+  logic [RAM_ADDR_W-1:0] ram_raddr;
+  logic [     RAM_W-1:0] ram_wdata;
+  logic [     RAM_W-1:0] ram_rdata;
+  logic                  rd_held_r;  // the sector read is one the entry holds
+
+  assign ram_waddr = {i_wbd_wr.idx, i_wbd_wr.sector};
+  assign ram_raddr = {i_rd_idx, i_rd_sector};
+  assign ram_wdata = {i_wbd_wr.strobe, i_wbd_wr.data};
+
+  bzm_ram_1r1w #(
+    .DEPTH(RAM_DEPTH),
+    .WIDTH(RAM_W)
+  ) u_data_ram (
+    .i_clk  (i_clk),
+    .i_re   (i_rd_en),
+    .i_raddr(ram_raddr),
+    .o_rdata(ram_rdata),
+    .i_we   (i_wbd_wr_valid),
+    .i_waddr(ram_waddr),
+    .i_wdata(ram_wdata),
+    .i_wmask({RAM_W{1'b1}})
+  );
+
+  // Sectors inside a burst that the entry does not hold were never written, so
+  // their data and strobes are forced to zero.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_held_r <= 1'b0;
+    end else if (i_rd_en) begin
+      rd_held_r <= sectors_r[i_rd_idx][i_rd_sector];
+    end
+  end
+
+  assign o_rd_data   = rd_held_r ? ram_rdata[SECTOR_BITS-1:0] : '0;
+  assign o_rd_strobe = rd_held_r ? ram_rdata[RAM_W-1:SECTOR_BITS] : '0;
+
+  // WRITE RESPONSES
+  logic [LINE_W-1:0] b_line;
+
+  assign b_line           = line_r[i_b_idx];
+  assign o_wr_done_valid  = i_b_valid && !evict_r[i_b_idx];
+  assign o_wr_done.id     = id_r[i_b_idx];
+  assign o_wr_done.colour = colour_r[i_b_idx];
+  assign o_wr_done.error  = i_b_error;
+  assign o_evt_wr_error   = i_b_valid && i_b_error;
+
+  // FAILED-WRITE TABLE
+  logic [FWT_ENTRIES-1:0] fwt_valid_r;
+  logic [FWT_ENTRIES-1:0] fwt_valid_nxt;
+  logic [FWT_ENTRIES-1:0] fwt_kept;  // entries that survive a clear in this cycle
+  logic [     LINE_W-1:0] fwt_line_r                                              [FWT_ENTRIES];
+  logic                   fwt_present;
+  logic                   fwt_room;
+  logic [      FWT_W-1:0] fwt_slot;
+  logic                   fwt_failed;
+  logic                   fwt_insert;
+  logic                   fwt_lookup_hit;
+  logic                   fwt_hit_r;
+
+  assign fwt_kept   = i_fwt_clear ? '0 : fwt_valid_r;
+  assign fwt_failed = i_b_valid && i_b_error;
+  assign fwt_room   = !(&fwt_kept);
+
+  always_comb begin
+    fwt_present    = 1'b0;
+    fwt_lookup_hit = 1'b0;
+    fwt_slot       = '0;
+    for (int k = 0; k < FWT_ENTRIES; k++) begin
+      if (fwt_kept[k] && fwt_line_r[k] == b_line) begin
+        fwt_present = 1'b1;
+      end
+      if (fwt_kept[k] && fwt_line_r[k] == i_lookup.line) begin
+        fwt_lookup_hit = 1'b1;
+      end
+    end
+    for (int k = FWT_ENTRIES - 1; k >= 0; k--) begin
+      if (!fwt_kept[k]) begin
+        fwt_slot = FWT_W'(k);
+      end
+    end
+  end
+
+  assign fwt_insert     = fwt_failed && !fwt_present && fwt_room;
+  assign o_evt_fwt_full = fwt_failed && !fwt_present && !fwt_room;
+
+  always_comb begin
+    fwt_valid_nxt = fwt_kept;
+    if (fwt_insert) begin
+      fwt_valid_nxt[fwt_slot] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fwt_valid_r <= '0;
+      fwt_hit_r   <= 1'b0;
+    end else begin
+      fwt_valid_r <= fwt_valid_nxt;
+      fwt_hit_r   <= i_lookup.valid && (fwt_lookup_hit || (fwt_insert && b_line == i_lookup.line));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fwt_insert) begin
+      fwt_line_r[fwt_slot] <= b_line;
+    end
+  end
+
+  // Only the line of a lookup matters here.
+  logic unused_lookup;
+  assign unused_lookup = ^{i_lookup.scope, i_lookup.sectors, i_lookup.group, i_lookup.is_write,
+                           i_lookup.is_read};
+
+  assign o_t2_fwt_hit = fwt_hit_r;
+  assign o_fwt_count = FWT_CNT_W'($countones(fwt_valid_r));
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_valid |-> o_free_count != '0 && !valid_r[o_free_idx])
+  else $error("bzm_wb: allocation with no free entry");
+  a_alloc_sectors :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> i_alloc.sectors != '0)
+  else $error("bzm_wb: allocation holds no sector");
+  a_data_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wbd_wr_valid |-> valid_r[i_wbd_wr.idx] && !captured_r[i_wbd_wr.idx])
+  else $error("bzm_wb: data written to entry %0d that is free or captured", i_wbd_wr.idx);
+  a_capture_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_capture_valid |-> valid_r[i_capture_idx] && !captured_r[i_capture_idx])
+  else $error("bzm_wb: capture of entry %0d that is free or captured", i_capture_idx);
+  a_b_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_b_valid |-> live[i_b_idx] && aw_sent_r[i_b_idx])
+  else $error("bzm_wb: B for entry %0d with no write outstanding", i_b_idx);
+  a_read_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rd_en |-> valid_r[i_rd_idx] && captured_r[i_rd_idx])
+  else $error("bzm_wb: read of entry %0d that is free or not captured", i_rd_idx);
+  a_pin_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pin_valid |-> valid_r[i_pin_idx] && evict_r[i_pin_idx])
+  else $error("bzm_wb: pinned entry %0d is not a held eviction", i_pin_idx);
+
+  // At most one write per line is between AW and B.
+  for (genvar i = 0; i < WB_ENTRIES; i++) begin : g_line_order
+    logic [WB_ENTRIES-1:0] same_line_sent;
+    always_comb begin
+      for (int j = 0; j < WB_ENTRIES; j++) begin
+        same_line_sent[j] = j != i && live[j] && aw_sent_r[j] && line_r[j] == line_r[i];
+      end
+    end
+    a_one_aw_per_line :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_aw_req_valid && i_aw_req_ready && o_aw_req_idx == WB_W'(i) |-> same_line_sent == '0)
+    else $error("bzm_wb: second AW to line %h before the first B", line_r[i]);
+  end
+
+  a_fwt_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fwt_insert |-> !fwt_kept[fwt_slot])
+  else $error("bzm_wb: failed-write table overflow");
+  a_fwt_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(o_fwt_count) <= FWT_ENTRIES)
+  else $error("bzm_wb: failed-write table count beyond its size");
+`endif
+
+endmodule
