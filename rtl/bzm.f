@@ -1,0 +1,1 @@
+-F bzm_files.f

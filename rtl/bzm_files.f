@@ -1,0 +1,21 @@
+bzm_pkg.sv
+bzm_ram_1p.sv
+bzm_ram_1r1w.sv
+bzm_csr.sv
+bzm_req_front.sv
+bzm_req_tags.sv
+bzm_req_plru.sv
+bzm_req_victim.sv
+bzm_req_decide.sv
+bzm_req.sv
+bzm_mshr_fifo.sv
+bzm_mshr_slots.sv
+bzm_mshr.sv
+bzm_scope.sv
+bzm_fair.sv
+bzm_data_bank.sv
+bzm_data_rsp.sv
+bzm_data.sv
+bzm_wb.sv
+bzm_axi.sv
+bzm_top.sv
