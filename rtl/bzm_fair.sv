@@ -40,6 +40,7 @@ module bzm_fair
   logic  [ RQ_ENTRIES-1:0] granted_r;  // holds an admission reservation
   logic  [ RQ_ENTRIES-1:0] write_r;
   logic  [ RQ_ENTRIES-1:0] line_op_r;  // read or write, takes part in line order
+  logic  [ RQ_ENTRIES-1:0] release_r;  // release, ordered behind its requester's releases
   wake_e                   wake_r                                                [RQ_ENTRIES];
   logic  [    ENTRY_W-1:0] named_r                                               [RQ_ENTRIES];
   logic  [     LINE_W-1:0] line_r                                                [RQ_ENTRIES];
@@ -56,6 +57,7 @@ module bzm_fair
   logic                    release_slot;
   logic  [       RQ_W-1:0] push_slot;
   logic                    update_line_op;
+  logic                    update_release;
   logic                    update_write;
   logic  [    GROUP_W-1:0] update_group;
   logic                    update_named_fired;
@@ -108,6 +110,7 @@ module bzm_fair
 
   assign update_write = i_update.req.op == OP_WRITE;
   assign update_line_op = (i_update.req.op == OP_READ || update_write) && !i_update.req.bad;
+  assign update_release = i_update.req.op == OP_RELEASE && !i_update.req.bad;
   assign update_group = id_group(i_update.req.id);
   assign update_named_fired = i_update.wake.kind == WAKE_NAMED && i_freed_valid
                            && i_freed == i_update.wake.entry;
@@ -126,7 +129,8 @@ module bzm_fair
     for (int j = 0; j < RQ_ENTRIES; j++) begin
       push_ahead[j] = valid_r[j] && line_op_r[j] && update_line_op
                    && line_r[j] == i_update.req.line
-                   && (id_group(id_r[j]) == update_group || write_r[j]);
+                   && (id_group(id_r[j]) == update_group || write_r[j])
+                   || valid_r[j] && release_r[j] && update_release && id_r[j] == i_update.req.id;
       kept[j] = valid_r[j] && !(release_slot && i_update.slot == RQ_W'(j));
     end
   end
@@ -205,12 +209,14 @@ module bzm_fair
   always_comb begin
     for (int j = 0; j < RQ_ENTRIES; j++) begin
       lookup_match[j] = kept[j] && line_op_r[j] && line_r[j] == i_lookup.line &&
-          (id_group(id_r[j]) == i_lookup.group || write_r[j]);
+          (id_group(id_r[j]) == i_lookup.group || write_r[j])
+          || kept[j] && release_r[j] && i_lookup.is_release && id_r[j] == i_lookup.id;
     end
   end
 
   assign push_match = push && update_line_op && i_update.req.line == i_lookup.line
-                   && (update_group == i_lookup.group || update_write);
+                   && (update_group == i_lookup.group || update_write)
+                   || push && update_release && i_lookup.is_release && i_update.req.id == i_lookup.id;
 
   assign o_t2_order_block = order_block_r;
 
@@ -289,6 +295,7 @@ module bzm_fair
       granted_r        <= '0;
       write_r          <= '0;
       line_op_r        <= '0;
+      release_r        <= '0;
       free_count_r     <= RQ_CNT_W'(RQ_ENTRIES);
       offer_valid_r    <= 1'b0;
       offer_slot_r     <= '0;
@@ -348,6 +355,7 @@ module bzm_fair
         id_r[push_slot]      <= i_update.req.id;
         write_r[push_slot]   <= update_write;
         line_op_r[push_slot] <= update_line_op;
+        release_r[push_slot] <= update_release;
         older_r[push_slot]   <= valid_r;
         ahead_r[push_slot]   <= push_ahead;
         for (int i = 0; i < RQ_ENTRIES; i++) begin
@@ -360,7 +368,7 @@ module bzm_fair
       offer_valid_r    <= offer_valid_nxt;
       offer_slot_r     <= offer_slot_nxt;
       offer_reserved_r <= offer_reserved_nxt;
-      order_block_r    <= lookup_line_op && (|lookup_match || push_match);
+      order_block_r    <= (lookup_line_op || i_lookup.is_release) && (|lookup_match || push_match);
       reserved_r       <= reserved_nxt;
     end
   end

@@ -499,7 +499,8 @@ module bzm_mshr
   // UNUSED FIELDS
   logic unused_inputs;
   assign unused_inputs = ^{i_alloc.group, i_fill.data, i_lookup.sectors, i_lookup.group,
-                           i_lookup.is_write, i_lookup.is_read, i_close.slot};
+                           i_lookup.is_write, i_lookup.is_read, i_lookup.is_release, i_lookup.id,
+                           i_close.slot};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

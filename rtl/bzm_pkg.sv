@@ -148,6 +148,8 @@ package bzm_pkg;
     logic [GROUP_W-1:0] group;
     logic               is_write;
     logic               is_read;
+    logic               is_release;  // a release, ordered behind its requester's queued release
+    logic [REQ_ID_W-1:0] id;
   } lookup_t;
 
   // T2 outcome reported to the replay queue

@@ -302,6 +302,8 @@ module bzm_req
     o_lookup.group = id_group(lookup_req.id);
     o_lookup.is_write = lookup_req.op == OP_WRITE;
     o_lookup.is_read = lookup_req.op == OP_READ;
+    o_lookup.is_release = lookup_valid && !lookup_req.bad && lookup_req.op == OP_RELEASE;
+    o_lookup.id = lookup_req.id;
   end
 
   logic unused_lookup;

@@ -241,7 +241,7 @@ module bzm_req_decide
 
     if (req.bad) begin
       outcome = DO_ERROR;
-    end else if (is_fence) begin
+    end else if (is_fence && !(req.op == OP_RELEASE && !i_replay && i_t2_order_block)) begin
       outcome = DO_FENCE;
       if (!i_t2_fence_result.accept) begin
         wake.kind = i_t2_fence_result.wake;
@@ -351,7 +351,7 @@ module bzm_req_decide
     o_dcmd.mask              = req.mask;
     o_dcmd.entry             = i_mshr_free_entry;
     o_dcmd.wb                = i_wb_free_idx;
-    o_dcmd.rsp_op            = rsp_op_e'(req.op[1:0]);
+    o_dcmd.rsp_op            = req.op[2] ? RSP_READ_DATA : rsp_op_e'(req.op[1:0]);
     o_dcmd.id                = req.id;
     o_dcmd.tag               = req.tag;
 

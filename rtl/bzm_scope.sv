@@ -149,7 +149,7 @@ module bzm_scope
   assign is_acquire   = i_t2_fence.op == OP_ACQUIRE;
   assign is_release   = i_t2_fence.op == OP_RELEASE;
   assign wide_acquire = i_t2_fence.scope != SCOPE_DIE;
-  assign all_entries  = i_merge_mode != MODE_SCOPED;
+  assign all_entries  = i_merge_mode == MODE_CONSERVATIVE || i_merge_mode == merge_mode_e'(2'd3);
   assign rel_colour   = colour_r[i_t2_fence.id];
   assign rel_zero     = wzero[i_t2_fence.id][rel_colour];
 
@@ -251,10 +251,9 @@ module bzm_scope
     // release accepted at T2
     if (i_t2_fence_valid && is_release && accept) begin
       colour_nxt[i_t2_fence.id] = !rel_colour;
+      rel_pending_nxt[i_t2_fence.id] = 1'b1;
       if (take_ack) begin
         werror_nxt[i_t2_fence.id][rel_colour] = 1'b0;
-      end else begin
-        rel_pending_nxt[i_t2_fence.id] = 1'b1;
       end
     end
 
@@ -267,8 +266,13 @@ module bzm_scope
     end
 
     // sent release acknowledgments
+    // An immediate acknowledgment also holds the requester's next release, so
+    // two releases of one requester can never be answered out of order.
     if (rsp_fire && !send_queue && !slot_r[send_slot].acquire) begin
       rel_pending_nxt[slot_r[send_slot].id] = 1'b0;
+    end
+    if (rsp_fire && send_queue && o_rsp.op == RSP_RELEASE_ACK) begin
+      rel_pending_nxt[o_rsp.id] = 1'b0;
     end
 
     // write errors, after the clears

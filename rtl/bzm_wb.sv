@@ -376,7 +376,7 @@ module bzm_wb
   // Only the line of a lookup matters here.
   logic unused_lookup;
   assign unused_lookup = ^{i_lookup.scope, i_lookup.sectors, i_lookup.group, i_lookup.is_write,
-                           i_lookup.is_read};
+                           i_lookup.is_read, i_lookup.is_release, i_lookup.id};
 
   assign o_t2_fwt_hit = fwt_hit_r;
   assign o_fwt_count = FWT_CNT_W'($countones(fwt_valid_r));
