@@ -1,0 +1,2 @@
+rtl/bzm_pkg.sv
+rtl/bzm_scope.sv
