@@ -1,0 +1,311 @@
+Bazaruto-MSHR interface specification
+=====================================
+
+Bazaruto-MSHR is the miss-handling side of one GPU L2 slice: 512 KiB, 16 ways,
+256 sets of 128-byte lines in four 32-byte sectors. Requesters send 64-byte
+requests on one valid/ready port and receive one response per request on another.
+Misses are tracked in 128 MSHR entries that share 512 merge targets, and memory
+is reached through a 256-bit AXI4 master. Software sets region policies, the
+merge mode and reads counters through APB. Everything runs on one clock
+(``i_clk``, 400 MHz) with one synchronous active-low reset (``i_rst_n``).
+
+This document gives everything that can be seen at the ports and registers. The
+unit structure behind it is in the microarchitecture notes.
+
+Ports
+-----
+
+Request port
+~~~~~~~~~~~~
+
+A request is transferred in a cycle where ``i_req_valid`` and ``o_req_ready`` are
+both high. The requester must hold a request stable while it waits for ready.
+
+=================  =====  ===========================================================
+signal             width  meaning
+=================  =====  ===========================================================
+``i_req_valid``    1      a request is offered
+``o_req_ready``    1      the slice takes it in this cycle
+``i_req_op``       3      0 READ, 1 WRITE, 2 ACQUIRE, 3 RELEASE; 4 to 7 are unknown ops
+``i_req_scope``    2      0 DIE, 1 DEVICE, 2 SYSTEM; 3 is reserved
+``i_req_addr``     48     byte address of a 64-byte chunk; bits 5:0 are ignored, bit 6
+                          selects the half of the line
+``i_req_mask``     64     byte mask over the chunk (reads and writes)
+``i_req_data``     512    write data, byte i in bits 8i+7:8i
+``i_req_id``       6      requester id; the group is ``id[5:2]``
+``i_req_tag``      8      transaction tag, returned with the response
+=================  =====  ===========================================================
+
+Acquires and releases ignore the address, mask and data.
+
+Response port
+~~~~~~~~~~~~~
+
+=================  =====  ===========================================================
+signal             width  meaning
+=================  =====  ===========================================================
+``o_rsp_valid``    1      a response is offered; held with its payload until ready
+``i_rsp_ready``    1      the requester takes it
+``o_rsp_op``       2      0 READ_DATA, 1 WRITE_ACK, 2 ACQUIRE_ACK, 3 RELEASE_ACK
+``o_rsp_id``       6      requester id of the request
+``o_rsp_tag``      8      tag of the request
+``o_rsp_data``     512    read data of the chunk; zero for other responses
+``o_rsp_error``    1      the request failed (see Errors)
+=================  =====  ===========================================================
+
+Every request receives exactly one response. Responses can return in any order;
+the requester matches them by id and tag. A requester must accept responses
+without waiting for its own requests to be accepted. The bytes of a READ_DATA
+response outside the request's mask are unspecified.
+
+APB and interrupt
+~~~~~~~~~~~~~~~~~
+
+``i_psel``, ``i_penable``, ``i_pwrite``, ``i_paddr[11:0]``, ``i_pwdata[31:0]``,
+``o_prdata[31:0]``, ``o_pready``, ``o_pslverr`` follow APB with a setup and an
+access phase. ``o_pready`` is always high, so every access takes two cycles.
+``o_irq`` is high while any bit of ERR_STATUS is set whose IRQ_ENABLE bit is set.
+
+AXI4 master
+~~~~~~~~~~~
+
+The five channels use the AXI4 names with ``o_``/``i_`` prefixes: AW (``awid``
+7, ``awaddr`` 48, ``awlen`` 8, ``awsize`` 3, ``awburst`` 2, ``awcache`` 4,
+``awprot`` 3, ``awuser`` 2), W (``wdata`` 256, ``wstrb`` 32, ``wlast``), B (``bid``
+7, ``bresp`` 2), AR (as AW with ``ar``) and R (``rid`` 7, ``rdata`` 256,
+``rresp`` 2, ``rlast``).
+
+* Every burst is INCR with 32-byte beats (``AxSIZE`` 5), one to four beats, within
+  one 128-byte line. ``AxLEN`` is the beat count minus one.
+* ``ARID`` is the MSHR entry (0 to 127), with one read burst in flight per id.
+  ``AWID`` is the write buffer entry (0 to 15), so at most 16 writes are
+  outstanding. Write data follows the AW order.
+* ``AxUSER`` carries the scope of the access (0 DIE, 1 DEVICE, 2 SYSTEM). A B
+  response means the write is visible at that scope.
+* ``AxCACHE`` is 0b0010 (normal, non-cacheable, non-bufferable, so B comes from
+  the final destination) and ``AxPROT`` is 0b010 (unprivileged, non-secure, data).
+* RRESP or BRESP of SLVERR or DECERR is an error; EXOKAY is treated as OKAY.
+
+Requests
+--------
+
+Policies
+~~~~~~~~
+
+The policy of a request comes from the region table when the request is
+accepted: the lowest-numbered enabled region whose pages contain the address
+gives it, otherwise CTRL.DEFAULT_POLICY. The request keeps that policy until it
+is answered, also when it waits in the replay queue.
+
+=============  =================================  ===================================
+policy         read                               write
+=============  =================================  ===================================
+write-back     served from the cache, a miss      written into the cache (allocating
+               allocates a way and fills it       on a miss); never written
+                                                  downstream except by eviction
+write-through  as write-back                      written downstream, and into the
+                                                  cache where the sector is valid
+streaming      served from the cache where        as write-through, never allocates
+               fresh, else fetched without
+               allocating
+uncached       served from the cache only where   as write-through, never allocates
+               the sector is dirty, else fetched
+               without allocating
+=============  =================================  ===================================
+
+The cache is looked up whatever the policy, so lines left behind by an earlier
+policy stay coherent with later requests in the same slice.
+
+Reads
+~~~~~
+
+A read returns the 64-byte chunk. A read of a sector that holds poison (left by
+a failed fill) gets an error response. A read that misses on a line listed in the
+failed-write table gets an error response without a downstream read, until the
+table is cleared by software.
+
+Scope of a read: a read at scope S is served from a valid sector only when the
+sector is dirty, or S is DIE, or the line was filled at scope S or wider since
+the last device or system acquire. DIE reads are served from any valid sector
+because the slice is the die's coherence point.
+
+Writes
+~~~~~~
+
+A write stores the bytes of its mask. The WRITE_ACK of a write-back write means
+the write is performed in the slice. The WRITE_ACK of a write-through, streaming
+or uncached write means it is in the slice's write buffer and ordered before any
+later access to its line from this slice; it reaches memory later, and a release
+waits for that.
+
+Acquires and releases
+~~~~~~~~~~~~~~~~~~~~~
+
+An ACQUIRE at scope S is answered once every fill of scope S or wider that was
+pending when it was ordered has completed; narrower fills neither delay it nor
+take later reads at S. It closes those entries to further merging, and a DEVICE
+or SYSTEM acquire advances the acquire epoch, so lines filled before it stop
+being served to reads at DEVICE or SYSTEM scope (DIE acquires close every entry
+and advance nothing). An acquire whose wait is empty when it is ordered is
+answered within 8 cycles of its acceptance while the response port is free. In
+conservative mode an acquire closes and waits for every pending fill.
+
+A RELEASE from requester r at any scope is answered once every write that r had
+issued before the release was accepted is performed (write-back) or acknowledged
+downstream (write-through, streaming, uncached). A release whose counted writes
+include one that ended with a BRESP error is answered with error. A second
+release from the same requester is held until the first is answered.
+
+Merge modes
+~~~~~~~~~~~
+
+``CTRL.MERGE_MODE`` selects one of three modes:
+
+* Scoped (0): a read at S merges into an open pending entry of its line whose
+  scope is S or wider, and acquires wait as above.
+* Conservative (1): as scoped, but every acquire closes and waits for every
+  pending fill.
+* No merging (2): every entry is born closed, so every miss has its own entry.
+  Acquires wait as in scoped mode.
+
+A mode write takes effect for acquires and allocations ordered from the cycle
+after the write; entries already pending keep their closed state.
+
+Visibility rule
+---------------
+
+The scoreboard accepts a read's data byte by byte when the value is allowed by
+these rules:
+
+* It is no older than the newest write to that byte that was acknowledged before
+  the read was accepted.
+* It is no older than a remote write released at scope S, when the requester
+  acquired at S after that release and before issuing the read, and reads at S or
+  wider.
+* It is never a value written after the read's response, nor one written by the
+  requester's own writes issued after the read.
+
+Where requests meet
+-------------------
+
+The slice orders requests to one line at a single point of its pipeline (T2).
+The outcome of every meeting seen at the ports:
+
+* Two requests to one line from one group are ordered in acceptance order.
+  Requests of different groups, or to different lines, can take effect in either
+  order when one of them waits, and the order between them is free.
+* A read after a write acknowledged to any requester sees the write.
+* A write from any group to a line whose earlier write waits in the replay queue
+  is ordered after it; a read of that line from any group waits behind the queued
+  write, so a write to a polled flag proceeds in bounded time.
+* A write to a sector whose fill is pending either joins the pending entry (a
+  write-back write, answered when the fill completes, with the fill's error) or
+  waits for the fill. A fill never overwrites a byte written after its read was
+  issued.
+* A write to a sector that a pending read will read from the array waits for
+  that read to be answered, so a read never returns its own requester's later
+  write.
+* Reads of one line at one scope merge into one pending entry while it is open:
+  at most one downstream read per line, scope and acquire epoch.
+* Evictions and write-through writes to one line reach memory in the order the
+  slice issued them; a read of a line with a write in flight downstream waits
+  for its B, or is served from the evicted data.
+* A fence and an earlier request of its requester: the fence does not wait for
+  reads; the release waits for writes as above.
+
+Errors
+------
+
+=========================================  ====================================================
+event                                      outcome
+=========================================  ====================================================
+unknown op (4 to 7)                        READ_DATA response with error; no other effect
+reserved scope (3)                         the op's own response with error; no other effect
+read or write with an empty mask           the op's own response with error; no other effect
+SLVERR or DECERR on a fill                 every target of the entry gets an error response;
+                                           sectors brought by an allocating fill are poisoned;
+                                           ERR_STATUS.RD_ERR, CNT_RD_ERR
+read of a poisoned sector                  error response
+full-sector write to a poisoned sector     clears the poison
+eviction of a poisoned dirty sector        the sector is dropped; ERR_STATUS.POISON_DROP,
+                                           CNT_POISON_DROP
+BRESP error                                ERR_STATUS.WR_ERR, CNT_WR_ERR, the line enters the
+                                           failed-write table (or ERR_STATUS.FWT_FULL when the
+                                           16-line table is full); a release waiting on the
+                                           write is answered with error
+read miss on a failed-write table line     error response, no downstream read
+=========================================  ====================================================
+
+Reset
+-----
+
+There is one clock domain, so a reset resets the whole slice. The downstream
+interconnect is reset together with it and transactions in flight are dropped.
+During reset every output valid is low. After reset the slice clears its tag
+array by a walk of 256 cycles, during which ``o_req_ready`` is low. The first
+request offered after the walk is accepted in the first cycle ``o_req_ready`` is
+high. APB and the registers are usable from the first cycle after reset. All
+registers return to their reset values, and counters, error status and the
+failed-write table are cleared.
+
+Registers
+---------
+
+APB, 32-bit registers at byte offsets. An access to an unmapped offset, or a
+write to a read-only register, sets PSLVERR; such a read returns zero and such a
+write has no effect.
+
+=================  ========================  ======  =============================================
+offset             name                      access  fields (reset value)
+=================  ========================  ======  =============================================
+0x000              ID                        RO      0x425A4D01
+0x004              CTRL                      RW      [1:0] MERGE_MODE (0 scoped, 1 conservative,
+                                                     2 no merging, 3 as 1; reset 0), [5:4]
+                                                     DEFAULT_POLICY (0 WB, 1 WT, 2 STREAM, 3 UC;
+                                                     reset 0)
+0x008              FAIR_PERIOD               RW      [15:0] cycles per fairness period (reset
+                                                     512; 0 acts as 1)
+0x00C              ERR_STATUS                RW1C    [0] RD_ERR, [1] WR_ERR, [2] POISON_DROP,
+                                                     [3] FWT_FULL; sticky (reset 0)
+0x010              IRQ_ENABLE                RW      bits as ERR_STATUS (reset 0)
+0x014              FWT_CTRL                  RW      write 1 to [0] clears the failed-write
+                                                     table; reads [4:0] lines in the table
+0x018              CNT_CTRL                  WO      write 1 to [0] clears every counter;
+                                                     reads 0
+0x020              CNT_MERGE                 RO      reads merged into a pending entry
+0x024              CNT_ACQ_STALL             RO      cycles acquires waited, summed over acquires
+0x028              CNT_RD_BYTES_LO           RO      downstream read bytes [31:0] (32 per R
+                                                     beat); a read snapshots the high half
+0x02C              CNT_RD_BYTES_HI           RO      [63:32] as snapshotted
+0x030              CNT_WR_BYTES_LO           RO      downstream write bytes [31:0] (32 per W
+                                                     beat); a read snapshots the high half
+0x034              CNT_WR_BYTES_HI           RO      [63:32] as snapshotted
+0x038              CNT_RD_ERR                RO      fills that ended in error
+0x03C              CNT_WR_ERR                RO      writes that ended with a BRESP error
+0x040              CNT_POISON_DROP           RO      poisoned dirty sectors dropped
+0x080 + 4g         CNT_ALLOC(g), g 0..15     RO      MSHR entries allocated by group g
+0x100 + 0x20r      REGION_BASE_LO(r), 0..7   RW      [31:12] base address bits 31:12 (staged)
+0x104 + 0x20r      REGION_BASE_HI(r)         RW      [15:0] base address bits 47:32 (staged)
+0x108 + 0x20r      REGION_LIMIT_LO(r)        RW      [31:12] bits 31:12 of the last 4 KiB page
+                                                     (staged)
+0x10C + 0x20r      REGION_LIMIT_HI(r)        RW      [15:0] bits 47:32 of the last page (staged)
+0x110 + 0x20r      REGION_CTRL(r)            RW      [0] ENABLE, [5:4] POLICY; a write commits
+                                                     the staged base and limit with these fields
+                                                     in one cycle (reset 0)
+=================  ========================  ======  =============================================
+
+Counters are 32 bits and wrap, except the byte counters, which have 64 bits.
+Reads of staged registers return the staged value. A region write takes effect
+for requests accepted from the cycle after the write's access phase; requests
+already accepted keep their policy.
+
+The register header ``include/bzm_regs.h`` gives these offsets, fields and
+encodings to software and to the testbench.
+
+Limits of this release
+----------------------
+
+Superseding of older entries on a line is not built: a read that cannot merge
+while an allocating entry of its line is pending waits for that entry instead of
+allocating a second one. The epoch scrubber and the fairness credits are not
+built either. The README's known-issues list tracks them.
