@@ -96,6 +96,7 @@ module bzm_ram_1p #(
   a_control_known :
   assert property (@(posedge i_clk) i_ce |-> !$isunknown({i_we, i_addr}))
   else $error("bzm_ram_1p: unknown write enable or address");
+
   a_addr_range :
   assert property (@(posedge i_clk) i_ce |-> 32'(i_addr) < DEPTH)
   else $error("bzm_ram_1p: address %0d beyond depth %0d", i_addr, DEPTH);

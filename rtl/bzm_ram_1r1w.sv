@@ -195,12 +195,15 @@ module bzm_ram_1r1w #(
   a_raddr_known :
   assert property (@(posedge i_clk) i_re |-> !$isunknown(i_raddr))
   else $error("bzm_ram_1r1w: unknown read address");
+
   a_waddr_known :
   assert property (@(posedge i_clk) i_we |-> !$isunknown(i_waddr))
   else $error("bzm_ram_1r1w: unknown write address");
+
   a_raddr_range :
   assert property (@(posedge i_clk) i_re |-> 32'(i_raddr) < DEPTH)
   else $error("bzm_ram_1r1w: read address %0d beyond depth %0d", i_raddr, DEPTH);
+
   a_waddr_range :
   assert property (@(posedge i_clk) i_we |-> 32'(i_waddr) < DEPTH)
   else $error("bzm_ram_1r1w: write address %0d beyond depth %0d", i_waddr, DEPTH);

@@ -1,0 +1,392 @@
+#include "harness.h"
+
+#include "Vbzm_top.h"
+#include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
+Harness::Harness(const Options& opts, int argc, char** argv)
+    : options(opts), rng(opts.seed * 0x2545F4914F6CDD1Dull + 7), model(mem) {
+  mem = new AxiMem(rng, model);
+  mem->set_seed(opts.seed);
+  context_ = new VerilatedContext;
+
+  // random initial state of every register and memory bit
+  std::vector<std::string> args(argv, argv + argc);
+  args.push_back("+verilator+rand+reset+2");
+  args.push_back("+verilator+seed+" + std::to_string(opts.seed % 0x7FFFFFFF + 1));
+  std::vector<const char*> raw;
+  for (auto& arg : args) raw.push_back(arg.c_str());
+  context_->commandArgs(int(raw.size()), raw.data());
+  top_ = new Vbzm_top(context_);
+
+  top_->i_clk = 0;
+  top_->i_rst_n = 0;
+  top_->i_psel = 0;
+  top_->i_penable = 0;
+  top_->i_pwrite = 0;
+  top_->i_paddr = 0;
+  top_->i_pwdata = 0;
+  top_->i_rsp_ready = 0;
+  drive_request(current_, false);
+  mem->drive_reset(*top_);
+}
+
+Harness::~Harness() {
+  top_->final();
+#if VM_COVERAGE
+  if (!options.coverage_file.empty()) context_->coveragep()->write(options.coverage_file.c_str());
+#endif
+  delete top_;
+  delete context_;
+  delete mem;
+}
+
+bool Harness::failed() const { return hung || Log::get().errors() > 0; }
+
+// REQUEST PORT HELPERS
+void Harness::drive_request(const Request& req, bool valid) {
+  top_->i_req_valid = valid;
+  top_->i_req_op = uint8_t(req.op & 7);
+  top_->i_req_scope = uint8_t(req.scope & 3);
+  top_->i_req_addr = req.addr & ((1ull << 48) - 1);
+  top_->i_req_mask = req.mask;
+  for (int k = 0; k < 16; ++k) {
+    uint32_t word;
+    std::memcpy(&word, &req.data[k * 4], 4);
+    top_->i_req_data[k] = word;
+  }
+  top_->i_req_id = uint8_t(req.id);
+  top_->i_req_tag = uint8_t(req.tag);
+}
+
+int Harness::alloc_tag(int id) {
+  if (tags_[id].all()) return -1;
+  int start = rng.range(0, 255);
+  for (int i = 0; i < 256; ++i) {
+    int tag = (start + i) & 255;
+    if (!tags_[id].test(size_t(tag))) return tag;
+  }
+  return -1;
+}
+
+Request& Harness::send(const Request& req) {
+  tags_[req.id].set(size_t(req.tag));
+  answers.erase(key(req.id, req.tag));
+  accept_cycle.erase(key(req.id, req.tag));
+  directed_.push_back(req);
+  return directed_.back();
+}
+
+// CLOCK
+void Harness::tick() {
+  top_->i_clk = 0;
+  top_->eval();
+  Log::get().set_cycle(cycle);
+  observe();
+  top_->i_clk = 1;
+  top_->eval();
+  context_->timeInc(1);
+  ++cycle;
+  drive();
+
+  if (!in_reset_) {
+    bool busy = req_valid_ || model.pending_count() > 0;
+    if (!busy) last_progress_ = cycle;
+    if (busy && cycle - last_progress_ > watchdog_cycles && !hung) {
+      TB_ERROR("watchdog: no request accepted and no response for %llu cycles (%zu outstanding)",
+               (unsigned long long)watchdog_cycles, model.pending_count());
+      hung = true;
+    }
+    if (cycle > options.cycles && !hung) {
+      TB_ERROR("cycle budget of %llu exceeded", (unsigned long long)options.cycles);
+      hung = true;
+    }
+  }
+  if ((cycle & 1023) == 0) model.prune(cycle);
+  if (Log::get().stopped()) hung = true;
+}
+
+void Harness::run(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles && !hung; ++i) tick();
+}
+
+void Harness::observe() {
+  if (in_reset_) {
+    if (top_->o_req_ready) TB_ERROR("o_req_ready asserted during reset");
+    if (top_->o_rsp_valid) TB_ERROR("o_rsp_valid asserted during reset");
+    if (top_->o_arvalid || top_->o_awvalid || top_->o_wvalid)
+      TB_ERROR("AXI valid asserted during reset");
+    return;
+  }
+
+  // request accepted
+  if (req_valid_ && top_->o_req_ready) {
+    if (current_.id == options.trace_id)
+      TB_INFO("accept id %d tag %d op %d scope %d addr %llx mask %016llx", current_.id, current_.tag,
+              current_.op, current_.scope, (unsigned long long)current_.addr,
+              (unsigned long long)current_.mask);
+    model.on_accept(current_, cycle);
+    answers.erase(key(current_.id, current_.tag));
+    accept_cycle[key(current_.id, current_.tag)] = cycle;
+    ++accepted;
+    ++outstanding_[current_.id];
+    if (current_.op == kOpAcquire) acquire_open_[current_.id] = true;
+    req_valid_ = false;
+    last_progress_ = cycle;
+    last_accept_cycle = cycle;
+  }
+
+  // response
+  Response rsp;
+  rsp.op = top_->o_rsp_op;
+  rsp.id = top_->o_rsp_id;
+  rsp.tag = top_->o_rsp_tag;
+  rsp.error = top_->o_rsp_error;
+  for (int k = 0; k < 16; ++k) {
+    uint32_t word = top_->o_rsp_data[k];
+    std::memcpy(&rsp.data[k * 4], &word, 4);
+  }
+  if (rsp_stall_ && (!top_->o_rsp_valid || rsp.op != rsp_last_.op || rsp.id != rsp_last_.id ||
+                     rsp.tag != rsp_last_.tag || rsp.error != rsp_last_.error ||
+                     std::memcmp(rsp.data, rsp_last_.data, sizeof rsp.data)))
+    TB_ERROR("response changed or dropped while o_rsp_valid waited for i_rsp_ready");
+  rsp_stall_ = top_->o_rsp_valid && !rsp_ready_;
+  rsp_last_ = rsp;
+  if (top_->o_rsp_valid && rsp_ready_) {
+    ++responses;
+    last_progress_ = cycle;
+    if (rsp.id == options.trace_id)
+      TB_INFO("answer id %d tag %d op %d error %d", rsp.id, rsp.tag, rsp.op, int(rsp.error));
+    bool known = model.pending(rsp.id, rsp.tag);
+    model.on_response(rsp, cycle);
+    if (known) {
+      --outstanding_[rsp.id];
+      tags_[rsp.id].reset(size_t(rsp.tag));
+      if (rsp.op == kRspAcquireAck) acquire_open_[rsp.id] = false;
+      answers[key(rsp.id, rsp.tag)] = rsp;
+      answer_cycle[key(rsp.id, rsp.tag)] = cycle;
+    }
+  }
+
+  mem->observe(*top_, cycle);
+
+  // APB access phase
+  if (apb_phase_ == 2) {
+    if (!top_->o_pready) TB_ERROR("PREADY low in an APB access phase");
+    apb_rdata_ = top_->o_prdata;
+    apb_slverr_ = top_->o_pslverr;
+    if (!apb_write_ && apb_addr_ == kRegErrStatus && !apb_slverr_) {
+      bool expected = (apb_rdata_ & model.irq_enable) != 0;
+      if (bool(top_->o_irq) != expected)
+        TB_ERROR("o_irq %d with ERR_STATUS %x and IRQ_ENABLE %x", int(top_->o_irq), apb_rdata_,
+                 model.irq_enable);
+    }
+    if (apb_write_) model.note_register_write(apb_addr_, apb_wdata_, cycle);
+  }
+}
+
+void Harness::drive() {
+  if (in_reset_) return;
+
+  if (!req_valid_) {
+    if (!directed_.empty()) {
+      current_ = directed_.front();
+      directed_.pop_front();
+      req_valid_ = true;
+    } else if (generate && generator && !rng.chance(request_idle)) {
+      Request req;
+      if (generator(req)) {
+        tags_[req.id].set(size_t(req.tag));
+        current_ = req;
+        req_valid_ = true;
+      }
+    }
+  }
+  drive_request(current_, req_valid_);
+
+  rsp_ready_ = !rng.chance(response_stall);
+  top_->i_rsp_ready = rsp_ready_;
+
+  mem->drive(*top_, cycle);
+
+  switch (apb_phase_) {
+    case 1:
+      top_->i_psel = 1;
+      top_->i_penable = 0;
+      top_->i_pwrite = apb_write_;
+      top_->i_paddr = uint16_t(apb_addr_);
+      top_->i_pwdata = apb_wdata_;
+      break;
+    case 2: top_->i_penable = 1; break;
+    default:
+      top_->i_psel = 0;
+      top_->i_penable = 0;
+      break;
+  }
+}
+
+// RESET
+void Harness::clear_port_state() {
+  directed_.clear();
+  req_valid_ = false;
+  rsp_stall_ = false;
+  for (int id = 0; id < kRequesters; ++id) {
+    outstanding_[id] = 0;
+    acquire_open_[id] = false;
+    tags_[id].reset();
+  }
+  apb_phase_ = 0;
+}
+
+// Hold reset, then wait for the tag array walk. The request port must stay not ready for the
+// whole walk and become ready after it.
+bool Harness::reset_slice(int reset_cycles, const std::vector<Request>& first) {
+  in_reset_ = true;
+  top_->i_rst_n = 0;
+  clear_port_state();
+  for (const Request& req : first) send(req);
+  drive_request(current_, false);
+  top_->i_psel = 0;
+  top_->i_penable = 0;
+  mem->reset();
+  mem->drive_reset(*top_);
+  // outputs may hold their random start value until the first edge in reset
+  top_->i_clk = 0;
+  top_->eval();
+  top_->i_clk = 1;
+  top_->eval();
+  ++cycle;
+  for (int i = 0; i < reset_cycles; ++i) tick();
+  model.reset(cycle);
+  in_reset_ = false;
+  top_->i_rst_n = 1;
+  uint64_t released = cycle;
+  mem->drive(*top_, cycle);
+  top_->i_rsp_ready = 1;
+  rsp_ready_ = true;
+
+  // registers answer during the tag walk
+  uint32_t id = apb_read(kRegId);
+  if (id != kIdValue) TB_ERROR("ID reads %08x in the first cycles after reset", id);
+  for (;;) {
+    top_->i_clk = 0;
+    top_->eval();
+    if (top_->o_req_ready) break;
+    if (cycle - released > 4 * kInitCycles) {
+      TB_ERROR("o_req_ready still low %d cycles after reset", 4 * kInitCycles);
+      hung = true;
+      return false;
+    }
+    tick();
+  }
+  if (cycle - released < kInitCycles)
+    TB_ERROR("o_req_ready rose %llu cycles after reset, before the %d-cycle tag clear ended",
+             (unsigned long long)(cycle - released), kInitCycles);
+  first_ready_cycle = cycle;
+  last_progress_ = cycle;
+  return true;
+}
+
+// REGISTERS
+uint32_t Harness::apb_read(uint32_t addr, bool* slverr) {
+  apb_write_ = false;
+  apb_addr_ = addr;
+  apb_phase_ = 1;
+  top_->i_psel = 1;
+  top_->i_penable = 0;
+  top_->i_pwrite = 0;
+  top_->i_paddr = uint16_t(addr);
+  tick();
+  apb_phase_ = 2;
+  top_->i_penable = 1;
+  tick();
+  apb_phase_ = 0;
+  top_->i_psel = 0;
+  top_->i_penable = 0;
+  if (slverr) *slverr = apb_slverr_;
+  return apb_rdata_;
+}
+
+void Harness::apb_write(uint32_t addr, uint32_t data, bool* slverr) {
+  apb_write_ = true;
+  apb_addr_ = addr;
+  apb_wdata_ = data;
+  apb_phase_ = 1;
+  top_->i_psel = 1;
+  top_->i_penable = 0;
+  top_->i_pwrite = 1;
+  top_->i_paddr = uint16_t(addr);
+  top_->i_pwdata = data;
+  tick();
+  apb_phase_ = 2;
+  top_->i_penable = 1;
+  tick();
+  apb_phase_ = 0;
+  top_->i_psel = 0;
+  top_->i_penable = 0;
+  top_->i_pwrite = 0;
+  if (slverr) *slverr = apb_slverr_;
+}
+
+void Harness::program_region(int region, uint64_t base, uint64_t limit, int policy, bool enable) {
+  apb_write(region_reg(region, kRegRegionBaseLo), uint32_t(base) & 0xFFFFF000u);
+  apb_write(region_reg(region, kRegRegionBaseHi), uint32_t(base >> 32) & 0xFFFF);
+  apb_write(region_reg(region, kRegRegionLimitLo), uint32_t(limit) & 0xFFFFF000u);
+  apb_write(region_reg(region, kRegRegionLimitHi), uint32_t(limit >> 32) & 0xFFFF);
+  apb_write(region_reg(region, kRegRegionCtrl), uint32_t(enable) | uint32_t(policy) << 4);
+}
+
+uint64_t Harness::read_counter64(uint32_t lo_addr) {
+  uint64_t lo = apb_read(lo_addr);
+  uint64_t hi = apb_read(lo_addr + 4);
+  return hi << 32 | lo;
+}
+
+// WAITS
+bool Harness::wait_response(int id, int tag, Response* out, uint64_t limit) {
+  uint64_t start = cycle;
+  for (;;) {
+    if (answers.count(key(id, tag)) && !model.pending(id, tag) &&
+        accept_cycle.count(key(id, tag))) {
+      if (out) *out = answers[key(id, tag)];
+      return true;
+    }
+    if (hung || cycle - start > limit) {
+      if (!hung) TB_ERROR("no response for id %d tag %d within %llu cycles", id, tag,
+                          (unsigned long long)limit);
+      hung = true;
+      return false;
+    }
+    tick();
+  }
+}
+
+// The write buffer may hold an answered write for a while, so the ports must stay quiet for
+// a stretch of cycles before the slice counts as idle.
+bool Harness::wait_idle(uint64_t limit) {
+  uint64_t start = cycle;
+  uint64_t quiet_since = cycle;
+  for (;;) {
+    bool busy = !directed_.empty() || req_valid_ || model.pending_count() > 0 || !mem->idle() ||
+                top_->o_arvalid || top_->o_awvalid || top_->o_wvalid;
+    if (busy) quiet_since = cycle;
+    if (cycle - quiet_since >= 64) break;
+    if (hung) return false;
+    if (cycle - start > limit) {
+      TB_ERROR("slice not idle within %llu cycles (%zu outstanding, %d reads and %d writes on AXI)",
+               (unsigned long long)limit, model.pending_count(), mem->reads_in_flight(),
+               mem->writes_in_flight());
+      hung = true;
+      return false;
+    }
+    tick();
+  }
+  return true;
+}
+
+bool Harness::drain(uint64_t limit) {
+  generate = false;
+  return wait_idle(limit);
+}

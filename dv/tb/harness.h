@@ -1,0 +1,105 @@
+#pragma once
+
+#include <bitset>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+
+#include "axi_mem.h"
+#include "common.h"
+#include "ref_model.h"
+
+class Vbzm_top;
+class VerilatedContext;
+
+struct Options {
+  std::string test;
+  uint64_t seed = 1;
+  uint64_t cycles = 200000;  // budget; the run fails past it
+  std::string coverage_file;
+  bool stop_on_error = false;  // end the test at the first error
+  int trace_id = -1;  // print every request and answer of this requester
+};
+
+class Harness {
+ public:
+  Harness(const Options& options, int argc, char** argv);
+  ~Harness();
+
+  Options options;
+  Rng rng;
+  AxiMem* mem = nullptr;
+  RefModel model;
+  uint64_t cycle = 0;
+
+  // port behaviour
+  double request_idle = 0.2;  // chance of a bubble before a generated request
+  double response_stall = 0.2;  // chance of i_rsp_ready low in a cycle
+  uint64_t watchdog_cycles = 20000;
+
+  // clock and reset
+  void tick();
+  void run(uint64_t cycles);
+  bool reset_slice(int reset_cycles = 8, const std::vector<Request>& first = {});
+  bool failed() const;
+  bool stop() const { return hung || (Log::get().errors() > 0 && options.stop_on_error); }
+  bool hung = false;
+
+  // registers
+  uint32_t apb_read(uint32_t addr, bool* slverr = nullptr);
+  void apb_write(uint32_t addr, uint32_t data, bool* slverr = nullptr);
+  void program_region(int region, uint64_t base, uint64_t limit, int policy, bool enable = true);
+  uint64_t read_counter64(uint32_t lo_addr);
+
+  // request port
+  using Generator = std::function<bool(Request&)>;
+  Generator generator;
+  bool generate = false;
+  int alloc_tag(int id);
+  bool tag_free(int id, int tag) const { return !tags_[id].test(size_t(tag)); }
+  Request& send(const Request& req);  // queued ahead of generated traffic
+  bool wait_response(int id, int tag, Response* out = nullptr, uint64_t limit = 100000);
+  bool wait_idle(uint64_t limit = 100000);  // nothing queued, outstanding or in flight below
+  bool drain(uint64_t limit = 100000);
+  int outstanding(int id) const { return outstanding_[id]; }
+  bool acquire_open(int id) const { return acquire_open_[id]; }
+  size_t queued() const { return directed_.size() + (req_valid_ ? 1 : 0); }
+
+  // results seen at the ports
+  uint64_t accepted = 0;
+  uint64_t responses = 0;
+  uint64_t first_ready_cycle = 0;
+  uint64_t last_accept_cycle = 0;
+  std::map<int, uint64_t> accept_cycle;  // by id and tag, for directed checks
+  std::map<int, Response> answers;  // by id and tag, for directed checks
+  std::map<int, uint64_t> answer_cycle;
+  static int key(int id, int tag) { return (id << 8) | tag; }
+
+ private:
+  void observe();
+  void drive();
+  void drive_request(const Request& req, bool valid);
+  void clear_port_state();
+
+  VerilatedContext* context_ = nullptr;
+  Vbzm_top* top_ = nullptr;
+  bool in_reset_ = false;
+
+  std::deque<Request> directed_;
+  Request current_;
+  bool req_valid_ = false;
+  bool rsp_ready_ = false;
+  bool rsp_stall_ = false;
+  Response rsp_last_;
+  int outstanding_[kRequesters] = {};
+  bool acquire_open_[kRequesters] = {};
+  std::bitset<256> tags_[kRequesters];
+  uint64_t last_progress_ = 0;
+
+  // APB access in progress
+  int apb_phase_ = 0;  // 0 idle, 1 setup, 2 access
+  bool apb_write_ = false;
+  uint32_t apb_addr_ = 0, apb_wdata_ = 0, apb_rdata_ = 0;
+  bool apb_slverr_ = false;
+};

@@ -1,0 +1,52 @@
+TB_DIR      := dv/tb
+TB_SRCS     := $(wildcard $(TB_DIR)/*.cpp)
+TB_HDRS     := $(wildcard $(TB_DIR)/*.h) include/bzm_regs.h
+TB_OUT      := $(BUILD)/tb
+TB_LIST     ?= dv/tests/cases/regress.list
+TB_KNOWN    ?= dv/tests/known_issues.list
+TB_RTL      := $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv)
+
+TB_VFLAGS   := --cc --exe --build -j 2 --top-module bzm_top \
+               --assert -x-assign unique -x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+               -CFLAGS "-O2 -std=c++17 -I$(abspath $(TB_DIR)) -I$(abspath include)" \
+               -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
+
+TB_BIN      := $(TB_OUT)/vl/Vbzm_top
+TB_COV_BIN  := $(TB_OUT)/cov/Vbzm_top
+TB_SIM_BIN  := $(TB_OUT)/sim/Vbzm_top
+
+.PHONY: tb-build tb-build-cov tb-build-sim tb-test tb-coverage uc1 uc5
+
+tb-build: $(TB_BIN)
+tb-build-cov: $(TB_COV_BIN)
+tb-build-sim: $(TB_SIM_BIN)
+
+$(TB_BIN): $(TB_SRCS) $(TB_HDRS) $(TB_RTL) $(RTL_SIM_F)
+	@mkdir -p $(TB_OUT)/vl
+	$(VERILATOR) $(TB_VFLAGS) --Mdir $(TB_OUT)/vl -F $(RTL_SIM_F) $(abspath $(TB_SRCS)) > $(TB_OUT)/vl/build.log 2>&1 \
+	  || (tail -40 $(TB_OUT)/vl/build.log; exit 1)
+
+$(TB_COV_BIN): $(TB_SRCS) $(TB_HDRS) $(TB_RTL) $(RTL_SIM_F)
+	@mkdir -p $(TB_OUT)/cov
+	$(VERILATOR) $(TB_VFLAGS) --coverage-line --coverage-user --Mdir $(TB_OUT)/cov -F $(RTL_SIM_F) $(abspath $(TB_SRCS)) > $(TB_OUT)/cov/build.log 2>&1 \
+	  || (tail -40 $(TB_OUT)/cov/build.log; exit 1)
+
+$(TB_SIM_BIN): $(TB_SRCS) $(TB_HDRS) $(TB_RTL) $(RTL_SIM_F)
+	@mkdir -p $(TB_OUT)/sim
+	$(SIM_VERILATE) $(TB_VFLAGS) --Mdir $(TB_OUT)/sim -F $(RTL_SIM_F) $(abspath $(TB_SRCS)) > $(TB_OUT)/sim/build.log 2>&1 \
+	  || (tail -40 $(TB_OUT)/sim/build.log; exit 1)
+
+# The regression list flags the tests that run on the simulator build.
+tb-test: $(TB_BIN) $(TB_SIM_BIN)
+	bash $(TB_DIR)/run_tests.sh --bin $(TB_BIN) --sim-bin $(TB_SIM_BIN) --list $(TB_LIST) \
+	  --known $(TB_KNOWN) --logs $(TB_OUT)/logs
+
+tb-coverage: $(TB_COV_BIN)
+	bash $(TB_DIR)/run_tests.sh --bin $(TB_COV_BIN) --list $(TB_LIST) --known $(TB_KNOWN) \
+	  --logs $(TB_OUT)/cov-logs --coverage $(TB_OUT)/cov-data --no-sim
+
+uc1: $(TB_BIN)
+	$(TB_BIN) +test=uc1_stream_bw +seed=1 +cycles=400000
+
+uc5: $(TB_BIN)
+	$(TB_BIN) +test=uc5_hit_rate +seed=1 +cycles=200000

@@ -1,0 +1,157 @@
+#include "traffic.h"
+
+uint64_t policy_base(int policy) {
+  switch (policy) {
+    case kPolicyWt: return kWtBase;
+    case kPolicyStream: return kStreamBase;
+    case kPolicyUc: return kUcBase;
+    default: return kWbBase;
+  }
+}
+
+void standard_setup(Harness& h, int mode, int default_policy) {
+  h.reset_slice();
+  h.program_region(0, kWbBase, kWbBase + kRegionSpan - 1, kPolicyWb);
+  h.program_region(1, kWtBase, kWtBase + kRegionSpan - 1, kPolicyWt);
+  h.program_region(2, kStreamBase, kStreamBase + kRegionSpan - 1, kPolicyStream);
+  h.program_region(3, kUcBase, kUcBase + kRegionSpan - 1, kPolicyUc);
+  h.program_region(4, kHighBase, kHighBase + kRegionSpan - 1, kPolicyWt);
+  h.apb_write(kRegCtrl, uint32_t(mode) | uint32_t(default_policy) << 4);
+  h.apb_write(kRegCntCtrl, 1);
+}
+
+void add_lines(Harness& h, Pool& pool, uint64_t base, int lines, int sets, bool remote, int first_set) {
+  for (int i = 0; i < lines; ++i) {
+    int set = first_set + i % sets;
+    int way = i / sets;
+    uint64_t line = line_of(base) + uint64_t(set) + uint64_t(way) * kSets;
+    h.model.track_line(line, remote);
+    (remote ? pool.remote : pool.local).push_back(line);
+  }
+}
+
+Request make_request(int op, int scope, uint64_t addr, uint64_t mask, int id, int tag) {
+  Request req;
+  req.op = op;
+  req.scope = scope;
+  req.addr = addr;
+  req.mask = mask;
+  req.id = id;
+  req.tag = tag;
+  return req;
+}
+
+void fill_random(Harness& h, Request& req) {
+  for (int i = 0; i < kChunkBytes; i += 8) {
+    uint64_t word = h.rng.next();
+    std::memcpy(&req.data[i], &word, 8);
+  }
+}
+
+uint64_t RandomTraffic::random_mask(bool partial) {
+  if (!partial) return ~0ull;
+  switch (h_.rng.range(0, 4)) {
+    case 0: return 0xFFFFFFFFull << (32 * h_.rng.range(0, 1));  // one whole sector
+    case 1: return 1ull << h_.rng.range(0, 63);
+    case 2: {
+      int start = h_.rng.range(0, 63);
+      int length = h_.rng.range(1, 64 - start);
+      return (length == 64 ? ~0ull : ((1ull << length) - 1)) << start;
+    }
+    default: {
+      uint64_t mask = h_.rng.next() & h_.rng.next();
+      return mask ? mask : 1;
+    }
+  }
+}
+
+bool RandomTraffic::next(Request& req) {
+  int id = -1;
+  for (int attempt = 0; attempt < 8 && id < 0; ++attempt) {
+    int candidate = h_.rng.range(0, mix_.requesters - 1);
+    if (h_.outstanding(candidate) < mix_.max_outstanding && !h_.acquire_open(candidate)) id = candidate;
+  }
+  if (id < 0) return false;
+  int tag = h_.alloc_tag(id);
+  if (tag < 0) return false;
+
+  int total = mix_.read + mix_.write + mix_.acquire + mix_.release;
+  int roll = h_.rng.range(0, total - 1);
+  int op = roll < mix_.read                              ? kOpRead
+           : roll < mix_.read + mix_.write               ? kOpWrite
+           : roll < mix_.read + mix_.write + mix_.acquire ? kOpAcquire
+                                                          : kOpRelease;
+  int scope = h_.rng.range(0, mix_.scope_max);
+  uint64_t line;
+  if (op == kOpRead && !pool_.remote.empty() && (pool_.local.empty() || h_.rng.chance(0.3)))
+    line = h_.rng.pick(pool_.remote);
+  else
+    line = pool_.local.empty() ? h_.rng.pick(pool_.remote) : h_.rng.pick(pool_.local);
+  if (op == kOpWrite && pool_.local.empty()) op = kOpRead;
+  uint64_t addr = line_addr(line) + (h_.rng.chance(0.5) ? 64 : 0);
+  uint64_t mask;
+  if (op == kOpRead && mix_.sector_reads)
+    mask = 0xFFFFFFFFull << (32 * h_.rng.range(0, 1));
+  else if (op == kOpRead)
+    mask = random_mask(h_.rng.chance(0.5));
+  else
+    mask = random_mask(h_.rng.chance(mix_.partial));
+  req = make_request(op, scope, addr, mask, id, tag);
+  fill_random(h_, req);
+  if (op == kOpAcquire || op == kOpRelease) req.mask = h_.rng.next();  // ignored by fences
+
+  // malformed requests
+  if (h_.rng.chance(mix_.bad)) {
+    switch (h_.rng.range(0, 2)) {
+      case 0: req.op = h_.rng.range(4, 7); break;
+      case 1: req.scope = kScopeReserved; break;
+      default:
+        req.op = h_.rng.chance(0.5) ? kOpRead : kOpWrite;
+        req.mask = 0;
+        break;
+    }
+  }
+  return true;
+}
+
+void remote_write(Harness& h, const Pool& pool) {
+  if (pool.remote.empty()) return;
+  uint64_t line = h.rng.pick(pool.remote);
+  int scope = h.rng.chance(0.5) ? kScopeDevice : kScopeSystem;
+  int start = h.rng.range(0, kLineBytes - 1);
+  int length = h.rng.range(1, 32);
+  for (int b = start; b < start + length && b < kLineBytes; ++b)
+    h.mem->remote_write(h.cycle, line_addr(line) + uint64_t(b), uint8_t(h.rng.next()), scope);
+}
+
+void run_traffic(Harness& h, const Pool& pool, uint64_t cycles, double remote_rate) {
+  h.generate = true;
+  uint64_t end = h.cycle + cycles;
+  while (h.cycle < end && !h.stop()) {
+    if (remote_rate > 0 && h.rng.chance(remote_rate)) remote_write(h, pool);
+    h.tick();
+  }
+  h.drain();
+}
+
+// Counters against the harness's own count since the last counter clear.
+void check_counters(Harness& h, uint64_t r_beats_base, uint64_t w_beats_base) {
+  uint64_t rd_bytes = h.read_counter64(kRegCntRdBytesLo);
+  uint64_t wr_bytes = h.read_counter64(kRegCntWrBytesLo);
+  uint64_t expect_rd = 32 * (h.mem->r_beats - r_beats_base);
+  uint64_t expect_wr = 32 * (h.mem->w_beats - w_beats_base);
+  if (rd_bytes != expect_rd)
+    TB_ERROR("CNT_RD_BYTES %llu, expected %llu (32 per R beat)", (unsigned long long)rd_bytes,
+             (unsigned long long)expect_rd);
+  if (wr_bytes != expect_wr)
+    TB_ERROR("CNT_WR_BYTES %llu, expected %llu (32 per W beat, %llu beats without strobes)",
+             (unsigned long long)wr_bytes, (unsigned long long)expect_wr,
+             (unsigned long long)h.mem->w_empty_beats);
+  uint32_t rd_err = h.apb_read(kRegCntRdErr);
+  uint32_t wr_err = h.apb_read(kRegCntWrErr);
+  if (rd_err != h.model.fill_error_bursts)
+    TB_ERROR("CNT_RD_ERR %u, expected %llu fills ended in error", rd_err,
+             (unsigned long long)h.model.fill_error_bursts);
+  if (wr_err != h.model.write_error_bursts)
+    TB_ERROR("CNT_WR_ERR %u, expected %llu B errors", wr_err, (unsigned long long)h.model.write_error_bursts);
+}

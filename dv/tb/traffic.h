@@ -1,0 +1,62 @@
+#pragma once
+
+#include <vector>
+
+#include "harness.h"
+
+// ADDRESS MAP OF THE TESTS
+constexpr uint64_t kRegionSpan = 0x100000;  // 1 MiB, so 32 lines of one region share a set
+constexpr uint64_t kWbBase = 0x000000100000ull;
+constexpr uint64_t kWtBase = 0x000000200000ull;
+constexpr uint64_t kStreamBase = 0x000000300000ull;
+constexpr uint64_t kUcBase = 0x000000400000ull;
+constexpr uint64_t kHighBase = 0x7A5500000000ull;  // write-through, exercises BASE_HI
+
+uint64_t policy_base(int policy);
+void standard_setup(Harness& h, int mode = kModeScoped, int default_policy = kPolicyWb);
+
+struct Pool {
+  std::vector<uint64_t> local;  // lines read and written through the slice
+  std::vector<uint64_t> remote;  // lines written by the remote writers only
+};
+
+// Lines of the given policy in `sets` sets, at most 16 a set unless `per_set` says more.
+void add_lines(Harness& h, Pool& pool, uint64_t base, int lines, int sets, bool remote, int first_set = 0);
+
+struct TrafficMix {
+  int read = 45;
+  int write = 35;
+  int acquire = 10;
+  int release = 10;
+  double bad = 0.02;
+  double partial = 0.5;  // writes with a partial mask
+  int max_outstanding = 4;
+  int requesters = kRequesters;
+  int scope_max = kScopeSystem;
+  bool sector_reads = false;  // one 32 B sector per read
+};
+
+class RandomTraffic {
+ public:
+  RandomTraffic(Harness& h, const Pool& pool, const TrafficMix& mix) : h_(h), pool_(pool), mix_(mix) {}
+  bool next(Request& req);
+  void attach() {
+    h_.generator = [this](Request& req) { return next(req); };
+  }
+  uint64_t random_mask(bool partial);
+
+ private:
+  Harness& h_;
+  const Pool& pool_;
+  TrafficMix mix_;
+};
+
+// Writes a few bytes of a remote line straight into memory, released at device or system scope.
+void remote_write(Harness& h, const Pool& pool);
+
+Request make_request(int op, int scope, uint64_t addr, uint64_t mask, int id, int tag);
+void fill_random(Harness& h, Request& req);
+
+// Runs generated traffic for `cycles`, with remote writes at the given rate, then drains.
+void run_traffic(Harness& h, const Pool& pool, uint64_t cycles, double remote_rate);
+void check_counters(Harness& h, uint64_t r_beats_base, uint64_t w_beats_base);
