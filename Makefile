@@ -4,6 +4,7 @@ SLANG       ?= slang
 JOBS        ?= 2
 
 include tools/tools.mk
+-include syn/syn.mk
 
 RTL_F       := rtl/bzm.f
 RTL_SIM_F   := rtl/bzm_sim.f

@@ -1,0 +1,244 @@
+Synthesis and timing
+====================
+
+The slice is synthesized whole, at full size, for ASAP7 at the slow corner and timed
+against its one clock of 2.5 ns (400 MHz). The netlist meets that clock only by the
+synthesis estimate of the layout, with 2 ps to spare, and misses it by up to 334 ps
+when timed as it stands. The failing paths come from five structures, each of which
+needs an RTL change. The clock is the requirement's figure and is never relaxed to
+make a path pass.
+
+Running it
+----------
+
+``make synth`` synthesizes ``bzm_top`` from ``rtl/bzm.f`` and writes the netlist and
+reports into ``build/synth/``. The settings live in ``syn/syn.mk`` and the
+constraints in ``syn/bzm_top.sdc``. The tool's own script and its version are in
+``tools/``.
+
+* Libraries: the RVT slow-corner NLDM files of the platform (AO, INVBUF, OA, SEQ
+  and SIMPLE, in the platform's order for the WC corner), then the Liberty files of
+  the four macros (``fakeram7_256x256``, ``fakeregfile_128x64``,
+  ``fakeregfile_64x64``, ``fakeregfile_32x46``). The macros are cells of the
+  netlist, never built from the simulation models in ``rtl/bzm_macros.f``.
+* The platform's barred cells are not used (``*x1p*_ASAP7*``, ``*xp*_ASAP7*``,
+  ``SDF*``, ``ICG*``).
+* Every register stores the value of the RTL, never its complement, so the netlist
+  can be checked for equivalence register by register.
+* The technology, standard-cell and macro LEFs give the wire estimates.
+* The netlist is flat. Buffer trees are built into it, because the layout flow keeps
+  and repairs them.
+
+=============================  ===================================================
+report in ``build/synth/``      contents
+=============================  ===================================================
+``bzm_top.v``                  netlist
+``synth.log``                  messages of the run
+``results.rpt``                cells, registers, area, worst slack
+``cells.rpt``                  cells and area by cell type
+``units.rpt``                  worst and total negative slack of each unit
+``unit_<unit>.rpt``            the worst path into each unit
+``paths.rpt``                  the five worst paths in full
+``endpoints.rpt``              the 100 worst endpoints
+``failing.rpt``                every failing register with its worst bit
+``failing_paths.rpt``          the worst path into each failing register
+``estimate.rpt``               the latest paths of the layout estimate
+``design_rules.rpt``           nets over the slew, capacitance and fan-out limits
+=============================  ===================================================
+
+Constraints
+-----------
+
+All values are in picoseconds. Each port gets at most 40% of the period outside the
+slice, which leaves 20% for a path that runs straight from an input to an output.
+
+========================  =========================================================
+item                      value
+========================  =========================================================
+clock ``i_clk``           period 2500
+input delay               max 1000, min 0, on every input but ``i_clk``
+output delay              max 1000, min 0, on every output
+input drive               ``BUFx2_ASAP7_75t_R``
+output load               4 fF
+reset ``i_rst_n``         ideal network before placement
+exceptions                none
+========================  =========================================================
+
+The reset is synchronous and reaches every register, but gets its buffer tree only
+in placement. Until then it is an ideal net, so the data pins are timed and the
+unbuffered reset net is not. The timer of the layout ignores the ideal-net command
+and times the reset with its port budget once the tree is built. Synthesis times
+setup only. The minimum delays serve the hold checks of the layout.
+
+Size
+----
+
+Measured by ``make synth``.
+
+==========================  ===========  ===============
+item                        count        area (um2)
+==========================  ===========  ===============
+cells, all                  287,615      235,616
+registers                   62,034       18,090
+``fakeram7_256x256``        64           176,121
+``fakeregfile_128x64``      58           15,961
+``fakeregfile_64x64``       14           3,211
+``fakeregfile_32x46``       3            247
+standard cells              287,476      40,077
+==========================  ===========  ===============
+
+The run takes 2 to 3 minutes on 4 threads and 1.5 GB of memory, so the design is
+synthesized whole and not unit by unit. About a minute of that goes to the path
+reports of the failing registers.
+
+Timing
+------
+
+Synthesis reports two views of the same netlist:
+
+* Its estimate of the laid-out design (placed wires, a clock tree of about 260 ps,
+  which gives input paths that much more time) meets the clock with 2 ps to spare.
+  The clock was reached, so synthesis did not fall back to a longer period.
+* The netlist itself, timed with an ideal clock and wire loads by fan-out, misses
+  the clock by up to 334 ps at 6,064 of 111,424 register and macro endpoints.
+  The outputs all pass.
+
+We take the second view as the result. A margin of 2 ps leaves nothing for
+placement, skew or the macros, and the paths at the top of the estimate (the read
+issue path into ``bzm_axi`` and the APB counters) fail in the netlist view as well.
+Every path below is counted against the unit that captures it, so a path from the
+MSHR file into the replay queue is charged to ``bzm_fair``.
+
+===========  ===============  ================  ==================  =============
+unit         worst slack      failing           endpoints           total negative
+             (ps)             endpoints                             slack (ps)
+===========  ===============  ================  ==================  =============
+bzm_req      -102.0           462               14,995              -22,385
+bzm_mshr     -202.5           2,725             19,861              -156,950
+bzm_scope    -164.3           437               1,834               -27,620
+bzm_fair     -305.0           1,817             4,432               -152,373
+bzm_data     -1.7             2                 63,823              -3
+bzm_wb       -162.9           144               2,827               -7,053
+bzm_axi      -153.1           279               1,560               -8,730
+bzm_csr      -334.2           198               2,092               -21,888
+outputs      +95.6            0                 976                 0
+===========  ===============  ================  ==================  =============
+
+The five worst paths are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 18 26 8 44
+
+   * - #
+     - start
+     - end
+     - slack (ps)
+     - logic
+   * - 1
+     - ``i_paddr[2]``
+     - ``u_csr.merge_count_r[31]``
+     - -334.2
+     - APB write decode to the counter clear (fan-out 200), then the clear select and a
+       32-bit increment, 33 cells
+   * - 2
+     - ``i_paddr[2]``
+     - ``u_csr.wr_beat_count_r[58]``
+     - -329.7
+     - the same decode into the 59-bit beat counter, 29 cells
+   * - 3
+     - ``i_paddr[2]``
+     - ``u_csr.wr_beat_count_r[57]``
+     - -318.6
+     - as path 2, 30 cells
+   * - 4
+     - ``u_fair.valid_r[29]``
+     - ``u_fair.granted_r[30]``
+     - -305.0
+     - admission: waiters, group rotation, oldest waiter of the group by the age matrix,
+       slot index encoded and decoded again, 42 cells
+   * - 5
+     - ``u_fair.valid_r[29]``
+     - ``u_fair.granted_r[26]``
+     - -305.0
+     - as path 4
+
+Failing paths and fixes
+-----------------------
+
+The 6,064 failing endpoints come from the five structures below. None of them can be
+fixed by constraints. The first two change only one unit. The
+others change the T2 step of the microarchitecture notes (section "Pipeline timing")
+and go through design review like the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 8 54
+
+   * - where
+     - worst (ps)
+     - bits
+     - fix
+   * - ``bzm_csr``, COUNTERS and WRITE STROBES: ``merge_count_r``,
+       ``wr_beat_count_r``, ``alloc_count_r``, ``rd_err_count_r``,
+       ``poison_count_r``, ``rd_beat_count_r``
+     - -334.2
+     - 198
+     - Decode the written register in the APB setup phase and register it, since
+       ``i_paddr`` is stable into the access phase. Apply the clear after the increment
+       (``clear ? increment : count + increment``) from that register. Register
+       ``i_events`` at the unit input, because the allocation and poison events arrive
+       late from T2.
+   * - ``bzm_fair``, ADMISSION: ``granted_r``, ``fired_r``, ``reserved_r``
+     - -305.0
+     - 37
+     - Split admission over two cycles. The first registers the groups with waiters and
+       the next group in rotation, the second picks the oldest waiter of that group and
+       sets its ``granted_r`` bit from a one-hot pick, with no index encode and decode.
+   * - T2 decision: ``bzm_mshr`` CAM STAGE 2 into ``bzm_req_decide`` and on into every
+       T2 update (``bzm_mshr`` entry fields and target table, ``bzm_fair`` queue push,
+       ``bzm_scope`` slots and write counts, ``bzm_wb`` order matrix, ``bzm_req``
+       ``t2_entries_r``)
+     - -202.5
+     - 5,513
+     - Move the CAM stage 2 picks (``lowest_one`` over 128 entries, the index encodes,
+       the OR of fill, read and write-target sectors and of pinned ways) into T1 and
+       register them for T2, with the T2 updates of the request ahead forwarded into
+       them as for the stage 1 match. Keep the next free entry in a register (a free
+       list, or a pick from the next valid bits) instead of ``lowest_one(~valid_r)``
+       every cycle. Pass one-hot entry selects to the updates. If that is not enough,
+       the queue, slot and write-buffer updates take the decision from a register one
+       cycle later, and the replay queue reserves room for one more stage.
+   * - Read issue: ``bzm_mshr`` read-issue queue head through the line check of
+       ``bzm_wb`` into the park queue and AR registers of ``bzm_axi``
+       (``park_count_r``, ``park_q_r``, ``araddr_r``, ``arid_r``), and back into the
+       queue's ``count_r`` and ``head_r``
+     - -158.4
+     - 293
+     - Register the read request leaving ``bzm_mshr``, filled from the queue one cycle
+       ahead, so that the head read (queue slot, then entry fields, two 128-way
+       selects) and the 16-entry write-buffer check fall in different cycles and
+       ``i_ar_ready`` no longer depends on the check. Every entry then lives one cycle
+       longer, so the read bandwidth of use case 1 must be measured again.
+   * - ``bzm_mshr`` walk queue and target slots: ``u_walk_queue.count_r``,
+       ``u_slots.read_ptr_r``, ``u_slots.free_count_r``
+     - -84.0
+     - 23
+     - These follow the walk and T2 target-slot decisions and should pass with the T2
+       fix. Otherwise register the walk-end pulse before the walk queue.
+
+Two paths from the request port are worth a fix in the same change, though one of
+them passes. ``u_req.t1_r`` fails by 27 ps from ``i_req_addr`` through the region
+look-up, and ``o_req_ready`` depends on ``i_req_op`` and ``i_req_mask`` through the
+write-data-slot check (it passes by 96 ps, and by 3 ps in the layout estimate). A
+register stage at the request port, ahead of arbitration, removes both.
+
+Not covered here
+----------------
+
+* Hold is not timed at synthesis, and neither is the fast corner. Both are checked
+  after layout (``make pnr``).
+* The macros are timed from their Liberty files, which the platform provides for the
+  typical corner only.
+* The netlist has 3,255 nets over the slew limit and 54 over the capacitance limit,
+  which layout repair will fix. They lengthen some of the paths above.
