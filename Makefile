@@ -39,8 +39,11 @@ test: unit-test tb-test
 
 # PROTOCOL MODELS
 model:
-	sh dv/model/run.sh scope_msg $(BUILD)/model
-	sh dv/model/run.sh pipeline $(BUILD)/model
+	MODEL_OUT=$(abspath $(BUILD))/model sh dv/model/run.sh scope_msg CONFIG=1
+	MODEL_OUT=$(abspath $(BUILD))/model sh dv/model/run.sh scope_msg CONFIG=2
+	MODEL_OUT=$(abspath $(BUILD))/model sh dv/model/run.sh scope_msg CONFIG=3
+	MODEL_OUT=$(abspath $(BUILD))/model sh dv/model/run.sh scope_msg CONFIG=4 NREQ=3
+	MODEL_OUT=$(abspath $(BUILD))/model sh dv/model/run.sh pipeline
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,326 @@
+Protocol models
+===============
+
+The scope protocol and the request pipeline are checked with two Murphi models
+before the scoped RTL is written. Both run under rumur and are built and run by
+``make model`` (``dv/model/run.sh``), outside CI. A model fails on any assertion,
+invariant or deadlock, and on a run longer than five minutes.
+
+* ``dv/model/scope_msg.m`` models the protocol at the level of messages: two
+  requesters (three in one configuration), two lines of two sectors, three scopes, a remote writer, memory,
+  the MSHR entries with their targets, the fence counters and the write buffer.
+  A request is accepted and ordered in one step.
+* ``dv/model/pipeline.m`` models S0, T1 and T2 cycle by cycle, with the tag of
+  one way, the MSHR table, the per-scope counts of unfilled entries, one fence
+  slot with its counter and wait masks, and the replay queue as level wake
+  conditions. It has exactly the bypasses stated in the microarchitecture:
+  changes made while a lookup is in T1 or T2 are forwarded to it.
+
+Each model names, at the top of its file, what it leaves out. Rules that the
+microarchitecture leaves open are switches (constants) in the model. The
+default of each switch is the rule we settled on, and the other value
+reproduces a counterexample below. ``run.sh NAME CONSTANT=VALUE ...`` builds a variant.
+
+What the models check
+---------------------
+
+Both models check the same properties:
+
+* No stale read. Data are modelled as a version number per sector, and each
+  read gets a lower bound when it is accepted: the newest write acknowledged
+  to any requester, and the data of the remote writer when the requester has
+  acquired after the remote release. Every response is checked against it.
+* Each target is answered exactly once. A response to a requester that expects
+  none, or of the wrong kind, is an assertion failure, and every run must reach
+  the state with nothing outstanding.
+* At most one merge-open entry per line and scope (open and not yet filled).
+* No acquire is acknowledged while an entry of its scope or wider that existed
+  when it was ordered is unfilled (a ghost bit per entry, set at the acquire's
+  T2 independently of the wait masks). The fence counter always equals the
+  number of entries that carry its wait bit.
+* No fill overtakes a write of its line. An AR must not be in flight while a
+  write of its line that was live at AR issue is unacknowledged, and memory
+  never receives a write older than the one it holds.
+* Deadlock freedom. Rumur's stuttering check flags any state whose every
+  successor is itself, apart from the finished state.
+* Bounded overtaking (message model). A read accepted after a write that waits
+  for a named entry must not allocate an entry past that write.
+
+The remote writer writes the data line in memory and then releases at DEVICE
+or SYSTEM scope (both are start states). It writes only lines whose region is
+not write-back, and never while a local write of the line is on its way to
+memory, because that race has no defined outcome.
+
+Runs
+----
+
+The message model has four configurations (``CONFIG``): 1, both lines
+write-through; 2, the data line streaming or uncached; 3, the data line
+write-back, later changed to write-through; 4, the data line uncached, with
+requests to the data line only. ``OPS`` bounds the requests of all
+requesters together. ``make model`` runs the rows
+marked routine. Times were measured on one core of the development machine,
+with other jobs running.
+
+Exploration times below exclude about 20 seconds to generate and compile each
+verifier.
+
+===========================================  =========  ===========  ========  =========================
+run (``run.sh`` arguments)                   states     rules fired  time (s)  result
+===========================================  =========  ===========  ========  =========================
+``scope_msg CONFIG=1`` (routine)             305,859    868,753      25        no error
+``scope_msg CONFIG=2`` (routine)             764,893    2,075,323    62        no error
+``scope_msg CONFIG=3`` (routine)             1,004,379  3,249,780    100       no error
+``scope_msg CONFIG=4 NREQ=3`` (routine)      969,717    2,917,743    112       no error
+``pipeline`` (routine)                       1,465,720  3,330,527    99        no error
+``scope_msg CONFIG=1 NREQ=3``                1,312,986  4,111,150    168       no error
+``scope_msg CONFIG=4 NREQ=3 NA_WAIT=1``      1,807,566  5,896,176    227       no error
+``scope_msg CONFIG=4 NREQ=3 WRITE_FIRST=0``  969,717    2,917,743    121       no error
+``scope_msg CONFIG=1 OPS=4 CLOSE_SAME=0``    2,940,919  9,066,609    272       no error
+``scope_msg CONFIG=1 OPS=4 SUP_UNION=0``     2,940,919  9,066,609    289       no error
+``scope_msg CONFIG=1 OPS=4 SUP_ARRAY=0``     3,001,223  9,230,498    276       no error
+``scope_msg CONFIG=3 OPS=4 SUP_UNION=0``     3,580,000  10,358,807   300       stopped at the time limit
+``pipeline FWD_EPOCH=0 START_PARTIAL=0``     1,052,045  2,381,920    73        no error
+===========================================  =========  ===========  ========  =========================
+
+The routine runs use three requests in all (``OPS=3``). The message model has
+three MSHR entries and two write buffer entries, and the pipeline model two
+entries and one write buffer entry. The rows below the routine ones were run
+before the models' last edits, which changed only the superseding assertion,
+the lines used in configuration 4 and the pipeline's start states.
+
+Counterexamples
+---------------
+
+Every counterexample below was reproduced with the final model files. The
+search is breadth first, so each trace is a shortest one.
+
+=====  =====================================================  ================================  =========
+trace  run (``run.sh`` arguments)                             failed check                      states
+=====  =====================================================  ================================  =========
+M1     ``scope_msg CONFIG=1 SUPERSEDE=0``                     stale read                        254,631
+M2     ``scope_msg CONFIG=1 READ_AT_ACQ=0``                   stale read                        192,917
+M3     ``scope_msg CONFIG=2 NA_CLOSE=0``                      stale read                        370,853
+M4     ``scope_msg CONFIG=4 NREQ=3 NA_WAIT=1 WRITE_FIRST=0``  bounded overtaking                955
+M5     ``scope_msg CONFIG=1 NREQ=3 WRITE_FIRST=0``            bounded overtaking                1,448
+M6     ``scope_msg CONFIG=3 POLICY_DRAIN=0``                  stale read                        44,448
+M7     ``scope_msg CONFIG=3 OPS=4 SUP_ARRAY=0``               target without data               608,360
+P1     ``pipeline FWD_EPOCH=0``                               stale read                        1,076,774
+P2     ``pipeline FWD_S0=0``                                  victim way pinned                 80,463
+P3     ``pipeline FWD_FILL=0``                                fence counter against wait masks  79,693
+=====  =====================================================  ================================  =========
+
+Each trace lists requests at the point where they are ordered. R0 to R2 are
+requesters (one per group), E0 and E1 are MSHR entries, and line 0 is the data
+line. Versions are 0 for the initial memory contents and 1 for the remote
+write.
+
+M1: late fill of an older entry (``SUPERSEDE=0``, design review finding 1)
+  R1 reads line 0 sector 1 at DIE and allocates E0, whose AR reads version 0.
+  The remote writer writes version 1 and releases at DEVICE. R0 acquires at
+  DEVICE (nothing to wait for) and reads sector 1 at DEVICE, which allocates E1.
+  E1 fills with version 1, then E0 fills with version 0 over it, and E1's walk
+  answers R0 with version 0. Superseding removes it.
+
+M2: a SYSTEM acquire and a DEVICE read (``READ_AT_ACQ=0``)
+  R1 reads line 0 sector 1 at DEVICE and allocates E0, whose AR reads version 0.
+  The remote writer releases version 1 at DEVICE. R0 acquires at SYSTEM, which
+  closes only SYSTEM entries and is answered at once. R0 reads sector 1 at
+  DEVICE, merges into the open E0 and gets version 0. The check fails only if a
+  SYSTEM acquire is taken to cover DEVICE reads. We settled the rule the other
+  way (rule 2) rather than close DEVICE entries on a SYSTEM acquire.
+
+M3: a write passes an open streaming entry (``NA_CLOSE=0``)
+  In a streaming region R1 reads line 0 sector 1 at DIE and allocates the
+  no-allocate E0, whose AR is issued. R0 writes sector 1 (version 1), which does
+  not wait for E0 and is acknowledged. R0 reads sector 1, merges into E0, and
+  gets version 0 from E0's memory read, which happened before the write
+  reached memory. The write must close E0 (rule 7).
+
+M4: a write to a polled uncached flag is passed (``CONFIG=4 NREQ=3 NA_WAIT=1 WRITE_FIRST=0``)
+  In an uncached region R1 reads sector 1 and allocates E0. R2 writes sector 1
+  and waits for E0. R0 reads sector 1 after the write was accepted and
+  allocates E1, so when E0 completes the write waits for E1. With readers
+  taking turns this repeats without end. This is the first case of the second
+  design review.
+
+M5: the same starvation on a write-through line (``CONFIG=1 NREQ=3 WRITE_FIRST=0``)
+  R1 reads line 0 sector 1 at DIE and allocates E0. R2 writes sector 1 and waits
+  for E0. R0 reads sector 1 at DEVICE, cannot merge into the DIE entry, and
+  allocates E1 past the write. Reads that alternate scopes keep the write
+  waiting, so the write-first rule must hold for every policy.
+
+M6: dirty data after leaving write-back (``CONFIG=3 POLICY_DRAIN=0``)
+  In a write-back region R1 writes sector 1 (version 1, dirty). The region is
+  changed to write-through and the change takes effect at once. The remote
+  writer writes version 2 and releases at DEVICE. R0 acquires at DEVICE and
+  reads sector 1 at DEVICE, which hits the dirty sector and returns version 1.
+  This is the second case of the second design review.
+
+M7: a superseded entry without the data of a dirty sector (``CONFIG=3 OPS=4 SUP_ARRAY=0``)
+  In a write-back region R1 writes sector 1 (dirty). R0 reads sectors 0 and 1
+  at DIE and allocates E0, which fetches sector 0 only because the dirty sector
+  is fresh. R1 reads sector 0 at DEVICE, cannot merge into the DIE entry, and
+  allocates E1, which supersedes E0. E0 fills into the fill buffer, and its
+  walk has no data for sector 1. The superseded entry must read the sectors it
+  did not fetch from the array (rule 6).
+
+P1: epoch advance not forwarded (``pipeline FWD_EPOCH=0``)
+  The way holds line 0 with sector 0 valid, fresh at DEVICE in epoch 0, and
+  sector 1 invalid. The remote writer releases version 1 at DEVICE. R0's DEVICE
+  acquire is in T2 (epoch 0 to 1, answered at once) while R1's DIE read of
+  sector 1 is in T1, where it compares freshness with epoch 0. In T2 the read
+  misses, widens the entry to the line's DEVICE scope, and fetches sector 1
+  only, because sector 0 looked fresh. The entry is issued in epoch 1, so after
+  the fill the line is fresh at DEVICE in epoch 1 with sector 0 still holding
+  version 0. R0 then reads sector 0 at DEVICE, hits, and gets version 0.
+  The start state, a clean valid sector next to an invalid one in a line fresh
+  at DEVICE, is not reached by the rules as they stand, because every fill
+  fetches all invalid sectors and a write-back write that allocates a line
+  leaves it at DIE scope. With only reachable start states
+  (``FWD_EPOCH=0 START_PARTIAL=0``) no counterexample is found, so the hazard is
+  latent. We settle on forwarding the epoch anyway, because the cost is one
+  flag per lookup and the invariant would break silently under a later change
+  such as sector-sized fetches.
+
+P2: tag write in the lookup's S0 cycle (``pipeline FWD_S0=0``)
+  The way is empty. R1's read of line 0 is in T2 and allocates the way (tag
+  write) in the cycle in which R0's read of line 1 is in S0 and reads the tag
+  RAM, which returns the old, empty, contents. No change is made while R0 is in
+  T1 or T2, so nothing is forwarded. In T2 R0 takes the way as free and
+  overwrites the tag of line 0 while E0 is pending on it.
+
+P3: a fill in the cycle of a fence's T2 (``pipeline FWD_FILL=0``)
+  R1's DIE read allocates E0. R0's DIE acquire reaches T2 in the cycle in which
+  E0's fill completes. If the acquire counts E0 from the state at the start of
+  the cycle, its counter is 1 but E0 never carries the wait bit, because the
+  fill has already passed. The counter invariant fails, and the acquire would
+  never be answered.
+
+Claims that the models confirm
+------------------------------
+
+Two rules that we first expected to need were switched off and no
+counterexample was found within the bounds above. Both follow from the rule
+that every fill leaves a line uniformly fresh, so an allocating entry fetches
+every clean sector of its line.
+
+* A new allocating entry never needs to close an older open entry of its own
+  line and scope (``CLOSE_SAME=0``, 2.9 million states). At most one entry per
+  line and scope stays open, as the microarchitecture states. No-allocate
+  entries still need the explicit close of the streaming rule.
+* A superseding entry fetches every sector that the older entries it takes
+  over fetch (``SUP_UNION=0`` asserts it). The stated reason, "those are
+  invalid or stale", holds for entries that are not yet superseded. An entry
+  superseded once has no array writes left, and by the time a third entry is
+  made one of its sectors may have become dirty, which an earlier form of the
+  assertion caught. On write-back lines the run stopped at the time limit
+  after 3.6 million states without a counterexample, so this claim is checked
+  in full only for write-through lines.
+
+Decisions
+---------
+
+The microarchitecture was silent or ambiguous on these points. Each decision
+is a rule below.
+
+* Pending, for an acquire, means unfilled. An entry whose last beat is written
+  no longer holds an acquire, although its walk goes on.
+* Acknowledged, for the visibility rule, means the response has left the slice.
+* Superseding marks only unfilled entries. An entry that has filled goes on
+  answering from the array, and writes keep waiting for its read targets.
+* A superseded entry answers the sectors it fetched from the fill buffer and
+  any other sector its targets need from the array (M7), and a write to such a
+  sector waits for it as for any entry whose targets read the array.
+* A write-target write joins only the newest unfilled, not superseded,
+  allocating entry of its line, whether or not that entry is closed. No new
+  allocating entry is made on a line while it has pending write targets.
+* A write to a write-through, streaming or uncached region does not wait for a
+  pending no-allocate entry, because such a fill never writes the array.
+  Instead it closes every open no-allocate entry that covers its sectors (M3).
+  Whether "a pending entry will fill" included no-allocate entries was the
+  ambiguity behind the first review case.
+* A queued write blocks later reads of its sectors whatever the region's
+  policy, because the starvation also occurs on write-through lines (M5).
+* The walk's last array read is ordered ahead of any T2 access in the same
+  cycle. The pipeline model orders a cycle as fill completion, walk, T2.
+* A fill completing in a fence's T2 cycle is forwarded to it, and the fence
+  does not count that entry (P3).
+* The acquire epoch is forwarded like a tag change (P1), and so are tag writes
+  made while a lookup is in S0 (P2).
+* A visibility guarantee from an acquire at A covers reads at A or wider (M2).
+
+Second design review
+--------------------
+
+Write to a polled uncached flag (case 1)
+  The rules as first written show the starvation. With three requesters, a polling
+  read allocates E0, the write waits for E0, and a newer polling read allocates
+  E1 past it (M4). The same happens on a write-through line when the polling
+  reads alternate scopes (M5), so the fault is not confined to uncached
+  regions. The suggested fix (later reads of the sector wait behind the queued
+  write, neither merging nor allocating) removes both counterexamples. We keep
+  the fix for every policy and also let uncached and streaming writes pass
+  no-allocate entries, which is enough on its own for the uncached case.
+
+Dirty data left by a write-back region (case 2)
+  The rules as first written show it (M6): a dirty sector hits for a device read
+  after a device acquire and returns data older than the remote write. The
+  eviction of the same sector would later overwrite the remote write in memory.
+  The suggested fix (drain requests that captured the old policy, walk the
+  region's tags writing back and cleaning dirty sectors, report the change
+  complete after the last B) removes it. The model walks one line.
+
+Interleaved R beats and the fill buffer (case 3)
+  Neither model counts fill buffer slots. Both assume that an R beat is never
+  held for a slot, which is true with 128 line slots indexed by MSHR entry, the
+  size the design takes.
+
+Rules for the specification
+---------------------------
+
+These rules are settled by the models and belong in the interface
+specification.
+
+#. An acquire at scope S, ordered at T2, closes every entry of scope S or wider
+   (every entry for DIE), advances the acquire epoch for DEVICE and SYSTEM, and
+   is answered when every entry of scope S or wider that was unfilled at its T2
+   has filled. A filled entry that is still answering its targets does not hold
+   the acquire.
+#. A remote write released at scope S is visible to a requester's read when the
+   requester was answered for an acquire at scope A, with A at least S, that it
+   issued after the release, and the read is at scope A or wider. A SYSTEM
+   acquire gives no guarantee for DEVICE reads, because open DEVICE entries
+   issued before the release stay open (M2).
+#. A fill that completes in the cycle of a fence's T2 is seen by the fence as
+   filled. The fence neither counts that entry nor sets its wait bit.
+#. Every change to the tag of a set, and every advance of the acquire epoch,
+   made while a lookup of that set is in S0, T1 or T2, is forwarded to that
+   lookup. The T2 decision, the freshness compare and the fetch mask are taken
+   from the forwarded state.
+#. An entry's issue epoch is the epoch used for the freshness compare that
+   decided its fetch mask. A line that a write-back write allocates without a
+   fetch takes DIE scope, so a line fresh at DEVICE or wider never has an
+   invalid sector.
+#. A new allocating entry supersedes only unfilled allocating entries of its
+   line and fetches at least every sector they fetch. A superseded entry
+   answers fetched sectors from the fill buffer and other sectors from the
+   array. A filled entry keeps answering from the array.
+#. A write-through, streaming or uncached write does not wait for pending
+   no-allocate entries. It closes every open no-allocate entry of its line that
+   covers one of its sectors, so no later read merges into a fetch issued
+   before the write.
+#. A write waits for an allocating entry that will fill one of its sectors, or
+   for any entry (superseded ones included) whose read targets will read one of
+   its sectors from the array. While a write waits for a named entry, any read
+   of the same line that reaches T2 waits behind it in the replay queue,
+   whatever the region's policy, and neither merges nor allocates.
+#. A write-back write joins only the newest unfilled, not superseded,
+   allocating entry of its line as a write target. No allocating entry is made
+   on a line while it has pending write targets.
+#. When a region leaves write-back, requests that captured the old policy
+   drain first, then every dirty sector of the region is written back and
+   marked clean, and the change is reported complete after the last B. Remote
+   agents may write the region only after that.
+#. No merge into an entry once its last beat is written. The last array read
+   of a walk is ordered ahead of any T2 access in the same cycle.

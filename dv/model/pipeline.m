@@ -1,0 +1,1002 @@
+-- T1/T2 request pipeline of the slice, one rule firing per clock cycle.
+--
+-- Left out, and why:
+--   * One set with one way, two lines in it, two sectors per line: the
+--     smallest cache in which a miss must take a way from the other line.
+--     The way starts empty or holding line 0.
+--   * Write-through lines only. Write-back dirty data, write targets and
+--     no-allocate entries are covered by the message-level model.
+--   * Target table and fill buffer sizes, the response port arbitration and
+--     the bank scheduler. Responses leave in the cycle they are made.
+--   * The T2 hold for a free entry and the fairness credits. Admission is
+--     first come.
+--   * Epoch wrap and the scrubber: G counts to GMAX and never wraps.
+--   * Errors, poison, the failed-write table and mode changes.
+--   * Memory is one store. Memory reads and B are asynchronous to the
+--     clock, which covers every latency; AR issue is in the cycle after
+--     allocation unless the write buffer holds a write of the line.
+--   * Each requester has one request outstanding.
+
+const
+  NREQ: 2;
+  NLINE: 2;
+  NSECT: 2;
+  NENT: 2;
+  NWB: 1;
+  OPS: 3;          -- requests of all requesters together
+  VMAX: 6;
+  GMAX: 2;
+
+  DIE: 0;
+  DEVICE: 1;
+  SYSTEM: 2;
+
+  -- Bypass switches. 1 is the settled rule. 0 drops the bypass and
+  -- reproduces a counterexample.
+  FWD_EPOCH: 1;    -- 0: an epoch advance is not forwarded to lookups in T1 or T2
+  FWD_S0: 1;       -- 0: tag changes in a lookup's S0 cycle are not forwarded
+  FWD_FILL: 1;     -- 0: a fill completing in a fence's T2 cycle is not forwarded
+
+  -- 1: the way may start with a clean valid sector next to an invalid one, a
+  -- state that whole-line fills never leave behind
+  START_PARTIAL: 1;
+
+type
+  scope_t: 0..2;
+  req_t: scalarset(NREQ);
+  line_t: 0..NLINE-1;
+  sect_t: 0..NSECT-1;
+  ent_t: scalarset(NENT);
+  wb_t: 0..NWB-1;
+  ver_t: 0..VMAX;
+  epoch_t: 0..GMAX;
+  ops_t: 0..OPS;
+  tidx_t: 0..NREQ-1;
+  tcnt_t: 0..NREQ;
+  fcnt_t: 0..NENT;
+  wcnt_t: 0..NWB;
+
+  op_t: enum { RD, WR, ACQ, REL };
+  mask_t: array [sect_t] of boolean;
+  vals_t: array [sect_t] of ver_t;
+
+  rph_t: enum {
+    R_IDLE,
+    R_PORT,      -- presented, not yet accepted
+    R_PIPE,      -- in S0 to T2
+    R_QUEUED,    -- replay queue
+    R_TARGET,
+    R_FENCE,
+    R_RELWAIT
+  };
+
+  wake_t: enum { W_ENTRY, W_NAMED, W_WB, W_FENCE };
+
+  req_rec: record
+    ph: rph_t;
+    op: op_t;
+    sc: scope_t;
+    ln: line_t;
+    m: mask_t;
+    wake: wake_t;
+    went: ent_t;
+    ver: ver_t;
+    lb: vals_t;              -- ghost
+    after_rel: boolean;      -- ghost
+    synced: array [scope_t] of boolean;  -- ghost
+    wcnt: wcnt_t;
+  end;
+
+  -- the tag and freshness state of the set's one way
+  way_rec: record
+    tv: boolean;
+    tag: line_t;
+    vld: mask_t;
+    sc: scope_t;
+    ep: epoch_t;
+  end;
+
+  look_rec: record
+    v: boolean;
+    r: req_t;
+    snap: way_rec;    -- tag RAM data read in S0
+    fwd: boolean;     -- a change was forwarded to this lookup
+    g1: epoch_t;      -- G of the T1 freshness compare
+  end;
+
+  est_t: enum { E_NEW, E_AR, E_R, E_WALK };
+
+  ent_rec: record
+    v: boolean;
+    ln: line_t;
+    sc: scope_t;
+    ep: epoch_t;
+    closed: boolean;
+    sup: boolean;
+    fetch: mask_t;
+    st: est_t;
+    data: vals_t;     -- R data, and the fill buffer of a superseded entry
+    nt: tcnt_t;
+    tgt: array [tidx_t] of req_t;
+    wait: boolean;    -- bit of the one fence slot
+    older: array [req_t] of boolean;  -- ghost
+    wbseen: array [wb_t] of boolean;  -- ghost: writes of the line live at AR issue
+  end;
+
+  wb_rec: record
+    v: boolean;
+    ln: line_t;
+    m: mask_t;
+    val: vals_t;
+    req: req_t;
+  end;
+
+var
+  tick: boolean;
+  left: ops_t;
+  rq: array [req_t] of req_rec;
+  t1: look_rec;
+  t2: look_rec;
+  way: way_rec;
+  arr: vals_t;                        -- data of the way
+  ent: array [ent_t] of ent_rec;
+  unf: array [scope_t] of fcnt_t;     -- unfilled entries per scope
+  fslot: boolean;                     -- the fence slot is taken
+  fowner: req_t;
+  fcnt: fcnt_t;
+  wb: array [wb_t] of wb_rec;
+  mem: array [line_t] of vals_t;
+  nextv: array [line_t] of ver_t;
+  acked: array [line_t] of vals_t;    -- ghost
+  G: epoch_t;
+  rw_done: boolean;
+  rw_sc: scope_t;
+  rw_ver: ver_t;
+
+-- HELPERS
+
+function overlap(a: mask_t; b: mask_t): boolean;
+begin
+  return exists s: sect_t do a[s] & b[s] endexists;
+end;
+
+function fresh_in(w: way_rec; l: line_t; s: sect_t; sc: scope_t; g: epoch_t): boolean;
+begin
+  if !w.tv then return false; endif;
+  if w.tag != l | !w.vld[s] then return false; endif;
+  return sc = DIE | (w.sc >= sc & w.ep = g);
+end;
+
+function free_entry(): boolean;
+begin
+  return exists e: ent_t do !ent[e].v endexists;
+end;
+
+function free_wb(): boolean;
+begin
+  return exists w: wb_t do !wb[w].v endexists;
+end;
+
+function busy(r: req_t): boolean;
+begin
+  return rq[r].ph != R_IDLE & rq[r].ph != R_PORT;
+end;
+
+function filled(e: ent_t): boolean;
+begin
+  return ent[e].st = E_WALK;
+end;
+
+procedure respond(r: req_t; o: op_t);
+begin
+  assert busy(r) "response to a requester that expects none";
+  assert rq[r].op = o "response of the wrong kind";
+  if o = WR then
+    for s: sect_t do
+      if rq[r].m[s] & acked[rq[r].ln][s] < rq[r].ver then
+        acked[rq[r].ln][s] := rq[r].ver;
+      endif;
+    endfor;
+  endif;
+  if o = ACQ & rq[r].after_rel then
+    rq[r].synced[rq[r].sc] := true;
+  endif;
+  rq[r].ph := R_IDLE;
+  undefine rq[r].op;
+  undefine rq[r].sc;
+  undefine rq[r].ln;
+  undefine rq[r].m;
+  undefine rq[r].wake;
+  undefine rq[r].went;
+  undefine rq[r].ver;
+  undefine rq[r].lb;
+  undefine rq[r].after_rel;
+end;
+
+procedure read_data(r: req_t; d: vals_t);
+begin
+  for s: sect_t do
+    if rq[r].m[s] then
+      assert d[s] >= rq[r].lb[s] "stale read";
+    endif;
+  endfor;
+  respond(r, RD);
+end;
+
+procedure queue(r: req_t; w: wake_t);
+begin
+  rq[r].ph := R_QUEUED;
+  rq[r].wake := w;
+  undefine rq[r].went;
+end;
+
+procedure queue_named(r: req_t; e: ent_t);
+begin
+  queue(r, W_NAMED);
+  rq[r].went := e;
+end;
+
+procedure add_target(e: ent_t; r: req_t);
+begin
+  ent[e].tgt[ent[e].nt] := r;
+  ent[e].nt := ent[e].nt + 1;
+  rq[r].ph := R_TARGET;
+  undefine rq[r].wake;
+  undefine rq[r].went;
+end;
+
+function wake_ready(r: req_t): boolean;
+begin
+  switch rq[r].wake
+  case W_ENTRY: return free_entry();
+  case W_WB: return free_wb();
+  case W_NAMED: return !ent[rq[r].went].v;
+  case W_FENCE: return !fslot;
+  endswitch;
+  return false;
+end;
+
+function candidate(r: req_t): boolean;
+begin
+  return rq[r].ph = R_PORT | (rq[r].ph = R_QUEUED & wake_ready(r));
+end;
+
+-- S0 priority: a fence at the port, then a replay, then the port
+function s0_allowed(r: req_t): boolean;
+begin
+  if rq[r].ph = R_PORT & (rq[r].op = ACQ | rq[r].op = REL) then
+    return true;
+  endif;
+  if exists x: req_t do rq[x].ph = R_PORT & (rq[x].op = ACQ | rq[x].op = REL) endexists then
+    return false;
+  endif;
+  if rq[r].ph = R_QUEUED then
+    return wake_ready(r);
+  endif;
+  if rq[r].ph = R_PORT then
+    return !exists x: req_t do rq[x].ph = R_QUEUED & wake_ready(x) endexists;
+  endif;
+  return false;
+end;
+
+-- T2 DECISION
+--
+-- The lookup uses its S0 tag data and T1 freshness unless a change was
+-- forwarded, in which case it sees the way and G as they are now.
+
+procedure t2_read(var lk: look_rec; var changed: boolean);
+var r: req_t;
+    l: line_t;
+    sc: scope_t;
+    view: way_rec;
+    fr: mask_t;
+    hit: boolean;
+    found: boolean;
+    ok: boolean;
+    e: ent_t;
+    nsc: scope_t;
+    ours: boolean;
+    g: epoch_t;
+begin
+  r := lk.r;
+  l := rq[r].ln;
+  sc := rq[r].sc;
+  if lk.fwd then
+    view := way;
+    g := G;
+  else
+    view := lk.snap;
+    g := lk.g1;
+  endif;
+  for s: sect_t do fr[s] := fresh_in(view, l, s, sc, g); endfor;
+  ours := view.tv & view.tag = l;
+
+  -- hit
+  hit := true;
+  for s: sect_t do
+    if rq[r].m[s] & !fr[s] then hit := false; endif;
+  endfor;
+  if hit then
+    for s: sect_t do
+      if rq[r].m[s] then
+        assert way.tv & way.tag = l & way.vld[s] "hit reads a way that does not hold its line";
+      endif;
+    endfor;
+    read_data(r, arr);
+    return;
+  endif;
+
+  -- merge
+  found := false;
+  for x: ent_t do
+    if !found & ent[x].v & ent[x].ln = l & !ent[x].closed & !filled(x) & ent[x].sc >= sc then
+      ok := true;
+      for s: sect_t do
+        if rq[r].m[s] & !ent[x].fetch[s] & !fr[s] then ok := false; endif;
+      endfor;
+      if ok then found := true; e := x; endif;
+    endif;
+  endfor;
+  if found then
+    add_target(e, r);
+    return;
+  endif;
+
+  -- allocate
+  if !free_entry() then
+    queue(r, W_ENTRY);
+    return;
+  endif;
+  if !ours & view.tv then
+    -- victim: the other line, unless a pending entry pins the way
+    for x: ent_t do
+      if ent[x].v & ent[x].ln = view.tag then
+        queue_named(r, x);
+        return;
+      endif;
+    endfor;
+  endif;
+  for x: ent_t do
+    if !ent[x].v then e := x; endif;
+  endfor;
+
+  nsc := sc;
+  if ours & exists s: sect_t do view.vld[s] endexists &
+     (view.sc = DIE | view.ep = g) & view.sc > sc then
+    nsc := view.sc;
+  endif;
+
+  -- tag write
+  if ours then
+    assert way.tv & way.tag = l "allocation on a way that holds another line";
+  else
+    assert !exists x: ent_t do ent[x].v & way.tv & ent[x].ln = way.tag endexists
+      "victim way is pinned by a pending entry";
+    way.tv := true;
+    way.tag := l;
+    for s: sect_t do
+      way.vld[s] := false;
+      undefine arr[s];
+    endfor;
+    way.sc := DIE;
+    way.ep := G;
+    view := way;
+    changed := true;
+  endif;
+
+  -- close the open entries of the line and scope
+  for x: ent_t do
+    if ent[x].v & ent[x].ln = l & ent[x].sc = nsc then ent[x].closed := true; endif;
+  endfor;
+
+  undefine ent[e];
+  ent[e].v := true;
+  ent[e].ln := l;
+  ent[e].sc := nsc;
+  ent[e].ep := G;
+  ent[e].closed := false;
+  ent[e].sup := false;
+  ent[e].st := E_NEW;
+  ent[e].nt := 0;
+  ent[e].wait := false;
+  for x: req_t do ent[e].older[x] := false; endfor;
+  for x: wb_t do ent[e].wbseen[x] := false; endfor;
+  for s: sect_t do
+    -- fetch what is not fresh at the entry's scope, by the lookup's view
+    ent[e].fetch[s] := !fresh_in(view, l, s, nsc, g);
+  endfor;
+  add_target(e, r);
+  unf[nsc] := unf[nsc] + 1;
+
+  -- supersede older pending entries of the line
+  for x: ent_t do
+    if x != e & ent[x].v & ent[x].ln = l & !filled(x) then
+      ent[x].sup := true;
+      for s: sect_t do
+        if ent[x].fetch[s] then ent[e].fetch[s] := true; endif;
+      endfor;
+    endif;
+  endfor;
+end;
+
+procedure t2_write(var lk: look_rec);
+var r: req_t;
+    l: line_t;
+    view: way_rec;
+    w: wb_t;
+begin
+  r := lk.r;
+  l := rq[r].ln;
+  if lk.fwd then view := way; else view := lk.snap; endif;
+
+  -- a pending fill or a read target of the sector
+  for x: ent_t do
+    if ent[x].v & ent[x].ln = l then
+      if (!ent[x].sup & !filled(x) & overlap(ent[x].fetch, rq[r].m)) |
+         exists t: tidx_t do t < ent[x].nt & overlap(rq[ent[x].tgt[t]].m, rq[r].m) endexists then
+        queue_named(r, x);
+        return;
+      endif;
+    endif;
+  endfor;
+
+  if !free_wb() then
+    queue(r, W_WB);
+    return;
+  endif;
+
+  nextv[l] := nextv[l] + 1;
+  rq[r].ver := nextv[l];
+  for s: sect_t do
+    if rq[r].m[s] & view.tv & view.tag = l & view.vld[s] then
+      assert way.tv & way.tag = l & way.vld[s] "write updates a way that does not hold its line";
+      arr[s] := rq[r].ver;
+    endif;
+  endfor;
+  -- a valid sector the stale view missed keeps old data
+  for s: sect_t do
+    if rq[r].m[s] & way.tv & way.tag = l & way.vld[s] then
+      assert arr[s] = rq[r].ver "write misses a valid sector of its line";
+    endif;
+  endfor;
+  for x: wb_t do
+    if !wb[x].v then w := x; endif;
+  endfor;
+  wb[w].v := true;
+  wb[w].ln := l;
+  wb[w].m := rq[r].m;
+  for s: sect_t do
+    if rq[r].m[s] then wb[w].val[s] := rq[r].ver; else undefine wb[w].val[s]; endif;
+  endfor;
+  wb[w].req := r;
+  rq[r].wcnt := rq[r].wcnt + 1;
+  respond(r, WR);
+end;
+
+procedure t2_acquire(var lk: look_rec; var gmoved: boolean; fill_now: boolean; var fill_e: ent_t);
+var r: req_t;
+    sc: scope_t;
+    n: fcnt_t;
+    counted: boolean;
+begin
+  r := lk.r;
+  sc := rq[r].sc;
+
+  -- per-scope counts decide whether the wait is empty
+  n := 0;
+  for s: scope_t do
+    if s >= sc then n := n + unf[s]; endif;
+  endfor;
+  if FWD_FILL = 0 & fill_now then
+    if ent[fill_e].sc >= sc then n := n + 1; endif;
+  endif;
+  if n > 0 & fslot then
+    queue(r, W_FENCE);
+    return;
+  endif;
+
+  for e: ent_t do
+    if ent[e].v & ent[e].sc >= sc then ent[e].closed := true; endif;
+  endfor;
+  if sc >= DEVICE then
+    G := G + 1;
+    gmoved := true;
+  endif;
+  for e: ent_t do
+    if ent[e].v & !filled(e) & ent[e].sc >= sc then
+      ent[e].older[r] := true;
+    endif;
+  endfor;
+  if n = 0 then
+    respond(r, ACQ);
+    return;
+  endif;
+  fslot := true;
+  fowner := r;
+  fcnt := n;
+  for e: ent_t do
+    counted := ent[e].v & ent[e].sc >= sc & !filled(e);
+    if FWD_FILL = 0 & fill_now then
+      -- the completing fill already passed its decrement
+      if e = fill_e then counted := false; endif;
+    endif;
+    if counted then ent[e].wait := true; endif;
+  endfor;
+  rq[r].ph := R_FENCE;
+end;
+
+procedure t2_release(var lk: look_rec);
+var r: req_t;
+begin
+  r := lk.r;
+  if rq[r].wcnt = 0 then
+    respond(r, REL);
+  else
+    rq[r].ph := R_RELWAIT;
+  endif;
+end;
+
+-- FILL COMPLETION AND WALK
+
+procedure fill(e: ent_t; var changed: boolean);
+var l: line_t;
+begin
+  l := ent[e].ln;
+  if !ent[e].sup then
+    assert way.tv & way.tag = l "fill of a way that does not hold its line";
+    for s: sect_t do
+      if ent[e].fetch[s] then
+        way.vld[s] := true;
+        arr[s] := ent[e].data[s];
+      endif;
+    endfor;
+    way.sc := ent[e].sc;
+    way.ep := ent[e].ep;
+    changed := true;
+  endif;
+  ent[e].st := E_WALK;
+  ent[e].closed := true;
+  unf[ent[e].sc] := unf[ent[e].sc] - 1;
+  for r: req_t do ent[e].older[r] := false; endfor;
+  if ent[e].wait then
+    ent[e].wait := false;
+    fcnt := fcnt - 1;
+    if fcnt = 0 then
+      assert !exists x: ent_t do ent[x].v & ent[x].older[fowner] endexists
+        "acquire acknowledged while an older entry of its scope is unfilled";
+      respond(fowner, ACQ);
+      fslot := false;
+      undefine fowner;
+    endif;
+  endif;
+end;
+
+procedure walk(e: ent_t);
+var t: req_t;
+    l: line_t;
+    d: vals_t;
+begin
+  t := ent[e].tgt[0];
+  l := ent[e].ln;
+  assert rq[t].ph = R_TARGET "walk answers a requester that is not a target";
+  for s: sect_t do
+    if rq[t].m[s] then
+      if ent[e].sup & ent[e].fetch[s] then
+        d[s] := ent[e].data[s];
+      else
+        assert way.tv & way.tag = l & way.vld[s] "walk reads a way that does not hold its line";
+        d[s] := arr[s];
+      endif;
+    else
+      undefine d[s];
+    endif;
+  endfor;
+  read_data(t, d);
+  if ent[e].nt = 2 then ent[e].tgt[0] := ent[e].tgt[1]; endif;
+  undefine ent[e].tgt[ent[e].nt - 1];
+  ent[e].nt := ent[e].nt - 1;
+  if ent[e].nt = 0 then
+    undefine ent[e];
+    ent[e].v := false;
+  endif;
+end;
+
+-- accept a request into S0
+procedure accept(r: req_t);
+begin
+  if rq[r].ph = R_PORT then
+    -- ghost bounds at acceptance
+    undefine rq[r].lb;
+    if rq[r].op = RD then
+      for s: sect_t do
+        if rq[r].m[s] then
+          rq[r].lb[s] := acked[rq[r].ln][s];
+          if rq[r].ln = 0 & rw_done then
+            for a: scope_t do
+              if rq[r].synced[a] & rq[r].sc >= a & rq[r].lb[s] < rw_ver then
+                rq[r].lb[s] := rw_ver;
+              endif;
+            endfor;
+          endif;
+        endif;
+      endfor;
+    endif;
+    if rq[r].op = ACQ then
+      rq[r].after_rel := rw_done & rq[r].sc >= rw_sc;
+    endif;
+  endif;
+  rq[r].ph := R_PIPE;
+  undefine rq[r].wake;
+  undefine rq[r].went;
+end;
+
+-- RESET
+
+-- The way starts empty or holding line 0, fresh at some scope in epoch 0,
+-- so that short runs reach the hazards.
+ruleset rs: scope_t; ws: scope_t; v0: boolean; v1: boolean do
+startstate "reset"
+begin
+  left := OPS;
+  tick := false;
+  undefine rq;
+  for r: req_t do
+    rq[r].ph := R_IDLE;
+    rq[r].wcnt := 0;
+    for s: scope_t do rq[r].synced[s] := false; endfor;
+  endfor;
+  undefine t1;
+  t1.v := false;
+  undefine t2;
+  t2.v := false;
+  undefine way;
+  undefine arr;
+  way.tv := v0 | v1;
+  if way.tv then
+    way.tag := 0;
+    way.vld[0] := v0;
+    way.vld[1] := v1;
+    way.sc := ws;
+    way.ep := 0;
+    if v0 then arr[0] := 0; endif;
+    if v1 then arr[1] := 0; endif;
+  endif;
+  undefine ent;
+  for e: ent_t do ent[e].v := false; endfor;
+  for s: scope_t do unf[s] := 0; endfor;
+  fslot := false;
+  undefine fowner;
+  fcnt := 0;
+  undefine wb;
+  for w: wb_t do wb[w].v := false; endfor;
+  for l: line_t do
+    for s: sect_t do
+      mem[l][s] := 0;
+      acked[l][s] := 0;
+    endfor;
+    nextv[l] := 0;
+  endfor;
+  G := 0;
+  rw_done := false;
+  rw_sc := rs;
+  undefine rw_ver;
+  assume rs != DIE;
+  assume !(v0 | v1) & ws = DIE | v0 & ws = DEVICE;
+  assume START_PARTIAL = 1 | v0 = v1;
+end;
+endruleset;
+
+-- REQUESTERS
+
+function acq_pending(): 0..NREQ;
+var n: 0..NREQ;
+begin
+  n := 0;
+  for x: req_t do
+    if (rq[x].ph = R_PORT | rq[x].ph = R_PIPE | rq[x].ph = R_QUEUED) & rq[x].op = ACQ then
+      if rq[x].sc >= DEVICE then n := n + 1; endif;
+    endif;
+  endfor;
+  return n;
+end;
+
+ruleset r: req_t; o: op_t; sc: scope_t; l: line_t; m0: boolean; m1: boolean do
+  rule "present"
+    rq[r].ph = R_IDLE & left > 0 &
+    (m0 | m1) & (l = 0 | m0 & !m1) &
+    (o = RD | o = WR | ((l = 0) & m0 & !m1)) &
+    (o != WR | sc = DIE) &
+    (o != REL | sc = DIE) &
+    (o != ACQ | sc = DIE | G + acq_pending() < GMAX)
+  ==>
+  begin
+    left := left - 1;
+    rq[r].op := o;
+    rq[r].sc := sc;
+    rq[r].ln := l;
+    rq[r].m[0] := m0;
+    rq[r].m[1] := m1;
+    undefine rq[r].ver;
+    undefine rq[r].lb;
+    undefine rq[r].after_rel;
+    if o = ACQ | o = REL then
+      undefine rq[r].ln;
+      undefine rq[r].m;
+    endif;
+    if o = WR | o = REL then
+      undefine rq[r].sc;
+    endif;
+    rq[r].ph := R_PORT;
+  end;
+endruleset;
+
+ruleset r: req_t do
+  rule "release done"
+    rq[r].ph = R_RELWAIT & rq[r].wcnt = 0
+  ==>
+  begin
+    respond(r, REL);
+  end;
+endruleset;
+
+-- CLOCK
+--
+-- Order inside a cycle: fill completion, walk, T2, then T1 and S0 move on.
+-- T2 sees the fill and walk of its own cycle (forwarded).
+
+function pipe_busy(): boolean;
+begin
+  return t1.v | t2.v |
+         exists e: ent_t do ent[e].v & ent[e].st != E_AR endexists |
+         exists r: req_t do candidate(r) endexists;
+end;
+
+function n_ready(): 0..NENT;
+var n: 0..NENT;
+begin
+  n := 0;
+  for e: ent_t do
+    if ent[e].v then
+      if ent[e].st = E_R then n := n + 1; endif;
+    endif;
+  endfor;
+  return n;
+end;
+
+function n_walk(): 0..NENT;
+var n: 0..NENT;
+begin
+  n := 0;
+  for e: ent_t do
+    if ent[e].v then
+      if ent[e].st = E_WALK then n := n + 1; endif;
+    endif;
+  endfor;
+  return n;
+end;
+
+function n_s0(): 0..NREQ;
+var n: 0..NREQ;
+begin
+  n := 0;
+  for r: req_t do
+    if candidate(r) then
+      if s0_allowed(r) then n := n + 1; endif;
+    endif;
+  endfor;
+  return n;
+end;
+
+-- f: which ready fill completes (NENT: none); w: which entry walks;
+-- s0: which allowed candidate enters S0. S0 and the walk never idle.
+ruleset f: 0..NENT; w: 0..NENT; s0: 0..NREQ do
+  rule "clock"
+    pipe_busy() &
+    (f = NENT | f < n_ready()) &
+    (n_walk() = 0 & w = NENT | w < n_walk()) &
+    (n_s0() = 0 & s0 = NREQ | s0 < n_s0())
+  ==>
+  var changed: boolean;
+      gmoved: boolean;
+      g0: epoch_t;
+      way0: way_rec;
+      fe: ent_t;
+      fill_now: boolean;
+      pick: req_t;
+      picked: boolean;
+      nl: look_rec;
+      k: 0..NENT;
+  begin
+    changed := false;
+    gmoved := false;
+    g0 := G;
+    way0 := way;
+    fill_now := false;
+
+    -- fill completion: the f-th entry with R data
+    if f < NENT then
+      k := 0;
+      for e: ent_t do
+        if ent[e].v & ent[e].st = E_R then
+          if k = f then fe := e; fill_now := true; endif;
+          k := k + 1;
+        endif;
+      endfor;
+      if fill_now then fill(fe, changed); endif;
+    endif;
+
+    -- walk: one target of the w-th filled entry
+    if w < NENT then
+      k := 0;
+      for e: ent_t do
+        if ent[e].v & ent[e].st = E_WALK & ent[e].nt > 0 then
+          if k = w then walk(e); endif;
+          k := k + 1;
+        endif;
+      endfor;
+    endif;
+
+    -- T2
+    if t2.v then
+      if changed then t2.fwd := true; endif;
+      switch rq[t2.r].op
+      case RD: t2_read(t2, changed);
+      case WR: t2_write(t2);
+      case ACQ: t2_acquire(t2, gmoved, fill_now, fe);
+      case REL: t2_release(t2);
+      endswitch;
+      undefine t2;
+      t2.v := false;
+    endif;
+
+    -- T1: freshness compare on the S0 data with the G of this cycle
+    if t1.v then
+      if rq[t1.r].op = RD then t1.g1 := g0; endif;
+      if changed | (FWD_EPOCH = 1 & gmoved) then t1.fwd := true; endif;
+      t2 := t1;
+      undefine t1;
+      t1.v := false;
+    endif;
+
+    -- AR issue, held while the write buffer has a write of the line
+    for e: ent_t do
+      if ent[e].v & ent[e].st = E_NEW &
+         !exists x: wb_t do wb[x].v & wb[x].ln = ent[e].ln endexists then
+        for x: wb_t do
+          ent[e].wbseen[x] := wb[x].v & wb[x].ln = ent[e].ln;
+        endfor;
+        ent[e].st := E_AR;
+      endif;
+    endfor;
+
+    -- S0: the s0-th allowed candidate; its tag read sees the start of this cycle
+    if s0 < NREQ then
+      k := 0;
+      picked := false;
+      for r: req_t do
+        if candidate(r) & s0_allowed(r) then
+          if k = s0 then pick := r; picked := true; endif;
+          k := k + 1;
+        endif;
+      endfor;
+      if picked then
+        accept(pick);
+        undefine nl;
+        nl.v := true;
+        nl.r := pick;
+        nl.snap := way0;
+        nl.fwd := (FWD_S0 = 1 & changed);
+        t1 := nl;
+      endif;
+    endif;
+  end;
+endruleset;
+
+-- MEMORY
+
+ruleset e: ent_t do
+  rule "memory read"
+    ent[e].v & ent[e].st = E_AR
+  ==>
+  begin
+    for s: sect_t do
+      if ent[e].fetch[s] then ent[e].data[s] := mem[ent[e].ln][s]; else undefine ent[e].data[s]; endif;
+    endfor;
+    ent[e].st := E_R;
+  end;
+endruleset;
+
+ruleset x: wb_t do
+  rule "memory write and B"
+    wb[x].v
+  ==>
+  begin
+    for s: sect_t do
+      if wb[x].m[s] then
+        assert wb[x].val[s] >= mem[wb[x].ln][s] "write to memory loses a newer write";
+        mem[wb[x].ln][s] := wb[x].val[s];
+      endif;
+    endfor;
+    rq[wb[x].req].wcnt := rq[wb[x].req].wcnt - 1;
+    undefine wb[x];
+    wb[x].v := false;
+  end;
+endruleset;
+
+rule "remote write and release"
+  !rw_done & nextv[0] < VMAX &
+  !exists x: wb_t do wb[x].v & wb[x].ln = 0 endexists
+==>
+begin
+  nextv[0] := nextv[0] + 1;
+  for s: sect_t do mem[0][s] := nextv[0]; endfor;
+  rw_ver := nextv[0];
+  rw_done := true;
+end;
+
+-- QUIESCENT
+
+function quiet(): boolean;
+begin
+  return forall r: req_t do rq[r].ph = R_IDLE endforall &
+         forall e: ent_t do !ent[e].v endforall &
+         forall x: wb_t do !wb[x].v endforall &
+         !t1.v & !t2.v;
+end;
+
+-- The finished state toggles a flag so that the deadlock check, which
+-- flags a state whose every successor is itself, passes over it.
+rule "quiet"
+  quiet() & left = 0
+==>
+begin
+  tick := !tick;
+end;
+
+-- PROPERTIES
+
+function unfilled(sc: scope_t): fcnt_t;
+var n: fcnt_t;
+begin
+  n := 0;
+  for e: ent_t do
+    if ent[e].v then
+      if !filled(e) & ent[e].sc = sc then n := n + 1; endif;
+    endif;
+  endfor;
+  return n;
+end;
+
+function waiting(): fcnt_t;
+var n: fcnt_t;
+begin
+  n := 0;
+  for e: ent_t do
+    if ent[e].v then
+      if ent[e].wait then n := n + 1; endif;
+    endif;
+  endfor;
+  return n;
+end;
+
+invariant "per-scope counts match the MSHR table"
+  forall s: scope_t do unf[s] = unfilled(s) endforall;
+
+invariant "fence counter matches wait masks"
+  fcnt = waiting();
+
+invariant "at most one merge-open entry per line and scope"
+  forall a: ent_t do forall b: ent_t do
+    a = b | !(ent[a].v & ent[b].v & ent[a].ln = ent[b].ln & ent[a].sc = ent[b].sc &
+              !ent[a].closed & !ent[b].closed & !filled(a) & !filled(b))
+  endforall endforall;
+
+invariant "a pending allocating entry holds its way"
+  forall e: ent_t do
+    !ent[e].v | ent[e].sup | filled(e) | (way.tv & way.tag = ent[e].ln)
+  endforall;
+
+invariant "no fill overtakes a write of its line"
+  forall e: ent_t do
+    !(ent[e].v & ent[e].st = E_AR & exists x: wb_t do ent[e].wbseen[x] & wb[x].v endexists)
+  endforall;
