@@ -152,9 +152,16 @@ conservative mode an acquire closes and waits for every pending fill.
 
 A RELEASE from requester r at any scope is answered once every write that r had
 issued before the release was accepted is performed (write-back) or acknowledged
-downstream (write-through, streaming, uncached). A release whose counted writes
-include one that ended with a BRESP error is answered with error. A second
-release from the same requester is held until the first is answered.
+downstream (write-through, streaming, uncached). Writes accepted after the
+release are never counted for it, so their errors go to a later release. A
+release whose counted writes include one that ended with a BRESP error is
+answered with error. Releases of one requester are answered in the order they
+were accepted.
+
+A requester can have up to three releases outstanding (accepted and not yet
+answered). A fourth release of that requester waits at the request port, with
+``o_req_ready`` low, until one of them is answered. Those answers never wait for
+the request port.
 
 Merge modes
 ~~~~~~~~~~~
@@ -180,8 +187,10 @@ these rules:
 * It is no older than the newest write to that byte that was acknowledged before
   the read was accepted.
 * It is no older than a remote write released at scope S, when the requester
-  acquired at S after that release and before issuing the read, and reads at S or
-  wider.
+  was answered for an acquire at a scope A of S or wider that it issued after the
+  release, and reads at A or wider. A SYSTEM acquire gives no guarantee for
+  DEVICE reads, because DEVICE entries issued before the release stay open to
+  DEVICE reads.
 * It is never a value written after the read's response, nor one written by the
   requester's own writes issued after the read.
 
@@ -295,6 +304,9 @@ offset             name                      access  fields (reset value)
 =================  ========================  ======  =============================================
 
 Counters are 32 bits and wrap, except the byte counters, which have 64 bits.
+A counter takes an event one cycle after it happens, so a read returns the events
+up to the second cycle before its setup phase. A CNT_CTRL clear drops every event
+before its access phase and counts the events from that cycle on.
 Reads of staged registers return the staged value. A region write takes effect
 for requests accepted from the cycle after the write's access phase; requests
 already accepted keep their policy.

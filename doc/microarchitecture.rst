@@ -40,9 +40,10 @@ Request record and decisions (bzm_req)
 --------------------------------------
 
 ``req_t`` carries the raw op, scope, line address, half (address bit 6), byte
-mask, write data buffer slot, requester id, tag, the policy captured at
-acceptance and the release colour of a counted write. ``need`` is the set of
-sectors the mask touches and ``full`` those it covers whole.
+mask, write data buffer slot, requester id, tag, and the policy and colour
+captured at acceptance (the colour a write counts against, or the colour a
+release waits on). ``need`` is the set of sectors the mask touches and ``full``
+those it covers whole.
 
 The tag entry of a way holds a line-valid bit, the tag, per-sector valid, dirty
 and poison bits, and the line's freshness scope and epoch (64 bits). A valid
@@ -97,9 +98,10 @@ it left the queue only when it was at the head of its order.
 
 S0 takes a request from the request port only while the tag clear walk is
 finished, the replay queue has room for it and every request in S0 to T2, the
-data unit has room for their data commands (``dcmd_room``), and, for a write, a
-write data buffer slot is free. Writes are counted for releases at acceptance
-(``wr_accept``).
+data unit has room for their data commands (``dcmd_room``), for a write, a
+write data buffer slot is free, and for a release, its requester has room for
+another outstanding release (``rel_room``). Writes are counted and releases take
+their colour at acceptance (``wr_accept``, ``rel_accept``).
 
 MSHR file (bzm_mshr)
 --------------------
@@ -136,18 +138,33 @@ with a free list.
 Fence engine (bzm_scope)
 ------------------------
 
-* Each requester has a current colour (``o_colours``) and two write counters.
-  Accepted writes count against the current colour; ``wr_done_t2`` (write-back
-  writes, performed at T2) and ``wr_done_b`` (write-through, streaming and
-  uncached writes, on B) count them down. A B error marks the colour.
-* A release at T2: if the requester has a release pending, replay on
-  ``WAKE_RELEASE``. Otherwise flip the colour; if the old colour's count is zero
-  it is acknowledged at once, else it takes a slot and is acknowledged when the
-  count reaches zero, with error if a counted write failed. No slot: replay on
-  ``WAKE_FENCE`` without flipping.
+* Each requester has a current colour (``o_colours``, 2 bits), four write
+  counters and four error flags, one per colour, and a count of its releases
+  that were accepted and are not yet answered. A write accepted at S0
+  (``wr_accept``) counts against the current colour, which S0 records in
+  ``req.colour``. ``wr_done_t2`` (write-back writes, performed at T2) and
+  ``wr_done_b`` (write-through, streaming and uncached writes, on B) count down
+  the colour the write carries, and a B error sets that colour's error flag.
+* A release takes its colour when it is accepted (``rel_accept``). S0 records
+  the current colour in ``req.colour``, the current colour advances by one
+  (modulo 4) and the outstanding count goes up. Writes accepted after the release
+  count against a later colour and are never counted for it, even when the
+  release reaches T2 after them. The count goes down when the release is
+  answered.
+* A requester may have three releases outstanding. While it has three,
+  ``o_rel_room`` is low and the request port holds a fourth release of that
+  requester, and replays pass it. No two unanswered releases can then share a
+  colour, and the current colour is never one that a release waits on.
+* A release at T2 with colour k: if an earlier release of its requester has
+  passed T2 and is not yet answered (``o_rel_pending``), replay on
+  ``WAKE_RELEASE``. Otherwise, if count k is zero it is acknowledged at once
+  with error flag k, which is then cleared. Else it takes a slot and is
+  acknowledged when count k reaches zero, with error flag k. No slot: replay on
+  ``WAKE_FENCE``. The replay queue orders a release behind its requester's
+  queued release, so releases of one requester pass T2, and are answered, in
+  acceptance order.
 * An acquire at scope S counts the unfilled entries it must wait for (scope S or
-  wider in scoped mode; every entry in conservative and no-merge modes as built
-  now), drives ``o_close`` and ``o_mark`` in the same cycle and advances G for
+  wider in scoped and no-merge modes, every entry in conservative mode), drives ``o_close`` and ``o_mark`` in the same cycle and advances G for
   DEVICE and SYSTEM. A count of zero acknowledges it at T2 without a slot.
 * Each slot counter is decremented by every ``fill_done`` whose wait mask holds
   its bit. A slot reaching zero queues its acknowledgment.
@@ -164,13 +181,22 @@ Replay queue and admission (bzm_fair)
 * A slot may replay when its wake condition holds and no older slot of the same
   line is of its group or is a write. The oldest such slot is offered on
   ``o_replay``.
-* ``o_t2_order_block`` is registered from ``lookup`` (with same-cycle pushes
-  forwarded): a valid slot of the same line that is of the same group or a write.
+* ``rq_update`` is registered and applied to the slots one cycle later, so no
+  slot state waits on the T2 decision. The free count (``o_free``) still changes
+  in the T2 cycle.
+* ``o_t2_order_block`` is registered from ``lookup``. It is set by a valid slot
+  of the same line that is of the same group or a write, and the registered
+  update and the update of the same cycle are forwarded into it.
 * Admission: ``o_alloc_grant`` lets a new miss allocate while free entries exceed
   the outstanding reservations and no queued request waits for an entry. While
   requests wait for an entry, each free entry beyond the reservations is granted
   to one waiter (groups in rotation), which then replays holding a reservation;
   its T2 reports ``alloc`` with ``reserved`` or ``resv_drop``.
+* A grant takes two cycles. The first registers the next group in rotation that
+  has waiters, and keeps it while no entry is free beyond the reservations. The
+  second grants the oldest waiter of that group, if the room is still there. A
+  waiter whose update is still registered already counts for
+  ``o_entry_waiters``.
 
 Data path (bzm_data)
 --------------------

@@ -48,6 +48,9 @@ package bzm_pkg;
   localparam int unsigned REGION_GRAIN_W = 12;  // regions are 4 KiB aligned
   localparam int unsigned HOLD_CYCLES = 8;
   localparam int unsigned WCOUNT_W = 8;  // writes per requester and colour
+  localparam int unsigned COLOURS = 4;  // release colours per requester
+  localparam int unsigned COLOUR_W = 2;
+  localparam int unsigned REL_CNT_W = 2;  // releases outstanding per requester, at most COLOURS-1
   localparam int unsigned DCMD_ROOM_W = 4;
   localparam int unsigned PERIOD_W = 16;
   localparam int unsigned FAIR_PERIOD_RESET = 512;
@@ -95,6 +98,8 @@ package bzm_pkg;
     POLICY_UC     = 2'd3
   } policy_e;
 
+  typedef logic [COLOUR_W-1:0] colour_t;  // release colour of a requester
+
   typedef enum logic [1:0] {
     MODE_SCOPED       = 2'd0,
     MODE_CONSERVATIVE = 2'd1,
@@ -112,7 +117,7 @@ package bzm_pkg;
     logic [REQ_ID_W-1:0]  id;
     logic [TXN_TAG_W-1:0] tag;
     policy_e              policy;  // captured at acceptance, kept through replays
-    logic                 colour;  // release colour of a counted write
+    colour_t              colour;  // colour a write counts against or a release waits on
     logic                 bad;  // unknown op, reserved scope or empty mask
   } req_t;
 
@@ -332,7 +337,7 @@ package bzm_pkg;
     logic [LINE_W-1:0]   line;
     scope_e              scope;
     logic [REQ_ID_W-1:0] id;
-    logic                colour;
+    colour_t             colour;
     logic [SECTORS-1:0]  sectors;
   } wb_alloc_t;
 
@@ -349,6 +354,7 @@ package bzm_pkg;
     scope_e               scope;
     logic [REQ_ID_W-1:0]  id;
     logic [TXN_TAG_W-1:0] tag;
+    colour_t              colour;  // release: colour taken at acceptance
   } fence_req_t;
 
   typedef struct packed {
@@ -372,7 +378,7 @@ package bzm_pkg;
 
   typedef struct packed {
     logic [REQ_ID_W-1:0] id;
-    logic                colour;
+    colour_t             colour;
     logic                error;
   } write_done_t;
 

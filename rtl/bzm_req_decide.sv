@@ -568,10 +568,11 @@ module bzm_req_decide
 
 
   // FENCE
-  assign o_t2_fence.op    = req.op;
-  assign o_t2_fence.scope = req.scope;
-  assign o_t2_fence.id    = req.id;
-  assign o_t2_fence.tag   = req.tag;
+  assign o_t2_fence.op     = req.op;
+  assign o_t2_fence.scope  = req.scope;
+  assign o_t2_fence.id     = req.id;
+  assign o_t2_fence.tag    = req.tag;
+  assign o_t2_fence.colour = req.colour;
 
   // REPLAY QUEUE AND ADMISSION
   always_comb begin

@@ -19,7 +19,8 @@ module bzm_req_front
     // REGISTERS AND RELEASE COLOURS
     input region_t [   REGIONS-1:0] i_regions,
     input policy_e                  i_default_policy,
-    input logic    [REQUESTERS-1:0] i_colours,
+    input colour_t [REQUESTERS-1:0] i_colours,
+    input logic    [REQUESTERS-1:0] i_rel_room,        // another release may be accepted
 
     // REPLAY QUEUE
     input  logic    i_replay_valid,
@@ -33,6 +34,8 @@ module bzm_req_front
     input  logic       [   WDB_W-1:0] i_wdb_free_idx,
     output logic                      o_wr_accept_valid,
     output logic       [REQ_ID_W-1:0] o_wr_accept_id,
+    output logic                      o_rel_accept_valid,
+    output logic       [REQ_ID_W-1:0] o_rel_accept_id,
 
     // PIPELINE
     input  logic    i_open,          // S0 may take a request
@@ -57,6 +60,7 @@ module bzm_req_front
   policy_e                             policy;
   logic                                port_fence;
   logic                                port_write;
+  logic                                port_release;
   logic                                port_bad;
   replay_t                             port_entry;
 
@@ -68,6 +72,7 @@ module bzm_req_front
 
   // HANDSHAKES
   logic                                open;
+  logic                                release_ok;
   logic                                port_ok;
   logic                                port_take;
   logic                                replay_take;
@@ -90,6 +95,7 @@ module bzm_req_front
   assign port_bad = i_req_op > OP_RELEASE || i_req_scope == 2'd3 ||
                     ((i_req_op == OP_READ || i_req_op == OP_WRITE) && i_req_mask == '0);
   assign port_write = i_req_op == OP_WRITE && !port_bad;
+  assign port_release = i_req_op == OP_RELEASE && !port_bad;
 
   always_comb begin
     wdb_slot = '0;
@@ -119,8 +125,11 @@ module bzm_req_front
 
   // ARBITRATION
   // A fence at the head of the port goes first, then a replay, then the port.
+  // A release waits at the port while its requester has COLOURS-1 releases
+  // outstanding, so that no two unanswered releases share a colour. Replays pass it.
   assign open           = i_open && !skid_valid_r;
-  assign port_ok        = open && i_port_room && (!port_write || wdb_any);
+  assign release_ok     = !port_release || i_rel_room[i_req_id];
+  assign port_ok        = open && i_port_room && (!port_write || wdb_any) && release_ok;
   assign o_req_ready    = port_ok && (port_fence || !i_replay_valid);
   assign o_replay_ready = open && !(i_req_valid && port_fence && port_ok);
   assign port_take      = i_req_valid && o_req_ready;
@@ -164,12 +173,14 @@ module bzm_req_front
   end
 
   // WRITE DATA
-  assign o_wdb_wr_valid    = port_take && port_write;
-  assign o_wdb_wr.idx      = wdb_slot;
-  assign o_wdb_wr.data     = i_req_data;
-  assign o_wdb_wr.mask     = i_req_mask;
-  assign o_wr_accept_valid = port_take && port_write;
-  assign o_wr_accept_id    = i_req_id;
+  assign o_wdb_wr_valid     = port_take && port_write;
+  assign o_wdb_wr.idx       = wdb_slot;
+  assign o_wdb_wr.data      = i_req_data;
+  assign o_wdb_wr.mask      = i_req_mask;
+  assign o_wr_accept_valid  = port_take && port_write;
+  assign o_wr_accept_id     = i_req_id;
+  assign o_rel_accept_valid = port_take && port_release;
+  assign o_rel_accept_id    = i_req_id;
 
   always_comb begin
     wdb_free_nxt = wdb_free_r;
@@ -228,6 +239,13 @@ module bzm_req_front
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     skid_valid_r |-> !port_take && !replay_take)
   else $error("bzm_req_front: new request taken while the skid is full");
+  a_release_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rel_accept_valid |-> i_rel_room[o_rel_accept_id])
+  else $error("bzm_req_front: release of requester %0d accepted without room", o_rel_accept_id);
+  c_release_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_req_valid && port_release && !i_rel_room[i_req_id]);
   a_one_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(port_take && replay_take))
   else $error("bzm_req_front: port and replay taken in one cycle");

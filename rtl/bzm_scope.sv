@@ -7,7 +7,10 @@ module bzm_scope
     input  merge_mode_e                    i_merge_mode,
     input  logic                           i_wr_accept_valid,
     input  logic          [  REQ_ID_W-1:0] i_wr_accept_id,
-    output logic          [REQUESTERS-1:0] o_colours,
+    input  logic                           i_rel_accept_valid,
+    input  logic          [  REQ_ID_W-1:0] i_rel_accept_id,
+    output colour_t       [REQUESTERS-1:0] o_colours,
+    output logic          [REQUESTERS-1:0] o_rel_room,
     input  logic                           i_wr_done_t2_valid,
     input  write_done_t                    i_wr_done_t2,
     input  logic                           i_wr_done_b_valid,
@@ -35,7 +38,6 @@ module bzm_scope
 );
 
   localparam int unsigned SCOPES = 3;
-  localparam int unsigned COLOURS = 2;
   localparam int unsigned ACK_DEPTH = 4;  // acknowledgments given at T2
   localparam int unsigned ACK_W = 2;
   localparam int unsigned ACK_CNT_W = 3;
@@ -51,16 +53,19 @@ module bzm_scope
     logic                   acquire;
     logic [REQ_ID_W-1:0]    id;
     logic [TXN_TAG_W-1:0]   tag;
-    logic                   colour;   // release: the colour it waits on
+    colour_t                colour;   // release: the colour it waits on
     logic                   error;
     logic [ENTRY_CNT_W-1:0] count;    // acquire: unfilled entries it waits on
   } slot_t;
 
   // RELEASE COLOURS AND WRITE COUNTS
-  logic [REQUESTERS-1:0] colour_r;
-  logic [REQUESTERS-1:0] colour_nxt;
-  logic [REQUESTERS-1:0] rel_pending_r;
+  colour_t colour_r[REQUESTERS];
+  colour_t colour_nxt[REQUESTERS];
+  logic [REL_CNT_W-1:0] rel_out_r[REQUESTERS];  // accepted and not yet answered
+  logic [REL_CNT_W-1:0] rel_out_nxt[REQUESTERS];
+  logic [REQUESTERS-1:0] rel_pending_r;  // passed T2 and not yet answered
   logic [REQUESTERS-1:0] rel_pending_nxt;
+  logic rel_sent;
   logic [WCOUNT_W-1:0] wcount_r[REQUESTERS][COLOURS];
   logic [WCOUNT_W-1:0] wcount_nxt[REQUESTERS][COLOURS];
   logic [COLOURS-1:0] werror_r[REQUESTERS];
@@ -114,7 +119,7 @@ module bzm_scope
   logic all_entries;
   logic [ENTRY_CNT_W-1:0] wait_count;
   logic new_dec;
-  logic rel_colour;
+  colour_t rel_colour;
   logic rel_zero;
   logic take_slot;
   logic take_ack;
@@ -150,7 +155,7 @@ module bzm_scope
   assign is_release   = i_t2_fence.op == OP_RELEASE;
   assign wide_acquire = i_t2_fence.scope != SCOPE_DIE;
   assign all_entries  = i_merge_mode == MODE_CONSERVATIVE || i_merge_mode == merge_mode_e'(2'd3);
-  assign rel_colour   = colour_r[i_t2_fence.id];
+  assign rel_colour   = i_t2_fence.colour;
   assign rel_zero     = wzero[i_t2_fence.id][rel_colour];
 
   always_comb begin
@@ -232,7 +237,9 @@ module bzm_scope
     end
   end
 
-  // WRITE COUNTS
+  // COLOURS, WRITE COUNTS AND RELEASES
+  assign rel_sent = rsp_fire && o_rsp.op == RSP_RELEASE_ACK;
+
   always_comb begin
     colour_nxt      = colour_r;
     rel_pending_nxt = rel_pending_r;
@@ -240,17 +247,25 @@ module bzm_scope
     for (int r = 0; r < REQUESTERS; r++) begin
       for (int c = 0; c < COLOURS; c++) begin
         wcount_nxt[r][c] = wcount_r[r][c]
-            + WCOUNT_W'(i_wr_accept_valid && i_wr_accept_id == REQ_ID_W'(r) && colour_r[r] == c[0])
+            + WCOUNT_W'(i_wr_accept_valid && i_wr_accept_id == REQ_ID_W'(r)
+                        && colour_r[r] == COLOUR_W'(c))
             - WCOUNT_W'(i_wr_done_t2_valid && i_wr_done_t2.id == REQ_ID_W'(r)
-                        && i_wr_done_t2.colour == c[0])
+                        && i_wr_done_t2.colour == COLOUR_W'(c))
             - WCOUNT_W'(i_wr_done_b_valid && i_wr_done_b.id == REQ_ID_W'(r)
-                        && i_wr_done_b.colour == c[0]);
+                        && i_wr_done_b.colour == COLOUR_W'(c));
       end
+      rel_out_nxt[r] = rel_out_r[r]
+          + REL_CNT_W'(i_rel_accept_valid && i_rel_accept_id == REQ_ID_W'(r))
+          - REL_CNT_W'(rel_sent && o_rsp.id == REQ_ID_W'(r));
     end
 
-    // release accepted at T2
+    // release accepted at the port
+    if (i_rel_accept_valid) begin
+      colour_nxt[i_rel_accept_id] = colour_r[i_rel_accept_id] + 1'b1;
+    end
+
+    // release taken at T2
     if (i_t2_fence_valid && is_release && accept) begin
-      colour_nxt[i_t2_fence.id] = !rel_colour;
       rel_pending_nxt[i_t2_fence.id] = 1'b1;
       if (take_ack) begin
         werror_nxt[i_t2_fence.id][rel_colour] = 1'b0;
@@ -268,10 +283,7 @@ module bzm_scope
     // sent release acknowledgments
     // An immediate acknowledgment also holds the requester's next release, so
     // two releases of one requester can never be answered out of order.
-    if (rsp_fire && !send_queue && !slot_r[send_slot].acquire) begin
-      rel_pending_nxt[slot_r[send_slot].id] = 1'b0;
-    end
-    if (rsp_fire && send_queue && o_rsp.op == RSP_RELEASE_ACK) begin
+    if (rel_sent) begin
       rel_pending_nxt[o_rsp.id] = 1'b0;
     end
 
@@ -360,7 +372,6 @@ module bzm_scope
   // REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      colour_r      <= '0;
       rel_pending_r <= '0;
       epoch_r       <= '0;
       ack_head_r    <= '0;
@@ -372,7 +383,9 @@ module bzm_scope
       prefer_slot_r <= 1'b0;
       rr_ptr_r      <= '0;
       for (int r = 0; r < REQUESTERS; r++) begin
-        werror_r[r] <= '0;
+        colour_r[r]  <= '0;
+        rel_out_r[r] <= '0;
+        werror_r[r]  <= '0;
         for (int c = 0; c < COLOURS; c++) begin
           wcount_r[r][c] <= '0;
         end
@@ -385,6 +398,7 @@ module bzm_scope
       end
     end else begin
       colour_r      <= colour_nxt;
+      rel_out_r     <= rel_out_nxt;
       rel_pending_r <= rel_pending_nxt;
       epoch_r       <= epoch_nxt;
       werror_r      <= werror_nxt;
@@ -419,7 +433,13 @@ module bzm_scope
     end
   end
 
-  assign o_colours     = colour_r;
+  always_comb begin
+    for (int r = 0; r < REQUESTERS; r++) begin
+      o_colours[r]  = colour_r[r];
+      o_rel_room[r] = rel_out_r[r] != REL_CNT_W'(COLOURS - 1);
+    end
+  end
+
   assign o_rel_pending = rel_pending_r;
   assign o_epoch       = epoch_r;
 
@@ -436,18 +456,44 @@ module bzm_scope
     for (genvar c = 0; c < COLOURS; c++) begin : g_colour
       a_no_underflow :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          (32'(i_wr_done_t2_valid && i_wr_done_t2.id == REQ_ID_W'(r) && i_wr_done_t2.colour == c[0])
-           + 32'(i_wr_done_b_valid && i_wr_done_b.id == REQ_ID_W'(r) && i_wr_done_b.colour == c[0]))
+          (32'(i_wr_done_t2_valid && i_wr_done_t2.id == REQ_ID_W'(r)
+               && i_wr_done_t2.colour == COLOUR_W'(c))
+           + 32'(i_wr_done_b_valid && i_wr_done_b.id == REQ_ID_W'(r)
+                 && i_wr_done_b.colour == COLOUR_W'(c)))
           <= 32'(wcount_r[r][c]))
       else $error("bzm_scope: write count of requester %0d colour %0d underflows", r, c);
 
       a_no_overflow :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          !(i_wr_accept_valid && i_wr_accept_id == REQ_ID_W'(r) && colour_r[r] == c[0]
+          !(i_wr_accept_valid && i_wr_accept_id == REQ_ID_W'(r) && colour_r[r] == COLOUR_W'(c)
             && wcount_r[r][c] == '1))
       else $error("bzm_scope: write count of requester %0d colour %0d overflows", r, c);
     end
+
+    a_rel_pending_counted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_pending_r[r] |-> rel_out_r[r] != '0)
+    else $error("bzm_scope: requester %0d has a release at T2 that was never accepted", r);
   end
+
+  // A fourth release would take a colour that an unanswered release still waits on.
+  a_rel_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rel_accept_valid |-> rel_out_r[i_rel_accept_id] < REL_CNT_W'(COLOURS - 1))
+  else $error("bzm_scope: release of requester %0d accepted without room", i_rel_accept_id);
+
+  a_rel_answer_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_sent |-> rel_out_r[o_rsp.id] != '0)
+  else $error("bzm_scope: release of requester %0d answered but never accepted", o_rsp.id);
+
+  a_one_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_wr_accept_valid && i_rel_accept_valid))
+  else $error("bzm_scope: write and release accepted in one cycle");
+
+  a_rel_old_colour :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_t2_fence_valid && is_release |->
+      rel_out_r[i_t2_fence.id] != '0 && i_t2_fence.colour != colour_r[i_t2_fence.id])
+  else $error("bzm_scope: release of requester %0d at T2 holds the current colour", i_t2_fence.id);
 
   for (genvar s = 0; s < SCOPES; s++) begin : g_pending_check
     a_pending_underflow :

@@ -131,7 +131,10 @@ module bzm_top
   // PIPELINE AND FENCE ENGINE
   logic                    wr_accept_valid;
   logic [REQ_ID_W-1:0]     wr_accept_id;
-  logic [REQUESTERS-1:0]   colours;
+  logic                    rel_accept_valid;
+  logic [REQ_ID_W-1:0]     rel_accept_id;
+  colour_t [REQUESTERS-1:0] colours;
+  logic [REQUESTERS-1:0]   rel_room;
   logic                    t2_fence_valid;
   fence_req_t              t2_fence;
   fence_result_t           t2_fence_result;
@@ -291,7 +294,10 @@ module bzm_top
     .o_resv_drop          (resv_drop),
     .o_wr_accept_valid    (wr_accept_valid),
     .o_wr_accept_id       (wr_accept_id),
+    .o_rel_accept_valid   (rel_accept_valid),
+    .o_rel_accept_id      (rel_accept_id),
     .i_colours            (colours),
+    .i_rel_room           (rel_room),
     .o_t2_fence_valid     (t2_fence_valid),
     .o_t2_fence           (t2_fence),
     .i_t2_fence_result    (t2_fence_result),
@@ -346,7 +352,10 @@ module bzm_top
     .i_merge_mode        (merge_mode),
     .i_wr_accept_valid   (wr_accept_valid),
     .i_wr_accept_id      (wr_accept_id),
+    .i_rel_accept_valid  (rel_accept_valid),
+    .i_rel_accept_id     (rel_accept_id),
     .o_colours           (colours),
+    .o_rel_room          (rel_room),
     .i_wr_done_t2_valid  (wr_done_t2_valid),
     .i_wr_done_t2        (wr_done_t2),
     .i_wr_done_b_valid   (wr_done_b_valid),

@@ -69,7 +69,7 @@ module bzm_wb
   logic [WB_ENTRIES-1:0] ahead_r[WB_ENTRIES];  // [i][j]: j is an older entry of the same line
   logic [WB_ENTRIES-1:0] ahead_nxt[WB_ENTRIES];
   logic [WB_ENTRIES-1:0] evict_r;
-  logic [WB_ENTRIES-1:0] colour_r;
+  colour_t colour_r[WB_ENTRIES];
   logic [LINE_W-1:0] line_r[WB_ENTRIES];
   scope_e scope_r[WB_ENTRIES];
   logic [REQ_ID_W-1:0] id_r[WB_ENTRIES];

@@ -16,7 +16,10 @@ module tb;
   merge_mode_e                    merge_mode;
   logic                           wr_accept_valid;
   logic          [  REQ_ID_W-1:0] wr_accept_id;
-  logic          [REQUESTERS-1:0] colours;
+  logic                           rel_accept_valid;
+  logic          [  REQ_ID_W-1:0] rel_accept_id;
+  colour_t       [REQUESTERS-1:0] colours;
+  logic          [REQUESTERS-1:0] rel_room;
   logic                           wr_done_t2_valid;
   write_done_t                    wr_done_t2;
   logic                           wr_done_b_valid;
@@ -45,7 +48,10 @@ module tb;
       .i_merge_mode      (merge_mode),
       .i_wr_accept_valid (wr_accept_valid),
       .i_wr_accept_id    (wr_accept_id),
+      .i_rel_accept_valid(rel_accept_valid),
+      .i_rel_accept_id   (rel_accept_id),
       .o_colours         (colours),
+      .o_rel_room        (rel_room),
       .i_wr_done_t2_valid(wr_done_t2_valid),
       .i_wr_done_t2      (wr_done_t2),
       .i_wr_done_b_valid (wr_done_b_valid),
@@ -79,7 +85,7 @@ module tb;
     bit [TXN_TAG_W-1:0] tag;
     bit                 holds_slot;
     int                 slot;         // acquires only, as marked
-    bit                 colour;       // releases: the colour waited on
+    bit [COLOUR_W-1:0]  colour;       // releases: the colour waited on
     bit [ENTRIES-1:0]   waits;        // acquires: entries not yet filled
     bit                 ready;
     bit                 error;
@@ -89,25 +95,37 @@ module tb;
 
   typedef struct {
     bit [REQ_ID_W-1:0] id;
-    bit                colour;
+    bit [COLOUR_W-1:0] colour;
   } write_rec_t;
 
-  bit                         m_colour         [REQUESTERS];
-  int                         m_wcount         [REQUESTERS] [2];
-  bit                         m_werr           [REQUESTERS] [2];
-  bit                         m_rel_pending    [REQUESTERS];
+  // a release accepted at the port that has not yet been taken at T2
+  typedef struct {
+    bit [TXN_TAG_W-1:0] tag;
+    bit [COLOUR_W-1:0]  colour;
+  } release_t;
+
+  bit         [ COLOUR_W-1:0] m_colour            [  REQUESTERS];
+  int                         m_wcount            [  REQUESTERS] [COLOURS];
+  bit                         m_werr              [  REQUESTERS] [COLOURS];
+  bit                         m_rel_pending       [  REQUESTERS];
+  int                         m_rel_out           [  REQUESTERS];
+  release_t                   m_rel_queue         [  REQUESTERS] [      $];
   bit         [  EPOCH_W-1:0] m_epoch;
-  fence_rec_t                 m_fences         [         $];
-  write_rec_t                 m_writes         [         $];
+  fence_rec_t                 m_fences            [           $];
+  write_rec_t                 m_writes            [           $];
 
   // entries as the MSHR file would hold them
-  bit                         ent_valid        [   ENTRIES];
-  scope_e                     ent_scope        [   ENTRIES];
-  bit         [   FENCES-1:0] ent_mask         [   ENTRIES];
+  bit                         ent_valid           [     ENTRIES];
+  scope_e                     ent_scope           [     ENTRIES];
+  bit         [   FENCES-1:0] ent_mask            [     ENTRIES];
 
   int                         errors;
   int                         cycle_count;
   bit         [TXN_TAG_W-1:0] next_tag;
+
+  // answers by tag, for the directed cases
+  bit                         answered            [2**TXN_TAG_W];
+  bit                         answer_error        [2**TXN_TAG_W];
 
   // STAGED STIMULUS FOR ONE CYCLE
   bit                         st_fence_valid;
@@ -120,6 +138,8 @@ module tb;
   int                         st_fill_entry;
   bit                         st_accept_valid;
   bit         [ REQ_ID_W-1:0] st_accept_id;
+  bit                         st_rel_accept_valid;
+  bit         [ REQ_ID_W-1:0] st_rel_accept_id;
   bit                         st_done_t2_valid;
   int                         st_done_t2_index;
   bit                         st_done_t2_error;
@@ -190,32 +210,51 @@ module tb;
     return n;
   endfunction
 
+  function automatic int queued_releases();
+    int n = 0;
+    for (int r = 0; r < REQUESTERS; r++) n += m_rel_queue[r].size();
+    return n;
+  endfunction
+
+  // a requester with a release waiting for T2, searched from a random start
+  function automatic int release_at_t2(input int range);
+    int start = $urandom_range(range - 1);
+    for (int k = 0; k < range; k++) begin
+      if (m_rel_queue[(start+k)%range].size() > 0) return (start + k) % range;
+    end
+    return -1;
+  endfunction
+
   task automatic clear_stage();
-    st_fence_valid   = 0;
-    st_fence_acquire = 0;
-    st_fence_scope   = SCOPE_DIE;
-    st_fence_id      = '0;
-    st_alloc_valid   = 0;
-    st_alloc_scope   = SCOPE_DIE;
-    st_fill_valid    = 0;
-    st_fill_entry    = 0;
-    st_accept_valid  = 0;
-    st_accept_id     = '0;
-    st_done_t2_valid = 0;
-    st_done_t2_index = 0;
-    st_done_t2_error = 0;
-    st_done_b_valid  = 0;
-    st_done_b_index  = 0;
-    st_done_b_error  = 0;
-    st_rsp_ready     = 1;
-    st_scrub_ok      = 1;
+    st_fence_valid      = 0;
+    st_fence_acquire    = 0;
+    st_fence_scope      = SCOPE_DIE;
+    st_fence_id         = '0;
+    st_alloc_valid      = 0;
+    st_alloc_scope      = SCOPE_DIE;
+    st_fill_valid       = 0;
+    st_fill_entry       = 0;
+    st_accept_valid     = 0;
+    st_accept_id        = '0;
+    st_rel_accept_valid = 0;
+    st_rel_accept_id    = '0;
+    st_done_t2_valid    = 0;
+    st_done_t2_index    = 0;
+    st_done_t2_error    = 0;
+    st_done_b_valid     = 0;
+    st_done_b_index     = 0;
+    st_done_b_error     = 0;
+    st_rsp_ready        = 1;
+    st_scrub_ok         = 1;
   endtask
 
   task automatic model_reset();
     for (int r = 0; r < REQUESTERS; r++) begin
       m_colour[r]      = 0;
       m_rel_pending[r] = 0;
-      for (int c = 0; c < 2; c++) begin
+      m_rel_out[r]     = 0;
+      m_rel_queue[r].delete();
+      for (int c = 0; c < COLOURS; c++) begin
         m_wcount[r][c] = 0;
         m_werr[r][c]   = 0;
       end
@@ -234,6 +273,8 @@ module tb;
   task automatic idle_inputs();
     wr_accept_valid  = 0;
     wr_accept_id     = '0;
+    rel_accept_valid = 0;
+    rel_accept_id    = '0;
     wr_done_t2_valid = 0;
     wr_done_t2       = '0;
     wr_done_b_valid  = 0;
@@ -266,18 +307,30 @@ module tb;
     int                       wait_count;
     bit         [ENTRIES-1:0] wait_set;
     bit                       imm_error;
-    bit                       old_colour;
+    release_t                 rel_head;
+    release_t                 accepted_release;
     write_rec_t               done_t2_rec;
     write_rec_t               done_b_rec;
     bit                       sent;
     int                       sent_index;
 
     // drive
+    // A release at T2 is the oldest one its requester has accepted and not yet had taken.
+    rel_head = '{tag: next_tag, colour: '0};
+    if (st_fence_valid && !st_fence_acquire) begin
+      if (m_rel_queue[st_fence_id].size() == 0) begin
+        fail($sformatf("stimulus: release of requester %0d at T2 was never accepted", st_fence_id));
+        st_fence_valid = 0;
+      end else begin
+        rel_head = m_rel_queue[st_fence_id][0];
+      end
+    end
     t2_fence_valid   = st_fence_valid;
     t2_fence.op      = st_fence_acquire ? OP_ACQUIRE : OP_RELEASE;
     t2_fence.scope   = st_fence_scope;
     t2_fence.id      = st_fence_id;
-    t2_fence.tag     = next_tag;
+    t2_fence.tag     = rel_head.tag;
+    t2_fence.colour  = rel_head.colour;
     alloc_valid      = st_alloc_valid;
     alloc_scope      = st_alloc_scope;
     fill_done_valid  = st_fill_valid;
@@ -286,6 +339,8 @@ module tb;
     fill_done.error  = 1'b0;
     wr_accept_valid  = st_accept_valid;
     wr_accept_id     = st_accept_id;
+    rel_accept_valid = st_rel_accept_valid;
+    rel_accept_id    = st_rel_accept_id;
     wr_done_t2_valid = st_done_t2_valid;
     if (st_done_t2_valid) begin
       done_t2_rec       = m_writes[st_done_t2_index];
@@ -316,6 +371,8 @@ module tb;
       if (colours[r] !== m_colour[r]) fail($sformatf("colour of requester %0d", r));
       if (rel_pending[r] !== m_rel_pending[r])
         fail($sformatf("release pending of requester %0d", r));
+      if (rel_room[r] !== (m_rel_out[r] < COLOURS - 1))
+        fail($sformatf("release room of requester %0d with %0d outstanding", r, m_rel_out[r]));
     end
     if (epoch !== m_epoch) fail($sformatf("epoch %0d, expected %0d", epoch, m_epoch));
     if (slot_free !== (busy_slots() < FENCES && queued_acks() < ACK_DEPTH)) begin
@@ -334,7 +391,6 @@ module tb;
     exp_slot   = 0;
     wait_set   = '0;
     imm_error  = 0;
-    old_colour = m_colour[st_fence_id];
     if (st_fence_valid && st_fence_acquire) begin
       for (int e = 0; e < ENTRIES; e++) begin
         wait_set[e] = ent_valid[e] && covered(ent_scope[e], st_fence_scope, merge_mode);
@@ -351,9 +407,9 @@ module tb;
     end else if (st_fence_valid) begin
       if (m_rel_pending[st_fence_id]) begin
         exp_wake = WAKE_RELEASE;
-      end else if (m_wcount[st_fence_id][old_colour] == 0) begin
+      end else if (m_wcount[st_fence_id][rel_head.colour] == 0) begin
         exp_accept = queued_acks() < ACK_DEPTH;
-        imm_error  = m_werr[st_fence_id][old_colour];
+        imm_error  = m_werr[st_fence_id][rel_head.colour];
       end else begin
         exp_accept = busy_slots() < FENCES;
         exp_slot   = 1;
@@ -426,6 +482,10 @@ module tb;
              ));
       end
       sent = rsp_ready && sent_index >= 0;
+      if (rsp_ready) begin
+        answered[rsp.tag]     = 1;
+        answer_error[rsp.tag] = rsp.error;
+      end
     end
     held_valid = rsp_valid === 1'b1 && !rsp_ready;
     held_rsp   = rsp;
@@ -435,6 +495,7 @@ module tb;
       acks_seen++;
       if (!m_fences[sent_index].acquire) begin
         m_rel_pending[m_fences[sent_index].id] = 0;
+        m_rel_out[m_fences[sent_index].id]--;
       end
       m_fences.delete(sent_index);
     end
@@ -445,7 +506,7 @@ module tb;
       m_wcount[st_accept_id][m_colour[st_accept_id]]++;
     end
     if (st_fence_valid && !st_fence_acquire && exp_accept && !exp_slot) begin
-      m_werr[st_fence_id][old_colour] = 0;
+      m_werr[st_fence_id][rel_head.colour] = 0;
     end
     if (st_done_t2_valid) begin
       m_wcount[done_t2_rec.id][done_t2_rec.colour]--;
@@ -469,26 +530,38 @@ module tb;
       fence_rec_t rec;
       rec.acquire     = st_fence_acquire;
       rec.id          = st_fence_id;
-      rec.tag         = next_tag;
+      rec.tag         = rel_head.tag;
       rec.holds_slot  = exp_slot;
       rec.slot        = exp_slot && st_fence_acquire ? int'(fence_mark.slot) : -1;
-      rec.colour      = old_colour;
+      rec.colour      = rel_head.colour;
       rec.waits       = wait_set;
       rec.ready       = !exp_slot;
       rec.error       = imm_error;
       rec.ready_cycle = cycle_count;
       rec.ready_acks  = acks_seen;
       m_fences.push_back(rec);
-      next_tag++;
       if (st_fence_acquire) begin
+        answered[next_tag] = 0;
+        next_tag++;
         if (st_fence_scope != SCOPE_DIE) m_epoch++;
         for (int e = 0; e < ENTRIES; e++) begin
           if (exp_slot && wait_set[e]) ent_mask[e][fence_mark.slot] = 1'b1;
         end
       end else begin
-        m_colour[st_fence_id] = !old_colour;
+        void'(m_rel_queue[st_fence_id].pop_front());
         m_rel_pending[st_fence_id] = 1;
       end
+    end
+
+    // release accepted at the port: it takes the current colour and moves it on
+    if (st_rel_accept_valid) begin
+      accepted_release.tag    = next_tag;
+      accepted_release.colour = m_colour[st_rel_accept_id];
+      m_rel_queue[st_rel_accept_id].push_back(accepted_release);
+      m_colour[st_rel_accept_id]++;
+      m_rel_out[st_rel_accept_id]++;
+      answered[next_tag] = 0;
+      next_tag++;
     end
 
     // entries
@@ -543,6 +616,7 @@ module tb;
   int p_alloc;
   int p_fill;
   int p_accept;
+  int p_release;
   int p_done;
   int p_ready;
   int p_scrub;
@@ -552,10 +626,11 @@ module tb;
   task automatic random_stage();
     clear_stage();
     if ($urandom_range(99) < p_fence) begin
+      int id = $urandom_range(99) < 60 ? -1 : release_at_t2(id_range);
       st_fence_valid   = 1;
-      st_fence_acquire = $urandom_range(99) < 60;
+      st_fence_acquire = id < 0;
       st_fence_scope   = scope_e'($urandom_range(2));
-      st_fence_id      = REQ_ID_W'($urandom_range(id_range - 1));
+      st_fence_id      = id < 0 ? REQ_ID_W'($urandom_range(id_range - 1)) : REQ_ID_W'(id);
     end else if ($urandom_range(99) < p_alloc && entry_count() < entry_limit) begin
       st_alloc_valid = 1;
       st_alloc_scope = scope_e'($urandom_range(2));
@@ -564,9 +639,13 @@ module tb;
       st_fill_valid = 1;
       st_fill_entry = valid_entry();
     end
+    // The port takes one request a cycle, so a write and a release are never accepted together.
     if ($urandom_range(99) < p_accept) begin
       st_accept_id    = REQ_ID_W'($urandom_range(id_range - 1));
       st_accept_valid = m_wcount[st_accept_id][m_colour[st_accept_id]] < 200;
+    end else if ($urandom_range(99) < p_release) begin
+      st_rel_accept_id    = REQ_ID_W'($urandom_range(id_range - 1));
+      st_rel_accept_valid = m_rel_out[st_rel_accept_id] < COLOURS - 1;
     end
     if ($urandom_range(99) < p_done && m_writes.size() > 0) begin
       st_done_t2_valid = 1;
@@ -588,7 +667,8 @@ module tb;
     int n;
     for (
         n = 0;
-        n < DRAIN_CYCLES && (m_fences.size() > 0 || m_writes.size() > 0 || entry_count() > 0);
+        n < DRAIN_CYCLES && (m_fences.size() > 0 || m_writes.size() > 0 || entry_count() > 0
+                             || queued_releases() > 0);
         n++
     ) begin
       clear_stage();
@@ -600,10 +680,19 @@ module tb;
         st_done_b_valid = 1;
         st_done_b_index = 0;
       end
+      if (queued_releases() > 0) begin
+        st_fence_valid = 1;
+        st_fence_id    = REQ_ID_W'(release_at_t2(REQUESTERS));
+      end
       run_cycle();
     end
-    if (m_fences.size() > 0) begin
-      fail($sformatf("%s: %0d fences still unanswered after the drain", name, m_fences.size()));
+    if (m_fences.size() > 0 || queued_releases() > 0) begin
+      fail($sformatf(
+           "%s: %0d fences and %0d releases still unanswered after the drain",
+           name,
+           m_fences.size(),
+           queued_releases()
+           ));
     end
   endtask
 
@@ -694,68 +783,157 @@ module tb;
     expect_true(last_accept && !last_marked, "no-merge: system acquire waited on narrower entries");
   endtask
 
+  task automatic accept_write(input int id);
+    clear_stage();
+    st_accept_valid = 1;
+    st_accept_id    = REQ_ID_W'(id);
+    run_cycle();
+  endtask
+
+  task automatic accept_release(input int id, output bit [TXN_TAG_W-1:0] tag);
+    clear_stage();
+    st_rel_accept_valid = 1;
+    st_rel_accept_id    = REQ_ID_W'(id);
+    run_cycle();
+    tag = m_rel_queue[id][$].tag;
+  endtask
+
+  // the requester's oldest accepted release passes T2
+  task automatic release_t2(input int id);
+    clear_stage();
+    fence(0, SCOPE_DEVICE, id);
+    run_cycle();
+  endtask
+
+  function automatic int oldest_write(input int id);
+    foreach (m_writes[i]) if (m_writes[i].id == REQ_ID_W'(id)) return i;
+    return -1;
+  endfunction
+
+  function automatic int newest_write(input int id);
+    for (int i = m_writes.size() - 1; i >= 0; i--) if (m_writes[i].id == REQ_ID_W'(id)) return i;
+    return -1;
+  endfunction
+
+  task automatic write_b(input int index, input bit error);
+    clear_stage();
+    if (index < 0) begin
+      fail("stimulus: no write to complete");
+    end else begin
+      st_done_b_valid = 1;
+      st_done_b_index = index;
+      st_done_b_error = error;
+    end
+    run_cycle();
+  endtask
+
   task automatic case_release_error();
-    clear_stage();
-    st_accept_valid = 1;
-    st_accept_id    = 5;
-    run_cycle();
-    clear_stage();
-    st_accept_valid = 1;
-    st_accept_id    = 5;
-    run_cycle();
-    clear_stage();
-    fence(0, SCOPE_SYSTEM, 5);
-    run_cycle();
+    bit [TXN_TAG_W-1:0] first;
+    bit [TXN_TAG_W-1:0] second;
+    accept_write(5);
+    accept_write(5);
+    accept_release(5, first);
+    release_t2(5);
     expect_true(last_accept, "release: not taken");
     expect_true(rel_pending[5], "release: not pending");
-    clear_stage();
-    fence(0, SCOPE_DIE, 5);
-    run_cycle();
+    accept_release(5, second);
+    release_t2(5);
     expect_true(!last_accept && last_wake == WAKE_RELEASE, "release: second release not held");
-    clear_stage();
-    st_done_b_valid = 1;
-    st_done_b_index = 0;
-    st_done_b_error = 1;
-    run_cycle();
+    write_b(oldest_write(5), 1);
     clear_stage();
     st_done_t2_valid = 1;
-    st_done_t2_index = 0;
+    st_done_t2_index = oldest_write(5);
     run_cycle();
     repeat (4) run_cycle();
+    expect_true(answered[first] && answer_error[first], "release: failed write not reported");
     expect_true(!rel_pending[5], "release: still pending after its writes");
-    clear_stage();
-    fence(0, SCOPE_DIE, 5);
-    run_cycle();
+    release_t2(5);
     expect_true(last_accept, "release: clean release not taken at T2");
     repeat (3) run_cycle();
+    expect_true(answered[second] && !answer_error[second], "release: error reported twice");
     expect_true(!rel_pending[5], "release: clean release still pending after its answer");
   endtask
 
-  // A write accepted in the cycle its requester's release passes T2 counts against the old colour.
-  task automatic case_release_with_accept();
+  // Release R1, a write two cycles later (as R1 passes T2), then R2: R2 waits for the write.
+  task automatic case_release_queued_write();
+    bit [TXN_TAG_W-1:0] first;
+    bit [TXN_TAG_W-1:0] second;
+    accept_release(9, first);
     clear_stage();
-    fence(0, SCOPE_DEVICE, 6);
+    run_cycle();
+    clear_stage();
+    fence(0, SCOPE_DEVICE, 9);
     st_accept_valid = 1;
-    st_accept_id    = 6;
+    st_accept_id    = 9;
     run_cycle();
-    expect_true(last_accept, "release with accept: release not taken at T2");
+    expect_true(last_accept, "queued write: first release not taken at T2");
+    accept_release(9, second);
     clear_stage();
-    repeat (3) run_cycle();
-    expect_true(!rel_pending[6], "release with accept: release still pending after its answer");
-    fence(0, SCOPE_DEVICE, 6);
     run_cycle();
-    expect_true(last_accept, "release with accept: second release waits");
-    clear_stage();
-    repeat (3) run_cycle();
-    expect_true(!rel_pending[6], "release with accept: second release still pending after its answer");
-    clear_stage();
-    fence(0, SCOPE_DEVICE, 6);
+    expect_true(answered[first] && !answer_error[first],
+                "queued write: first release not answered");
+    release_t2(9);
+    expect_true(last_accept && rel_pending[9], "queued write: second release not taken");
+    repeat (20) run_cycle();
+    expect_true(!answered[second], "queued write: second release answered before the write");
+    write_b(oldest_write(9), 0);
+    repeat (4) run_cycle();
+    expect_true(answered[second] && !answer_error[second],
+                "queued write: second release not answered after the write");
+  endtask
+
+  // U, R0 (waits for U), R1 (held behind R0), a failing write W, R2: only R2 reports the error.
+  task automatic case_release_error_attribution();
+    bit [TXN_TAG_W-1:0] release0;
+    bit [TXN_TAG_W-1:0] release1;
+    bit [TXN_TAG_W-1:0] release2;
+    accept_write(9);
+    accept_release(9, release0);
+    accept_release(9, release1);
+    release_t2(9);
+    expect_true(last_accept && rel_pending[9], "attribution: first release not waiting");
+    accept_write(9);
+    release_t2(9);
+    expect_true(!last_accept && last_wake == WAKE_RELEASE, "attribution: second release not held");
+    accept_release(9, release2);
+    expect_true(!rel_room[9] && rel_room[8], "attribution: room for a fourth release");
+    write_b(newest_write(9), 1);
+    release_t2(9);
+    expect_true(!last_accept && last_wake == WAKE_RELEASE, "attribution: second release passed");
+    write_b(oldest_write(9), 0);
+    repeat (4) run_cycle();
+    expect_true(answered[release0] && !answer_error[release0],
+                "attribution: first release not answered cleanly");
+    release_t2(9);
+    expect_true(last_accept, "attribution: second release not answered at T2");
+    repeat (4) run_cycle();
+    expect_true(answered[release1] && !answer_error[release1],
+                "attribution: second release took the later write's error");
+    release_t2(9);
+    expect_true(last_accept, "attribution: third release not answered at T2");
+    repeat (4) run_cycle();
+    expect_true(answered[release2] && answer_error[release2],
+                "attribution: third release lost its write's error");
+    expect_true(rel_room[9], "attribution: no room with every release answered");
+  endtask
+
+  // At most COLOURS-1 releases outstanding per requester, and the colour wraps.
+  task automatic case_release_room();
+    bit      [TXN_TAG_W-1:0] tag;
+    bit      [TXN_TAG_W-1:0] first;
+    colour_t                 start;
+    start = colours[12];
+    accept_write(12);
+    accept_release(12, first);
+    for (int k = 1; k < COLOURS - 1; k++) accept_release(12, tag);
+    expect_true(!rel_room[12] && rel_room[13], "room: no limit after three releases");
+    expect_true(colours[12] == colour_t'(start + COLOURS - 1), "room: colour not advanced");
+    write_b(oldest_write(12), 0);
+    for (int n = 0; n < 40 && !answered[first]; n++) release_t2(12);
     run_cycle();
-    expect_true(last_accept && rel_pending[6], "release with accept: third release does not wait");
-    clear_stage();
-    st_done_b_valid = 1;
-    st_done_b_index = 0;
-    run_cycle();
+    expect_true(answered[first] && rel_room[12], "room: no room after the first answer");
+    accept_release(12, tag);
+    expect_true(colours[12] == start && !rel_room[12], "room: colour did not wrap");
   endtask
 
   task automatic case_slots_full();
@@ -780,6 +958,8 @@ module tb;
   endtask
 
   task automatic case_queue_full();
+    bit [TXN_TAG_W-1:0] tag;
+    accept_release(40, tag);
     for (int f = 0; f < ACK_DEPTH; f++) begin
       clear_stage();
       st_rsp_ready = 0;
@@ -824,6 +1004,7 @@ module tb;
         p_alloc     = $urandom_range(10, 60);
         p_fill      = $urandom_range(10, 50);
         p_accept    = $urandom_range(0, 50);
+        p_release   = $urandom_range(2, 30);
         p_done      = $urandom_range(10, 50);
         p_ready     = $urandom_range(0, 3) == 0 ? $urandom_range(5, 40) : $urandom_range(60, 100);
         p_scrub     = $urandom_range(70, 100);
@@ -856,8 +1037,12 @@ module tb;
     drain("narrow entries");
     case_release_error();
     drain("release error");
-    case_release_with_accept();
-    drain("release with accept");
+    case_release_queued_write();
+    drain("release queued write");
+    case_release_error_attribution();
+    drain("release error attribution");
+    case_release_room();
+    drain("release room");
     case_slots_full();
     drain("slots full");
     case_queue_full();
