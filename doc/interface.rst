@@ -217,8 +217,11 @@ The outcome of every meeting seen at the ports:
 * Reads of one line at one scope merge into one pending entry while it is open:
   at most one downstream read per line, scope and acquire epoch.
 * Evictions and write-through writes to one line reach memory in the order the
-  slice issued them; a read of a line with a write in flight downstream waits
-  for its B, or is served from the evicted data.
+  slice issued them. A downstream read waits for the B of every write to its
+  line that the slice issued before the read's entry was queued for issue, or is
+  served from the evicted data. A later write to sectors the read does not fetch
+  can reach memory before or after the read, and a later write to a sector it
+  fetches waits for the read's entry.
 * A fence and an earlier request of its requester: the fence does not wait for
   reads; the release waits for writes as above.
 

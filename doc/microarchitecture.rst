@@ -182,8 +182,8 @@ Replay queue and admission (bzm_fair)
   line is of its group or is a write. The oldest such slot is offered on
   ``o_replay``.
 * ``rq_update`` is registered and applied to the slots one cycle later, so no
-  slot state waits on the T2 decision. The free count (``o_free``) still changes
-  in the T2 cycle.
+  slot state waits on the T2 decision. ``o_free`` counts the registered update,
+  so it still shows a T2 push or release from the next cycle on.
 * ``o_t2_order_block`` is registered from ``lookup``. It is set by a valid slot
   of the same line that is of the same group or a write, and the registered
   update and the update of the same cycle are forwarded into it.

@@ -119,15 +119,20 @@ module bzm_axi
   endfunction
 
   // PARKED READS
-  ar_req_t                    park_q_r       [PARK_ENTRIES];
+  // A ring of four with a copy of its head in registers, so the write buffer checks
+  // the head straight from flops and a pop reloads only that copy.
+  ar_req_t                    park_q_r        [PARK_ENTRIES];
+  ar_req_t                    park_head_r;
   logic    [PARK_ENTRIES-1:0] park_valid_r;
   logic    [PARK_ENTRIES-1:0] park_valid_nxt;
-  logic    [      PARK_W-1:0] park_head_r;
+  logic    [      PARK_W-1:0] park_head_idx_r;
   logic    [      PARK_W-1:0] park_tail_r;
   logic    [  PARK_CNT_W-1:0] park_count_r;
-  ar_req_t                    park_head;
+  ar_req_t                    park_second;
   logic                       park_any;
   logic                       park_room;
+  logic                       park_ready;
+  logic                       park_prio_r;
   logic    [PARK_ENTRIES-1:0] park_line_hit;
   logic                       park_same_line;
   logic                       park_to_ar;
@@ -138,8 +143,8 @@ module bzm_axi
   // READ ISSUE
   logic                       ar_free;
   logic                       fwd_free;
+  logic                       new_in_wb;
   logic                       new_to_ar;
-  logic                       new_to_fwd;
   logic                       ar_load;
   ar_req_t                    ar_next;
   logic                       arvalid_r;
@@ -157,14 +162,17 @@ module bzm_axi
   logic    [     SECTORS-1:0] fwd_left_r;
   logic    [    SECTOR_W-1:0] fwd_sector;
 
-  assign park_head            = park_q_r[park_head_r];
   assign park_any             = park_count_r != '0;
   assign park_room            = 32'(park_count_r) < PARK_ENTRIES;
+  assign park_second          = park_q_r[park_head_idx_r+1'b1];
 
+  // A new read is checked for its line alone. Its fetch sectors may still grow by a
+  // merge in the cycle it arrives, too late for the check, so a read that finds its
+  // line in the write buffer parks, and the parked head is checked with its sectors.
   assign o_ar_check_line      = i_ar.line;
-  assign o_ar_check_sectors   = i_ar.fetch;
-  assign o_park_check_line    = park_head.line;
-  assign o_park_check_sectors = park_head.fetch;
+  assign o_ar_check_sectors   = '1;
+  assign o_park_check_line    = park_head_r.line;
+  assign o_park_check_sectors = park_head_r.fetch;
 
   always_comb begin
     for (int k = 0; k < PARK_ENTRIES; k++) begin
@@ -176,25 +184,25 @@ module bzm_axi
   assign ar_free = !arvalid_r || i_arready;
   assign fwd_free = !fwd_busy_r;
 
-  // The parked head goes first. A new read passes it only on another line,
-  // and parks when it is blocked or cannot be served at once.
-  assign park_to_ar = park_any && !i_park_block && !i_park_fwd && ar_free;
+  // A new read on another line goes ahead of the parked head, except in the cycle
+  // after the head was free to go and did not, so the head cannot starve. The
+  // priority is a register, so o_ar_ready never waits for the check of the head.
+  assign park_ready  = park_any && !i_park_block && !i_park_fwd;
   assign park_to_fwd = park_any && i_park_fwd && fwd_free;
-  assign park_pop = park_to_ar || park_to_fwd;
-  assign new_to_ar   = i_ar_valid && !park_same_line && !i_ar_block && !i_ar_fwd && ar_free
-                       && !park_to_ar;
-  assign new_to_fwd = i_ar_valid && !park_same_line && i_ar_fwd && fwd_free && !park_to_fwd;
-  assign park_push   = i_ar_valid && !new_to_ar && !new_to_fwd && park_room
-                       && (park_same_line || i_ar_block || i_ar_fwd);
-  assign o_ar_ready = new_to_ar || new_to_fwd || park_push;
+  assign new_in_wb   = i_ar_block || i_ar_fwd;
+  assign new_to_ar   = i_ar_valid && !park_same_line && !new_in_wb && ar_free && !park_prio_r;
+  assign park_to_ar  = park_ready && ar_free && !new_to_ar;
+  assign park_pop    = park_to_ar || park_to_fwd;
+  assign park_push   = i_ar_valid && park_room && (park_same_line || new_in_wb);
+  assign o_ar_ready  = new_to_ar || park_push;
 
   assign ar_load = park_to_ar || new_to_ar;
-  assign ar_next = park_to_ar ? park_head : i_ar;
+  assign ar_next = park_to_ar ? park_head_r : i_ar;
 
   always_comb begin
     park_valid_nxt = park_valid_r;
     if (park_pop) begin
-      park_valid_nxt[park_head_r] = 1'b0;
+      park_valid_nxt[park_head_idx_r] = 1'b0;
     end
     if (park_push) begin
       park_valid_nxt[park_tail_r] = 1'b1;
@@ -203,21 +211,28 @@ module bzm_axi
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      park_valid_r <= '0;
-      park_head_r  <= '0;
-      park_tail_r  <= '0;
-      park_count_r <= '0;
+      park_valid_r    <= '0;
+      park_head_idx_r <= '0;
+      park_tail_r     <= '0;
+      park_count_r    <= '0;
+      park_prio_r     <= 1'b0;
     end else begin
-      park_valid_r <= park_valid_nxt;
-      park_head_r  <= park_head_r + PARK_W'(park_pop);
-      park_tail_r  <= park_tail_r + PARK_W'(park_push);
-      park_count_r <= park_count_r + PARK_CNT_W'(park_push) - PARK_CNT_W'(park_pop);
+      park_valid_r    <= park_valid_nxt;
+      park_head_idx_r <= park_head_idx_r + PARK_W'(park_pop);
+      park_tail_r     <= park_tail_r + PARK_W'(park_push);
+      park_count_r    <= park_count_r + PARK_CNT_W'(park_push) - PARK_CNT_W'(park_pop);
+      park_prio_r     <= park_ready && !park_pop;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (park_push) begin
       park_q_r[park_tail_r] <= i_ar;
+    end
+    if (park_pop) begin
+      park_head_r <= park_count_r == PARK_CNT_W'(1) ? i_ar : park_second;
+    end else if (park_push && !park_any) begin
+      park_head_r <= i_ar;
     end
   end
 
@@ -472,7 +487,7 @@ module bzm_axi
   // FORWARD ENGINE
   // The eviction stays pinned in the write buffer until its last beat has left,
   // because its B may arrive while the beats are still being read.
-  assign fwd_start     = park_to_fwd || new_to_fwd;
+  assign fwd_start     = park_to_fwd;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -481,7 +496,7 @@ module bzm_axi
     end else begin
       if (fwd_start) begin
         fwd_busy_r <= 1'b1;
-        fwd_left_r <= park_to_fwd ? park_head.fetch : i_ar.fetch;
+        fwd_left_r <= park_head_r.fetch;
       end else begin
         if (f_accept && f_last_r) begin
           fwd_busy_r <= 1'b0;
@@ -495,13 +510,17 @@ module bzm_axi
 
   always_ff @(posedge i_clk) begin
     if (fwd_start) begin
-      fwd_entry_r <= park_to_fwd ? park_head.entry : i_ar.entry;
-      fwd_idx_r   <= park_to_fwd ? i_park_fwd_idx : i_ar_fwd_idx;
+      fwd_entry_r <= park_head_r.entry;
+      fwd_idx_r   <= i_park_fwd_idx;
     end
   end
 
   assign o_pin_valid = fwd_busy_r;
   assign o_pin_idx   = fwd_idx_r;
+
+  // A new read is never forwarded directly, so its entry index goes unused.
+  logic unused_ar_fwd_idx;
+  assign unused_ar_fwd_idx = ^i_ar_fwd_idx;
 
   // FILL PORT
   // R beats and forwarded beats take turns when both wait. A beat offered and
@@ -611,6 +630,10 @@ module bzm_axi
   a_park_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) park_push |-> !park_valid_r[park_tail_r])
   else $error("bzm_axi: parked read queue overflow");
+  a_park_head_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    park_any |-> park_head_r == park_q_r[park_head_idx_r])
+  else $error("bzm_axi: parked head copy differs from the queue head");
   a_wq_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_push |-> 32'(wq_count_r) < WQ_ENTRIES)
   else $error("bzm_axi: W job queue overflow");

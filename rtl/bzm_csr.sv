@@ -57,6 +57,8 @@ module bzm_csr
   localparam int unsigned BYTE_COUNT_W = 64;
   localparam int unsigned BEAT_SHIFT = $clog2(AXI_DATA_W / 8);  // 32 bytes per beat
   localparam int unsigned BEAT_COUNT_W = BYTE_COUNT_W - BEAT_SHIFT;
+  localparam int unsigned BEAT_LO_W = 32;  // carries into the upper part one cycle late
+  localparam int unsigned BEAT_HI_W = BEAT_COUNT_W - BEAT_LO_W;
   localparam int unsigned PAGE_W = ADDR_W - REGION_GRAIN_W;
   localparam int unsigned PAGE_LO_W = APB_DATA_W - REGION_GRAIN_W;
   localparam int unsigned PAGE_HI_W = PAGE_W - PAGE_LO_W;
@@ -79,6 +81,8 @@ module bzm_csr
   logic [COUNT_W-1:0] acq_stall_count_r;
   logic [BEAT_COUNT_W-1:0] rd_beat_count_r;
   logic [BEAT_COUNT_W-1:0] wr_beat_count_r;
+  logic rd_beat_carry_r;
+  logic wr_beat_carry_r;
   logic [COUNT_W-1:0] rd_err_count_r;
   logic [COUNT_W-1:0] wr_err_count_r;
   logic [COUNT_W-1:0] poison_count_r;
@@ -93,6 +97,23 @@ module bzm_csr
   logic [REGIONS-1:0][PAGE_W-1:0] base_stage_r;
   logic [REGIONS-1:0][PAGE_W-1:0] limit_stage_r;
 
+  // BEAT COUNTERS
+  // The lower part's carry is registered and added to the upper part in the next cycle,
+  // which splits the 59-bit increment in two. A read adds the pending carry itself.
+  function automatic logic [BEAT_COUNT_W-1:0] beats_read(input logic [BEAT_COUNT_W-1:0] count,
+                                                         input logic carry);
+    return {count[BEAT_COUNT_W-1:BEAT_LO_W] + BEAT_HI_W'(carry), count[BEAT_LO_W-1:0]};
+  endfunction
+
+  function automatic logic [BEAT_COUNT_W:0] beats_next(
+    input logic [BEAT_COUNT_W-1:0] count, input logic carry, input logic clear, input logic beat);
+    logic [  BEAT_LO_W:0] lower;
+    logic [BEAT_HI_W-1:0] upper;
+    lower = {1'b0, count[BEAT_LO_W-1:0]} + (BEAT_LO_W + 1)'(beat);
+    upper = count[BEAT_COUNT_W-1:BEAT_LO_W] + BEAT_HI_W'(carry);
+    return clear ? '0 : {lower[BEAT_LO_W], upper, lower[BEAT_LO_W-1:0]};
+  endfunction
+
   // ADDRESS DECODE
   logic word_aligned;
   logic in_alloc_block;
@@ -105,6 +126,8 @@ module bzm_csr
   logic [APB_DATA_W-1:0] read_value;
   logic [PAGE_W-1:0] base_staged;
   logic [PAGE_W-1:0] limit_staged;
+  logic [BEAT_COUNT_W-1:0] rd_beats;
+  logic [BEAT_COUNT_W-1:0] wr_beats;
   logic [BYTE_COUNT_W-1:0] rd_bytes;
   logic [BYTE_COUNT_W-1:0] wr_bytes;
 
@@ -116,8 +139,10 @@ module bzm_csr
   assign region_word     = i_paddr[4:2];
   assign base_staged     = base_stage_r[region_index];
   assign limit_staged    = limit_stage_r[region_index];
-  assign rd_bytes        = {rd_beat_count_r, BEAT_SHIFT'(0)};
-  assign wr_bytes        = {wr_beat_count_r, BEAT_SHIFT'(0)};
+  assign rd_beats        = beats_read(rd_beat_count_r, rd_beat_carry_r);
+  assign wr_beats        = beats_read(wr_beat_count_r, wr_beat_carry_r);
+  assign rd_bytes        = {rd_beats, BEAT_SHIFT'(0)};
+  assign wr_bytes        = {wr_beats, BEAT_SHIFT'(0)};
 
   always_comb begin
     mapped     = 1'b1;
@@ -185,27 +210,29 @@ module bzm_csr
   // Read data and PSLVERR are decoded in the setup phase and registered, so the access
   // phase drives them from flops with no path from the APB inputs.
   logic setup;
-  logic write;
+  logic write_setup;
 
-  assign setup = i_psel && !i_penable;
-  assign write = i_psel && i_penable && i_pwrite && mapped && writable;
+  assign setup       = i_psel && !i_penable;
+  assign write_setup = setup && i_pwrite && mapped && writable;
 
   // WRITE STROBES
-  logic write_ctrl;
-  logic write_fair_period;
-  logic write_err_status;
-  logic write_irq_enable;
-  logic write_fwt_ctrl;
-  logic write_cnt_ctrl;
-  logic write_region;
+  // Writes are decoded in the setup phase as well and applied in the access phase from
+  // these flops, without PENABLE, because every setup phase is followed by its access
+  // phase. This keeps the APB inputs away from the counters.
+  logic                write_ctrl_r;
+  logic                write_fair_period_r;
+  logic                write_err_status_r;
+  logic                write_irq_enable_r;
+  logic                write_fwt_ctrl_r;
+  logic                count_clear_r;
+  logic                write_region_r;
+  logic [REGION_W-1:0] write_region_index_r;
+  logic [         2:0] write_region_word_r;
+  logic [  PAGE_W-1:0] write_base_staged;
+  logic [  PAGE_W-1:0] write_limit_staged;
 
-  assign write_ctrl        = write && i_paddr == CTRL_OFFSET;
-  assign write_fair_period = write && i_paddr == FAIR_PERIOD_OFFSET;
-  assign write_err_status  = write && i_paddr == ERR_STATUS_OFFSET;
-  assign write_irq_enable  = write && i_paddr == IRQ_ENABLE_OFFSET;
-  assign write_fwt_ctrl    = write && i_paddr == FWT_CTRL_OFFSET;
-  assign write_cnt_ctrl    = write && i_paddr == CNT_CTRL_OFFSET;
-  assign write_region      = write && in_region_block;
+  assign write_base_staged  = base_stage_r[write_region_index_r];
+  assign write_limit_staged = limit_stage_r[write_region_index_r];
 
   logic [PAGE_LO_W-1:0] page_lo;
   logic [PAGE_HI_W-1:0] page_hi;
@@ -214,46 +241,59 @@ module bzm_csr
   assign page_hi = i_pwdata[PAGE_HI_W-1:0];
 
   // COUNTERS
-  // A clear and an event in one cycle leave the counter at the event's increment.
-  logic                                 count_clear;
-  logic [    ERR_BITS-1:0]              err_set;
-  logic [    ERR_BITS-1:0]              err_clear;
-  logic [    ERR_BITS-1:0]              err_status_nxt;
-  logic [     COUNT_W-1:0]              merge_count_nxt;
-  logic [     COUNT_W-1:0]              acq_stall_count_nxt;
-  logic [BEAT_COUNT_W-1:0]              rd_beat_count_nxt;
-  logic [BEAT_COUNT_W-1:0]              wr_beat_count_nxt;
-  logic [     COUNT_W-1:0]              rd_err_count_nxt;
-  logic [     COUNT_W-1:0]              wr_err_count_nxt;
-  logic [     COUNT_W-1:0]              poison_count_nxt;
+  // Events are registered on entry, so a counter takes an event one cycle after it
+  // happens. The clear is applied behind the adder and drops the registered events with
+  // the count, so an event in the clear's access phase is still counted.
+  events_t                                 events_r;
+  logic    [    ERR_BITS-1:0]              err_set;
+  logic    [    ERR_BITS-1:0]              err_clear;
+  logic    [    ERR_BITS-1:0]              err_status_nxt;
+  logic    [     COUNT_W-1:0]              merge_count_nxt;
+  logic    [     COUNT_W-1:0]              acq_stall_count_nxt;
+  logic    [BEAT_COUNT_W-1:0]              rd_beat_count_nxt;
+  logic    [BEAT_COUNT_W-1:0]              wr_beat_count_nxt;
+  logic                                    rd_beat_carry_nxt;
+  logic                                    wr_beat_carry_nxt;
+  logic    [     COUNT_W-1:0]              rd_err_count_nxt;
+  logic    [     COUNT_W-1:0]              wr_err_count_nxt;
+  logic    [     COUNT_W-1:0]              poison_count_nxt;
 
-  logic [      GROUPS-1:0][COUNT_W-1:0] alloc_count_nxt;
-
-  assign count_clear = write_cnt_ctrl && i_pwdata[0];
+  logic    [      GROUPS-1:0][COUNT_W-1:0] alloc_count_nxt;
 
   function automatic logic [COUNT_W-1:0] count_next(
     input logic [COUNT_W-1:0] count, input logic clear, input logic [COUNT_W-1:0] increment);
-    return (clear ? '0 : count) + increment;
+    return clear ? '0 : count + increment;
   endfunction
 
-  assign merge_count_nxt = count_next(merge_count_r, count_clear, COUNT_W'(i_events.merge));
+  assign merge_count_nxt = count_next(merge_count_r, count_clear_r, COUNT_W'(events_r.merge));
   assign acq_stall_count_nxt = count_next(
-    acq_stall_count_r, count_clear, COUNT_W'(i_events.acq_waiting)
+    acq_stall_count_r, count_clear_r, COUNT_W'(events_r.acq_waiting)
   );
-  assign rd_err_count_nxt = count_next(rd_err_count_r, count_clear, COUNT_W'(i_events.rd_error));
-  assign wr_err_count_nxt = count_next(wr_err_count_r, count_clear, COUNT_W'(i_events.wr_error));
-  assign poison_count_nxt = count_next(poison_count_r, count_clear, COUNT_W'(i_events.poison_drop));
-  assign rd_beat_count_nxt = (count_clear ? '0 : rd_beat_count_r) + BEAT_COUNT_W'(i_events.rd_beat);
-  assign wr_beat_count_nxt = (count_clear ? '0 : wr_beat_count_r) + BEAT_COUNT_W'(i_events.wr_beat);
+  assign rd_err_count_nxt = count_next(rd_err_count_r, count_clear_r, COUNT_W'(events_r.rd_error));
+  assign wr_err_count_nxt = count_next(wr_err_count_r, count_clear_r, COUNT_W'(events_r.wr_error));
+  assign poison_count_nxt = count_next(
+    poison_count_r, count_clear_r, COUNT_W'(events_r.poison_drop)
+  );
+  assign {rd_beat_carry_nxt, rd_beat_count_nxt} = beats_next(
+    rd_beat_count_r, rd_beat_carry_r, count_clear_r, events_r.rd_beat
+  );
+  assign {wr_beat_carry_nxt, wr_beat_count_nxt} = beats_next(
+    wr_beat_count_r, wr_beat_carry_r, count_clear_r, events_r.wr_beat
+  );
+
+  // FWT_FULL only sets its error bit, which takes the event unregistered.
+  logic unused_event;
+  assign unused_event = events_r.fwt_full;
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_alloc
     logic allocated;
-    assign allocated          = i_events.alloc && i_events.alloc_group == GROUP_W'(g);
-    assign alloc_count_nxt[g] = count_next(alloc_count_r[g], count_clear, COUNT_W'(allocated));
+    assign allocated = events_r.alloc && events_r.alloc_group == GROUP_W'(g);
+    assign alloc_count_nxt[g] = count_next(alloc_count_r[g], count_clear_r, COUNT_W'(allocated));
   end
 
   // ERROR STATUS
-  // A new error wins over a clear of the same bit in one cycle, so none is lost.
+  // The error bits take the events as they arrive, so the interrupt is not delayed. A new
+  // error wins over a clear of the same bit in one cycle, so none is lost.
   always_comb begin
     err_set                  = '0;
     err_set[ERR_RD]          = i_events.rd_error;
@@ -262,70 +302,98 @@ module bzm_csr
     err_set[ERR_FWT_FULL]    = i_events.fwt_full;
   end
 
-  assign err_clear      = write_err_status ? i_pwdata[ERR_BITS-1:0] : '0;
+  assign err_clear      = write_err_status_r ? i_pwdata[ERR_BITS-1:0] : '0;
   assign err_status_nxt = (err_status_r & ~err_clear) | err_set;
 
   // REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      merge_mode_r      <= MODE_SCOPED;
-      default_policy_r  <= POLICY_WB;
-      fair_period_r     <= FAIR_PERIOD_RESET_VALUE;
-      err_status_r      <= '0;
-      irq_enable_r      <= '0;
-      fwt_clear_r       <= 1'b0;
-      merge_count_r     <= '0;
-      acq_stall_count_r <= '0;
-      rd_beat_count_r   <= '0;
-      wr_beat_count_r   <= '0;
-      rd_err_count_r    <= '0;
-      wr_err_count_r    <= '0;
-      poison_count_r    <= '0;
-      rd_bytes_hi_r     <= '0;
-      wr_bytes_hi_r     <= '0;
-      regions_r         <= '0;
-      prdata_r          <= '0;
-      pslverr_r         <= 1'b0;
-      alloc_count_r     <= '0;
-      base_stage_r      <= '0;
-      limit_stage_r     <= '0;
+      merge_mode_r         <= MODE_SCOPED;
+      default_policy_r     <= POLICY_WB;
+      fair_period_r        <= FAIR_PERIOD_RESET_VALUE;
+      err_status_r         <= '0;
+      irq_enable_r         <= '0;
+      fwt_clear_r          <= 1'b0;
+      merge_count_r        <= '0;
+      acq_stall_count_r    <= '0;
+      rd_beat_count_r      <= '0;
+      wr_beat_count_r      <= '0;
+      rd_beat_carry_r      <= 1'b0;
+      wr_beat_carry_r      <= 1'b0;
+      rd_err_count_r       <= '0;
+      wr_err_count_r       <= '0;
+      poison_count_r       <= '0;
+      rd_bytes_hi_r        <= '0;
+      wr_bytes_hi_r        <= '0;
+      regions_r            <= '0;
+      prdata_r             <= '0;
+      pslverr_r            <= 1'b0;
+      alloc_count_r        <= '0;
+      base_stage_r         <= '0;
+      limit_stage_r        <= '0;
+      write_ctrl_r         <= 1'b0;
+      write_fair_period_r  <= 1'b0;
+      write_err_status_r   <= 1'b0;
+      write_irq_enable_r   <= 1'b0;
+      write_fwt_ctrl_r     <= 1'b0;
+      count_clear_r        <= 1'b0;
+      write_region_r       <= 1'b0;
+      write_region_index_r <= '0;
+      write_region_word_r  <= '0;
+      events_r             <= '0;
     end else begin
       // control
-      if (write_ctrl) begin
+      if (write_ctrl_r) begin
         merge_mode_r     <= i_pwdata[1:0];
         default_policy_r <= policy_e'(i_pwdata[5:4]);
       end
-      if (write_fair_period) begin
+      if (write_fair_period_r) begin
         fair_period_r <= i_pwdata[PERIOD_W-1:0];
       end
-      if (write_irq_enable) begin
+      if (write_irq_enable_r) begin
         irq_enable_r <= i_pwdata[ERR_BITS-1:0];
       end
-      err_status_r      <= err_status_nxt;
-      fwt_clear_r       <= write_fwt_ctrl && i_pwdata[0];
+      err_status_r        <= err_status_nxt;
+      fwt_clear_r         <= write_fwt_ctrl_r && i_pwdata[0];
 
       // counters
-      merge_count_r     <= merge_count_nxt;
-      acq_stall_count_r <= acq_stall_count_nxt;
-      rd_beat_count_r   <= rd_beat_count_nxt;
-      wr_beat_count_r   <= wr_beat_count_nxt;
-      rd_err_count_r    <= rd_err_count_nxt;
-      wr_err_count_r    <= wr_err_count_nxt;
-      poison_count_r    <= poison_count_nxt;
-      alloc_count_r     <= alloc_count_nxt;
+      merge_count_r       <= merge_count_nxt;
+      acq_stall_count_r   <= acq_stall_count_nxt;
+      rd_beat_count_r     <= rd_beat_count_nxt;
+      wr_beat_count_r     <= wr_beat_count_nxt;
+      rd_beat_carry_r     <= rd_beat_carry_nxt;
+      wr_beat_carry_r     <= wr_beat_carry_nxt;
+      rd_err_count_r      <= rd_err_count_nxt;
+      wr_err_count_r      <= wr_err_count_nxt;
+      poison_count_r      <= poison_count_nxt;
+      alloc_count_r       <= alloc_count_nxt;
+      events_r            <= i_events;
+
+      // write decode, for the access phase
+      write_ctrl_r        <= write_setup && i_paddr == CTRL_OFFSET;
+      write_fair_period_r <= write_setup && i_paddr == FAIR_PERIOD_OFFSET;
+      write_err_status_r  <= write_setup && i_paddr == ERR_STATUS_OFFSET;
+      write_irq_enable_r  <= write_setup && i_paddr == IRQ_ENABLE_OFFSET;
+      write_fwt_ctrl_r    <= write_setup && i_paddr == FWT_CTRL_OFFSET;
+      count_clear_r       <= write_setup && i_paddr == CNT_CTRL_OFFSET && i_pwdata[0];
+      write_region_r      <= write_setup && in_region_block;
+      if (setup) begin
+        write_region_index_r <= region_index;
+        write_region_word_r  <= region_word;
+      end
 
       // region staging and commit
-      if (write_region) begin
-        case (region_word)
-          REGION_BASE_LO: base_stage_r[region_index][PAGE_LO_W-1:0] <= page_lo;
-          REGION_BASE_HI: base_stage_r[region_index][PAGE_W-1:PAGE_LO_W] <= page_hi;
-          REGION_LIMIT_LO: limit_stage_r[region_index][PAGE_LO_W-1:0] <= page_lo;
-          REGION_LIMIT_HI: limit_stage_r[region_index][PAGE_W-1:PAGE_LO_W] <= page_hi;
+      if (write_region_r) begin
+        case (write_region_word_r)
+          REGION_BASE_LO: base_stage_r[write_region_index_r][PAGE_LO_W-1:0] <= page_lo;
+          REGION_BASE_HI: base_stage_r[write_region_index_r][PAGE_W-1:PAGE_LO_W] <= page_hi;
+          REGION_LIMIT_LO: limit_stage_r[write_region_index_r][PAGE_LO_W-1:0] <= page_lo;
+          REGION_LIMIT_HI: limit_stage_r[write_region_index_r][PAGE_W-1:PAGE_LO_W] <= page_hi;
           REGION_CTRL: begin
-            regions_r[region_index].enable <= i_pwdata[0];
-            regions_r[region_index].policy <= policy_e'(i_pwdata[5:4]);
-            regions_r[region_index].base   <= base_staged;
-            regions_r[region_index].limit  <= limit_staged;
+            regions_r[write_region_index_r].enable <= i_pwdata[0];
+            regions_r[write_region_index_r].policy <= policy_e'(i_pwdata[5:4]);
+            regions_r[write_region_index_r].base   <= write_base_staged;
+            regions_r[write_region_index_r].limit  <= write_limit_staged;
           end
           default: ;
         endcase
@@ -380,6 +448,26 @@ module bzm_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     setup |=> access && {i_pwrite, i_paddr} == request_r)
   else $error("bzm_csr: APB setup phase not followed by a stable access phase");
+
+  a_write_select_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+    {
+      write_ctrl_r,
+      write_fair_period_r,
+      write_err_status_r,
+      write_irq_enable_r,
+      write_fwt_ctrl_r,
+      count_clear_r,
+      write_region_r
+    }
+  ))
+  else $error("bzm_csr: more than one register selected for a write");
+
+  a_write_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (write_ctrl_r || write_fair_period_r || write_err_status_r || write_irq_enable_r
+     || write_fwt_ctrl_r || count_clear_r || write_region_r) |-> access && i_pwrite)
+  else $error("bzm_csr: write select without its access phase");
 
   a_fwt_clear_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fwt_clear |=> !o_fwt_clear)

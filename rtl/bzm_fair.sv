@@ -2,118 +2,158 @@
 module bzm_fair
   import bzm_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic       [    PERIOD_W-1:0] i_fair_period,
-    // The lookup's scope and sectors are not needed here.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  lookup_t                       i_lookup,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic                          o_t2_order_block,
-    input  rq_update_t                    i_update,
-    output logic                          o_replay_valid,
-    output replay_t                       o_replay,
-    input  logic                          i_replay_ready,
-    output logic       [    RQ_CNT_W-1:0] o_free,
-    input  logic       [ ENTRY_CNT_W-1:0] i_mshr_free_count,
-    input  logic       [TARGET_CNT_W-1:0] i_target_free_count,
-    input  logic                          i_freed_valid,
-    input  logic       [     ENTRY_W-1:0] i_freed,
-    input  logic       [    WB_CNT_W-1:0] i_wb_free_count,
-    input  logic                          i_fence_slot_free,
-    input  logic       [  REQUESTERS-1:0] i_rel_pending,
-    input  logic                          i_scrub_ok,
-    output logic                          o_alloc_grant,
-    output logic                          o_entry_waiters,
-    input  logic                          i_alloc_valid,
-    input  logic       [     GROUP_W-1:0] i_alloc_group,
-    input  logic                          i_alloc_reserved,
-    input  logic                          i_resv_drop
+  input  logic                          i_clk,
+  input  logic                          i_rst_n,
+  input  logic       [    PERIOD_W-1:0] i_fair_period,
+  // The lookup's scope and sectors are not needed here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  lookup_t                       i_lookup,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic                          o_t2_order_block,
+  input  rq_update_t                    i_update,
+  output logic                          o_replay_valid,
+  output replay_t                       o_replay,
+  input  logic                          i_replay_ready,
+  output logic       [    RQ_CNT_W-1:0] o_free,
+  input  logic       [ ENTRY_CNT_W-1:0] i_mshr_free_count,
+  input  logic       [TARGET_CNT_W-1:0] i_target_free_count,
+  input  logic                          i_freed_valid,
+  input  logic       [     ENTRY_W-1:0] i_freed,
+  input  logic       [    WB_CNT_W-1:0] i_wb_free_count,
+  input  logic                          i_fence_slot_free,
+  input  logic       [  REQUESTERS-1:0] i_rel_pending,
+  input  logic                          i_scrub_ok,
+  output logic                          o_alloc_grant,
+  output logic                          o_entry_waiters,
+  input  logic                          i_alloc_valid,
+  input  logic       [     GROUP_W-1:0] i_alloc_group,
+  input  logic                          i_alloc_reserved,
+  input  logic                          i_resv_drop
 );
 
   localparam int unsigned REQ_BITS = $bits(req_t);
 
+  // A queued request holds back a lookup of its line from its group, or of any group when
+  // it is a write. A queued release holds back its requester's next release. Only these
+  // fields of the two records are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic order_match(input req_t req, input lookup_t lookup);
+    logic is_write;
+    logic is_line_op;
+    logic is_release;
+    logic line_held;
+    logic release_held;
+    is_write     = req.op == OP_WRITE;
+    is_line_op   = (req.op == OP_READ || is_write) && !req.bad;
+    is_release   = req.op == OP_RELEASE && !req.bad;
+    line_held    = req.line == lookup.line && (id_group(req.id) == lookup.group || is_write);
+    release_held = lookup.is_release && req.id == lookup.id;
+    return is_line_op && line_held || is_release && release_held;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // SLOT STATE
-  logic  [ RQ_ENTRIES-1:0] valid_r;
-  logic  [ RQ_ENTRIES-1:0] flight_r;  // replaying between S0 and T2
-  logic  [ RQ_ENTRIES-1:0] fired_r;  // named entry freed since arming
-  logic  [ RQ_ENTRIES-1:0] granted_r;  // holds an admission reservation
-  logic  [ RQ_ENTRIES-1:0] write_r;
-  logic  [ RQ_ENTRIES-1:0] line_op_r;  // read or write, takes part in line order
-  logic  [ RQ_ENTRIES-1:0] release_r;  // release, ordered behind its requester's releases
-  wake_e                   wake_r                                                [RQ_ENTRIES];
-  logic  [    ENTRY_W-1:0] named_r                                               [RQ_ENTRIES];
-  logic  [     LINE_W-1:0] line_r                                                [RQ_ENTRIES];
-  logic  [   REQ_ID_W-1:0] id_r                                                  [RQ_ENTRIES];
+  logic [RQ_ENTRIES-1:0] valid_r;
+  logic [RQ_ENTRIES-1:0] flight_r;  // replaying between S0 and T2
+  logic [RQ_ENTRIES-1:0] fired_r;  // named entry freed since arming
+  logic [RQ_ENTRIES-1:0] granted_r;  // holds an admission reservation
+  logic [RQ_ENTRIES-1:0] write_r;
+  logic [RQ_ENTRIES-1:0] line_op_r;  // read or write, takes part in line order
+  logic [RQ_ENTRIES-1:0] release_r;  // release, ordered behind its requester's releases
+  wake_e wake_r[RQ_ENTRIES];
+  logic [ENTRY_W-1:0] named_r[RQ_ENTRIES];
+  logic [LINE_W-1:0] line_r[RQ_ENTRIES];
+  logic [REQ_ID_W-1:0] id_r[RQ_ENTRIES];
   // older_r[i][j]: slot j is older than slot i
   // ahead_r[i][j]: slot j is older than slot i and holds it back in line order
-  logic  [ RQ_ENTRIES-1:0] older_r                                               [RQ_ENTRIES];
-  logic  [ RQ_ENTRIES-1:0] ahead_r                                               [RQ_ENTRIES];
-  logic  [   RQ_CNT_W-1:0] free_count_r;
+  logic [RQ_ENTRIES-1:0] older_r[RQ_ENTRIES];
+  logic [RQ_ENTRIES-1:0] ahead_r[RQ_ENTRIES];
+  logic [RQ_CNT_W-1:0] free_count_r;
 
   // QUEUE UPDATES
-  logic                    push;
-  logic                    rearm;
-  logic                    release_slot;
-  logic  [       RQ_W-1:0] push_slot;
-  logic                    update_line_op;
-  logic                    update_release;
-  logic                    update_write;
-  logic  [    GROUP_W-1:0] update_group;
-  logic                    update_named_fired;
-  logic  [ RQ_ENTRIES-1:0] push_ahead;
-  logic  [ RQ_ENTRIES-1:0] kept;
+  rq_update_t update_r;  // T2 result, applied one cycle later
+  logic update_fired_r;  // its named entry was freed in the T2 cycle
+  logic push_now;
+  logic release_now;
+  logic update_named_fired;
+  logic push;
+  logic rearm;
+  logic release_slot;
+  logic [RQ_W-1:0] push_slot;
+  logic update_line_op;
+  logic update_release;
+  logic update_write;
+  logic [GROUP_W-1:0] update_group;
+  logic update_fired;
+  logic [RQ_ENTRIES-1:0] push_ahead;
 
   // WAKE AND SELECT
-  logic  [ RQ_ENTRIES-1:0] wake_ok;
-  logic  [ RQ_ENTRIES-1:0] blocked;
-  logic  [ RQ_ENTRIES-1:0] ready;
-  logic                    any_ready;
-  logic  [       RQ_W-1:0] pick_slot;
-  logic                    take;
+  logic [RQ_ENTRIES-1:0] wake_ok;
+  logic [RQ_ENTRIES-1:0] blocked;
+  logic [RQ_ENTRIES-1:0] ready;
+  logic any_ready;
+  logic [RQ_ENTRIES-1:0] pick;
+  logic [RQ_W-1:0] pick_slot;
+  logic take;
 
   // OFFER
-  logic                    offer_valid_r;
-  logic  [       RQ_W-1:0] offer_slot_r;
-  logic                    offer_reserved_r;
-  logic                    offer_valid_nxt;
-  logic  [       RQ_W-1:0] offer_slot_nxt;
-  logic                    offer_reserved_nxt;
-  logic  [   REQ_BITS-1:0] offer_req;
+  logic offer_valid_r;
+  logic [RQ_W-1:0] offer_slot_r;
+  logic offer_reserved_r;
+  logic offer_valid_nxt;
+  logic [RQ_W-1:0] offer_slot_nxt;
+  logic offer_reserved_nxt;
+  logic [REQ_BITS-1:0] offer_req;
 
   // ORDER BLOCK FOR T2
-  logic                    lookup_line_op;
-  logic  [ RQ_ENTRIES-1:0] lookup_match;
-  logic                    push_match;
-  logic                    order_block_r;
+  logic lookup_ordered;
+  logic [RQ_ENTRIES-1:0] lookup_match;
+  logic queued_match;
+  logic queued_match_kept;
+  logic pending_match;
+  logic push_match;
+  logic order_block_nxt;
+  logic order_block_r;
 
   // ADMISSION
-  logic  [ENTRY_CNT_W-1:0] reserved_r;
-  logic  [ENTRY_CNT_W-1:0] reserved_nxt;
-  logic  [ RQ_ENTRIES-1:0] waiter;
-  logic  [     GROUPS-1:0] group_waits;
-  logic                    room;
-  logic                    grant;
-  logic  [    GROUP_W-1:0] grant_group;
-  logic  [    GROUP_W-1:0] grant_ptr_r;
-  logic  [       RQ_W-1:0] grant_slot;
+  logic [ENTRY_CNT_W-1:0] reserved_r;  // before the returns of the last cycle
+  logic [1:0] returned_r;  // reservations that T2 returned in the last cycle
+  logic [ENTRY_CNT_W-1:0] reserved;
+  logic [RQ_ENTRIES-1:0] waiter;
+  logic waiter_pending;
+  logic [GROUPS-1:0] group_waits;
+  logic room;
+  logic [GROUP_W-1:0] grant_group_r;  // group whose oldest waiter is granted next
+  logic [GROUP_W-1:0] grant_group_nxt;
+  logic [GROUP_W-1:0] rotate_group;
+  logic [RQ_ENTRIES-1:0] candidates;
+  logic [RQ_ENTRIES-1:0] grant_pick;
+  logic grant;
 
   // FAIRNESS PERIOD
-  logic  [   PERIOD_W-1:0] elapsed_r;
-  logic                    period_end;
-  logic  [   PERIOD_W-1:0] alloc_count_r                                         [    GROUPS];
+  logic [PERIOD_W-1:0] elapsed_r;
+  logic period_end;
+  logic [PERIOD_W-1:0] alloc_count_r[GROUPS];
 
   // UPDATE DECODE
-  assign push = i_update.valid && !i_update.replay && i_update.requeue;
-  assign rearm = i_update.valid && i_update.replay && i_update.requeue;
-  assign release_slot = i_update.valid && i_update.replay && !i_update.requeue;
-
-  assign update_write = i_update.req.op == OP_WRITE;
-  assign update_line_op = (i_update.req.op == OP_READ || update_write) && !i_update.req.bad;
-  assign update_release = i_update.req.op == OP_RELEASE && !i_update.req.bad;
-  assign update_group = id_group(i_update.req.id);
+  // The T2 result is registered and applied to the slots in the next cycle, so no slot
+  // state waits on the T2 decision. o_free counts the registered update as applied, and
+  // the order block forwards it.
+  assign push_now = i_update.valid && !i_update.replay && i_update.requeue;
+  assign release_now = i_update.valid && i_update.replay && !i_update.requeue;
   assign update_named_fired = i_update.wake.kind == WAKE_NAMED && i_freed_valid
                            && i_freed == i_update.wake.entry;
+
+  assign push = update_r.valid && !update_r.replay && update_r.requeue;
+  assign rearm = update_r.valid && update_r.replay && update_r.requeue;
+  assign release_slot = update_r.valid && update_r.replay && !update_r.requeue;
+
+  assign update_write = update_r.req.op == OP_WRITE;
+  assign update_line_op = (update_r.req.op == OP_READ || update_write) && !update_r.req.bad;
+  assign update_release = update_r.req.op == OP_RELEASE && !update_r.req.bad;
+  assign update_group = id_group(update_r.req.id);
+  assign update_fired = update_fired_r || update_r.wake.kind == WAKE_NAMED && i_freed_valid
+                     && i_freed == update_r.wake.entry;
 
   always_comb begin
     push_slot = '0;
@@ -128,10 +168,9 @@ module bzm_fair
   always_comb begin
     for (int j = 0; j < RQ_ENTRIES; j++) begin
       push_ahead[j] = valid_r[j] && line_op_r[j] && update_line_op
-                   && line_r[j] == i_update.req.line
-                   && (id_group(id_r[j]) == update_group || write_r[j])
-                   || valid_r[j] && release_r[j] && update_release && id_r[j] == i_update.req.id;
-      kept[j] = valid_r[j] && !(release_slot && i_update.slot == RQ_W'(j));
+                   && line_r[j] == update_r.req.line
+                   && (id_group(id_r[j]) == update_group || write_r[j]) ||
+        valid_r[j] && release_r[j] && update_release && id_r[j] == update_r.req.id;
     end
   end
 
@@ -160,7 +199,8 @@ module bzm_fair
     any_ready = |ready;
     pick_slot = '0;
     for (int i = 0; i < RQ_ENTRIES; i++) begin
-      if (ready[i] && !(|(ready & older_r[i]))) begin
+      pick[i] = ready[i] && !(|(ready & older_r[i]));
+      if (pick[i]) begin
         pick_slot = RQ_W'(i);
       end
     end
@@ -178,50 +218,65 @@ module bzm_fair
     if (!offer_valid_r || take) begin
       offer_valid_nxt    = any_ready;
       offer_slot_nxt     = pick_slot;
-      offer_reserved_nxt = granted_r[pick_slot];
+      offer_reserved_nxt = |(pick & granted_r);
     end
   end
 
   bzm_ram_1r1w #(
-      .DEPTH(RQ_ENTRIES),
-      .WIDTH(REQ_BITS)
+    .DEPTH(RQ_ENTRIES),
+    .WIDTH(REQ_BITS)
   ) u_payload (
-      .i_clk  (i_clk),
-      .i_re   (offer_valid_nxt),
-      .i_raddr(offer_slot_nxt),
-      .o_rdata(offer_req),
-      .i_we   (push || rearm),
-      .i_waddr(push ? push_slot : i_update.slot),
-      .i_wdata(i_update.req),
-      .i_wmask('1)
+    .i_clk  (i_clk),
+    .i_re   (offer_valid_nxt),
+    .i_raddr(offer_slot_nxt),
+    .o_rdata(offer_req),
+    .i_we   (push || rearm),
+    .i_waddr(push ? push_slot : update_r.slot),
+    .i_wdata(update_r.req),
+    .i_wmask('1)
   );
 
-  assign o_replay_valid    = offer_valid_r;
-  assign o_replay.req      = req_t'(offer_req);
-  assign o_replay.slot     = offer_slot_r;
+  assign o_replay_valid = offer_valid_r;
+  assign o_replay.req = req_t'(offer_req);
+  assign o_replay.slot = offer_slot_r;
   assign o_replay.reserved = offer_reserved_r;
 
   // ORDER BLOCK FOR T2
-  // Slots freed in this cycle are left out and a push in this cycle is forwarded,
-  // so the registered result matches the queue as T2 sees it.
-  assign lookup_line_op    = i_lookup.valid && (i_lookup.is_read || i_lookup.is_write);
+  // The result must match the queue as T2 sees it in the next cycle, so the registered
+  // update and the update of this cycle are both forwarded. The late T2 signals only
+  // select at the end. A second OR leaves out the slot freed now, and a push now is
+  // qualified by a match computed ahead of it.
+  assign lookup_ordered = i_lookup.valid && (i_lookup.is_read || i_lookup.is_write)
+                       || i_lookup.is_release;
 
   always_comb begin
     for (int j = 0; j < RQ_ENTRIES; j++) begin
-      lookup_match[j] = kept[j] && line_op_r[j] && line_r[j] == i_lookup.line &&
-          (id_group(id_r[j]) == i_lookup.group || write_r[j])
-          || kept[j] && release_r[j] && i_lookup.is_release && id_r[j] == i_lookup.id;
+      lookup_match[j] = valid_r[j] && !(release_slot && update_r.slot == RQ_W'(j))
+          && (line_op_r[j] && line_r[j] == i_lookup.line
+              && (id_group(id_r[j]) == i_lookup.group || write_r[j]) ||
+        release_r[j] && i_lookup.is_release && id_r[j] == i_lookup.id);
     end
   end
 
-  assign push_match = push && update_line_op && i_update.req.line == i_lookup.line
-                   && (update_group == i_lookup.group || update_write)
-                   || push && update_release && i_lookup.is_release && i_update.req.id == i_lookup.id;
+  assign queued_match = |lookup_match;
+  assign queued_match_kept = |(lookup_match & ~(RQ_ENTRIES'(1) << i_update.slot));
 
+  assign pending_match = push && order_match(update_r.req, i_lookup);
+  assign push_match = push_now && order_match(i_update.req, i_lookup);
+
+  assign order_block_nxt = lookup_ordered
+                        && ((release_now ? queued_match_kept : queued_match) || pending_match
+                            || push_match);
   assign o_t2_order_block = order_block_r;
 
   // ADMISSION
-  assign room = i_mshr_free_count > reserved_r;
+  // Two stages. The first registers the group next in rotation that has waiters, and
+  // keeps it while there is no room. The second grants the oldest waiter of that group
+  // from a one-hot pick. A waiter whose update is still registered counts for
+  // o_entry_waiters, so new misses do not pass it. The returns of reservations come
+  // late from T2, so they are registered and subtracted in the next cycle.
+  assign reserved = reserved_r - ENTRY_CNT_W'(returned_r);
+  assign room = i_mshr_free_count > reserved;
 
   always_comb begin
     group_waits = '0;
@@ -233,37 +288,32 @@ module bzm_fair
     end
   end
 
-  assign o_entry_waiters = |waiter;
+  assign waiter_pending  = update_r.valid && update_r.requeue && update_r.wake.kind == WAKE_ENTRY;
+  assign o_entry_waiters = |waiter || waiter_pending;
   assign o_alloc_grant   = room && !o_entry_waiters;
-  assign grant           = room && o_entry_waiters;
 
-  // next group with a waiter after the last one served
+  // oldest waiter of the selected group
   always_comb begin
-    grant_group = grant_ptr_r;
+    for (int i = 0; i < RQ_ENTRIES; i++) begin
+      candidates[i] = waiter[i] && id_group(id_r[i]) == grant_group_r;
+    end
+    for (int i = 0; i < RQ_ENTRIES; i++) begin
+      grant_pick[i] = candidates[i] && !(|(candidates & older_r[i]));
+    end
+  end
+
+  assign grant = room && |candidates;
+
+  // next group with a waiter after the selected one
+  always_comb begin
+    rotate_group = grant_group_r;
     for (int k = GROUPS; k >= 1; k--) begin
-      if (group_waits[GROUP_W'(grant_ptr_r+GROUP_W'(k))]) begin
-        grant_group = grant_ptr_r + GROUP_W'(k);
+      if (group_waits[GROUP_W'(grant_group_r+GROUP_W'(k))]) begin
+        rotate_group = grant_group_r + GROUP_W'(k);
       end
     end
+    grant_group_nxt = !grant && group_waits[grant_group_r] ? grant_group_r : rotate_group;
   end
-
-  // its oldest waiter
-  always_comb begin
-    logic [RQ_ENTRIES-1:0] candidates;
-    for (int i = 0; i < RQ_ENTRIES; i++) begin
-      candidates[i] = waiter[i] && id_group(id_r[i]) == grant_group;
-    end
-    grant_slot = '0;
-    for (int i = 0; i < RQ_ENTRIES; i++) begin
-      if (candidates[i] && !(|(candidates & older_r[i]))) begin
-        grant_slot = RQ_W'(i);
-      end
-    end
-  end
-
-  assign reserved_nxt = reserved_r + ENTRY_CNT_W'(grant)
-                      - ENTRY_CNT_W'(i_alloc_valid && i_alloc_reserved)
-                      - ENTRY_CNT_W'(i_resv_drop);
 
   // FAIRNESS PERIOD
   assign period_end = 32'(elapsed_r) + 1 >= 32'(i_fair_period);
@@ -289,6 +339,8 @@ module bzm_fair
   // SLOT REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      update_r         <= '0;
+      update_fired_r   <= 1'b0;
       valid_r          <= '0;
       flight_r         <= '0;
       fired_r          <= '0;
@@ -302,7 +354,8 @@ module bzm_fair
       offer_reserved_r <= 1'b0;
       order_block_r    <= 1'b0;
       reserved_r       <= '0;
-      grant_ptr_r      <= '0;
+      returned_r       <= '0;
+      grant_group_r    <= '0;
       for (int i = 0; i < RQ_ENTRIES; i++) begin
         wake_r[i]  <= WAKE_ORDER;
         named_r[i] <= '0;
@@ -312,6 +365,9 @@ module bzm_fair
         ahead_r[i] <= '0;
       end
     end else begin
+      update_r       <= i_update;
+      update_fired_r <= update_named_fired;
+
       // named entry freed
       for (int i = 0; i < RQ_ENTRIES; i++) begin
         if (i_freed_valid && named_r[i] == i_freed) begin
@@ -326,21 +382,23 @@ module bzm_fair
       end
 
       // granted by admission
-      if (grant) begin
-        granted_r[grant_slot] <= 1'b1;
-        grant_ptr_r           <= grant_group;
+      for (int i = 0; i < RQ_ENTRIES; i++) begin
+        if (grant && grant_pick[i]) begin
+          granted_r[i] <= 1'b1;
+        end
       end
+      grant_group_r <= grant_group_nxt;
 
       // back from T2
       if (rearm) begin
-        flight_r[i_update.slot] <= 1'b0;
-        wake_r[i_update.slot]   <= i_update.wake.kind;
-        named_r[i_update.slot]  <= i_update.wake.entry;
-        fired_r[i_update.slot]  <= update_named_fired;
+        flight_r[update_r.slot] <= 1'b0;
+        wake_r[update_r.slot]   <= update_r.wake.kind;
+        named_r[update_r.slot]  <= update_r.wake.entry;
+        fired_r[update_r.slot]  <= update_fired;
       end
       if (release_slot) begin
-        valid_r[i_update.slot]  <= 1'b0;
-        flight_r[i_update.slot] <= 1'b0;
+        valid_r[update_r.slot]  <= 1'b0;
+        flight_r[update_r.slot] <= 1'b0;
       end
 
       // new request, youngest in age
@@ -348,11 +406,11 @@ module bzm_fair
         valid_r[push_slot]   <= 1'b1;
         flight_r[push_slot]  <= 1'b0;
         granted_r[push_slot] <= 1'b0;
-        fired_r[push_slot]   <= update_named_fired;
-        wake_r[push_slot]    <= i_update.wake.kind;
-        named_r[push_slot]   <= i_update.wake.entry;
-        line_r[push_slot]    <= i_update.req.line;
-        id_r[push_slot]      <= i_update.req.id;
+        fired_r[push_slot]   <= update_fired;
+        wake_r[push_slot]    <= update_r.wake.kind;
+        named_r[push_slot]   <= update_r.wake.entry;
+        line_r[push_slot]    <= update_r.req.line;
+        id_r[push_slot]      <= update_r.req.id;
         write_r[push_slot]   <= update_write;
         line_op_r[push_slot] <= update_line_op;
         release_r[push_slot] <= update_release;
@@ -368,12 +426,13 @@ module bzm_fair
       offer_valid_r    <= offer_valid_nxt;
       offer_slot_r     <= offer_slot_nxt;
       offer_reserved_r <= offer_reserved_nxt;
-      order_block_r    <= (lookup_line_op || i_lookup.is_release) && (|lookup_match || push_match);
-      reserved_r       <= reserved_nxt;
+      order_block_r    <= order_block_nxt;
+      reserved_r       <= reserved + ENTRY_CNT_W'(grant);
+      returned_r       <= 2'(i_alloc_valid && i_alloc_reserved) + 2'(i_resv_drop);
     end
   end
 
-  assign o_free = free_count_r;
+  assign o_free = free_count_r - RQ_CNT_W'(push) + RQ_CNT_W'(release_slot);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -385,7 +444,7 @@ module bzm_fair
       if (take) begin
         flight_reserved_r[offer_slot_r] <= offer_reserved_r;
       end
-      if (rearm || release_slot) begin
+      if (i_update.valid && i_update.replay) begin
         flight_reserved_r[i_update.slot] <= 1'b0;
       end
     end
@@ -408,22 +467,22 @@ module bzm_fair
 
   a_free_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      release_slot |-> valid_r[i_update.slot] && flight_r[i_update.slot])
-  else $error("bzm_fair: slot %0d freed while not replaying", i_update.slot);
+      release_slot |-> valid_r[update_r.slot] && flight_r[update_r.slot])
+  else $error("bzm_fair: slot %0d freed while not replaying", update_r.slot);
 
   a_rearm_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rearm |-> valid_r[i_update.slot] && flight_r[i_update.slot]
-             && line_r[i_update.slot] == i_update.req.line && id_r[i_update.slot] == i_update.req.id)
+      rearm |-> valid_r[update_r.slot] && flight_r[update_r.slot]
+             && line_r[update_r.slot] == update_r.req.line && id_r[update_r.slot] == update_r.req.id)
   else
     $error(
-        "bzm_fair: slot %0d re-armed while not replaying or with another request", i_update.slot
+      "bzm_fair: slot %0d re-armed while not replaying or with another request", update_r.slot
     );
 
   a_replay_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_replay_valid && !i_replay_ready |=> o_replay_valid && $stable(
-      o_replay
+    o_replay
   ))
   else $error("bzm_fair: replay offer changed while waiting");
 
@@ -438,17 +497,24 @@ module bzm_fair
 
   a_reserved_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(i_alloc_valid && i_alloc_reserved) + 32'(i_resv_drop) <= 32'(reserved_r))
+      32'(i_alloc_valid && i_alloc_reserved) + 32'(i_resv_drop) <= 32'(reserved))
   else $error("bzm_fair: reservation count underflows");
 
   a_reserved_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(reserved_r) <= 32'(i_mshr_free_count) + 32'(reserved_in_flight))
-  else $error("bzm_fair: %0d reservations with %0d free entries", reserved_r, i_mshr_free_count);
+      32'(reserved) <= 32'(i_mshr_free_count) + 32'(reserved_in_flight))
+  else $error("bzm_fair: %0d reservations with %0d free entries", reserved, i_mshr_free_count);
 
   a_grant_waiter :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant |-> waiter[grant_slot])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant |-> $onehot(
+    grant_pick
+  ) && (grant_pick & ~waiter) == '0)
   else $error("bzm_fair: grant to a slot that does not wait for an entry");
+
+  // A waiter leaves only by a grant, so a group chosen in one cycle still waits in the next.
+  a_grant_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |waiter && !grant |=> !room || grant)
+  else $error("bzm_fair: room and waiters but no grant");
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_period_check
     a_alloc_count :

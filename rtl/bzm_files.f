@@ -10,6 +10,7 @@ bzm_req_decide.sv
 bzm_req.sv
 bzm_mshr_fifo.sv
 bzm_mshr_slots.sv
+bzm_mshr_cam.sv
 bzm_mshr.sv
 bzm_scope.sv
 bzm_fair.sv

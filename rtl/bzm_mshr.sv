@@ -67,42 +67,30 @@ module bzm_mshr
 
   // ENTRY STATE
   logic [ENTRIES-1:0] valid_r;
-  logic [LINE_W-1:0] line_r[ENTRIES];
+  logic [ENTRIES-1:0][LINE_W-1:0] line_r;
   logic [ENTRIES-1:0] allocating_r;
-  logic [WAY_W-1:0] way_r[ENTRIES];
-  scope_e scope_r[ENTRIES];
+  logic [ENTRIES-1:0][WAY_W-1:0] way_r;
+  scope_e [ENTRIES-1:0] scope_r;
   logic [EPOCH_W-1:0] epoch_r[ENTRIES];
   logic [ENTRIES-1:0] closed_r;
   logic [ENTRIES-1:0] superseded_r;
-  logic [SECTORS-1:0] fetch_r[ENTRIES];
-  logic [SECTORS-1:0] copied_r[ENTRIES];
-  logic [SECTORS-1:0] wt_r[ENTRIES];
-  logic [HALVES-1:0] read_halves_r[ENTRIES];  // halves with a read target
+  logic [ENTRIES-1:0][SECTORS-1:0] fetch_r;
+  logic [ENTRIES-1:0][SECTORS-1:0] copied_r;
+  logic [ENTRIES-1:0][SECTORS-1:0] wt_r;
+  logic [ENTRIES-1:0][HALVES-1:0] read_halves_r;  // halves with a read target
   logic [ENTRIES-1:0] issued_r;
   logic [ENTRIES-1:0] filled_r;
   logic [ENTRIES-1:0] error_r;
   logic [FENCES-1:0] wait_r[ENTRIES];
   logic [TARGET_W-1:0] head_r[ENTRIES];
   logic [TARGET_W-1:0] tail_r[ENTRIES];
-  target_t tail_target_r[ENTRIES];  // the tail's record is written on the next append
+  target_t tail_target_r[ENTRIES];  // written on the next append
   logic [ENTRY_CNT_W-1:0] free_count_r;
 
-  // CAM STAGE 1 RESULTS
-  logic [ENTRIES-1:0] line_match_r;
-  logic [ENTRIES-1:0] set_match_r;
-  logic [ENTRIES-1:0] scope_ok_r;
-
-  // FREE ENTRY
-  logic [ENTRIES-1:0] free_onehot;
-
-  assign free_onehot  = lowest_one(~valid_r);
-  assign o_free_entry = onehot_index(free_onehot);
-  assign o_free_count = free_count_r;
-
   // TARGET SLOTS
-  logic                slot_take;
+  logic slot_take;
   logic [TARGET_W-1:0] slot_new;
-  logic                slot_give;
+  logic slot_give;
   logic [TARGET_W-1:0] slot_given;
 
   assign slot_take = i_alloc_valid || i_merge_valid;
@@ -119,7 +107,6 @@ module bzm_mshr
 
   // EVENTS PER ENTRY
   logic [ENTRIES-1:0] line_now;
-  logic [ENTRIES-1:0] alloc_hit;
   logic [ENTRIES-1:0] merge_hit;
   logic [ENTRIES-1:0] close_hit;
   logic [ENTRIES-1:0] supersede_hit;
@@ -129,16 +116,20 @@ module bzm_mshr
   logic [ENTRIES-1:0] last_hit;
   logic [ENTRIES-1:0] free_hit;
   logic               ar_fire;
-  logic [ENTRY_W-1:0] ar_entry;
+  logic               ar_valid_r;
+  logic [ENTRY_W-1:0] ar_entry_r;
   logic               beat_fire;
   logic               last_fire;
   logic               walk_fire;
   logic               walk_last;
   logic [ENTRY_W-1:0] walk_entry_r;
   logic [ FENCES-1:0] mark_bit;
+  logic [ENTRIES-1:0] t2_line_match;
+  logic [ENTRIES-1:0] free_onehot_r;
+  logic [ENTRY_W-1:0] free_entry_r;
 
-  assign line_now  = line_match_r & valid_r;
-  assign ar_fire   = o_ar_valid && i_ar_ready;
+  assign line_now  = t2_line_match & valid_r;
+  assign ar_fire   = ar_valid_r && i_ar_ready;
   assign beat_fire = i_fill_valid && i_fill_ready;
   assign last_fire = beat_fire && i_fill.last;
   assign mark_bit  = FENCES'(1) << i_mark.slot;
@@ -147,7 +138,6 @@ module bzm_mshr
   // closing and superseding.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      alloc_hit[i] = i_alloc_valid && free_onehot[i];
       merge_hit[i] = i_merge_valid && i_merge.entry == ENTRY_W'(i);
       close_hit[i]     = (i_close.valid && valid_r[i]
                           && (i_close.all || scope_r[i] >= i_close.scope))
@@ -156,14 +146,51 @@ module bzm_mshr
                        && allocating_r[i] && !filled_r[i];
       mark_hit[i]      = i_mark.valid && valid_r[i] && !filled_r[i]
                        && (i_mark.all || scope_r[i] >= i_mark.scope);
-      issue_hit[i] = ar_fire && ar_entry == ENTRY_W'(i);
+      issue_hit[i] = ar_fire && ar_entry_r == ENTRY_W'(i);
       beat_hit[i] = beat_fire && i_fill.entry == ENTRY_W'(i);
       last_hit[i] = last_fire && i_fill.entry == ENTRY_W'(i);
       free_hit[i] = walk_fire && walk_last && walk_entry_r == ENTRY_W'(i);
     end
   end
 
+  // FREE ENTRY
+  // The next free entry is kept in a register, always the lowest free one. After an
+  // allocation it is the second lowest, unless the walk frees a lower entry.
+  logic [ENTRIES-1:0] second_onehot;
+  logic [ENTRY_W-1:0] second_entry;
+  logic               freed_first;
+  logic               freed_second;
+
+  assign second_onehot = lowest_one(~valid_r & ~free_onehot_r);
+  assign second_entry  = onehot_index(second_onehot);
+  assign freed_first   = free_onehot_r == '0 || walk_entry_r < free_entry_r;
+  assign freed_second  = second_onehot == '0 || walk_entry_r < second_entry;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_onehot_r <= ENTRIES'(1);
+      free_entry_r  <= '0;
+    end else if (walk_fire && walk_last && (i_alloc_valid ? freed_second : freed_first)) begin
+      free_onehot_r <= free_hit;
+      free_entry_r  <= walk_entry_r;
+    end else if (i_alloc_valid) begin
+      free_onehot_r <= second_onehot;
+      free_entry_r  <= second_entry;
+    end
+  end
+
+  assign o_free_entry = free_entry_r;
+  assign o_free_count = free_count_r;
+
   // ENTRY UPDATE
+  // The free entry holds nothing, so it takes the allocation fields in every cycle
+  // and only its valid bit waits for the allocation, which is decided late in T2.
+  logic [ENTRY_CNT_W-1:0] free_count_less;
+  logic [ENTRY_CNT_W-1:0] free_count_more;
+
+  assign free_count_less = free_count_r - 1'b1;
+  assign free_count_more = free_count_r + 1'b1;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r      <= '0;
@@ -190,8 +217,8 @@ module bzm_mshr
       end
     end else begin
       for (int i = 0; i < ENTRIES; i++) begin
-        if (alloc_hit[i]) begin
-          valid_r[i]       <= 1'b1;
+        if (free_onehot_r[i]) begin
+          valid_r[i]       <= i_alloc_valid;
           line_r[i]        <= i_alloc.line;
           allocating_r[i]  <= i_alloc.allocating;
           way_r[i]         <= i_alloc.way;
@@ -243,101 +270,68 @@ module bzm_mshr
           end
         end
       end
-      if (i_alloc_valid && !(walk_fire && walk_last)) begin
-        free_count_r <= free_count_r - 1'b1;
-      end else if (walk_fire && walk_last && !i_alloc_valid) begin
-        free_count_r <= free_count_r + 1'b1;
+      if (i_alloc_valid != (walk_fire && walk_last)) begin
+        free_count_r <= i_alloc_valid ? free_count_less : free_count_more;
       end
     end
   end
 
-  // CAM STAGE 1
-  // Compare the next T2 occupant with every entry, taking this cycle's allocation into
-  // account, so T2 sees an entry created by the request ahead of it.
-  logic alloc_line_match;
-  logic alloc_set_match;
-  logic alloc_scope_ok;
-
-  assign alloc_line_match = i_alloc.line == i_lookup.line;
-  assign alloc_set_match  = line_set(i_alloc.line) == line_set(i_lookup.line);
-  assign alloc_scope_ok   = i_alloc.scope >= i_lookup.scope;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      line_match_r <= '0;
-      set_match_r  <= '0;
-      scope_ok_r   <= '0;
-    end else begin
-      for (int i = 0; i < ENTRIES; i++) begin
-        if (alloc_hit[i]) begin
-          line_match_r[i] <= i_lookup.valid && alloc_line_match;
-          set_match_r[i]  <= i_lookup.valid && alloc_set_match;
-          scope_ok_r[i]   <= alloc_scope_ok;
-        end else begin
-          line_match_r[i] <= i_lookup.valid && line_r[i] == i_lookup.line;
-          set_match_r[i]  <= i_lookup.valid && line_set(line_r[i]) == line_set(i_lookup.line);
-          scope_ok_r[i]   <= scope_r[i] >= i_lookup.scope;
-        end
-      end
-    end
-  end
-
-  // CAM STAGE 2
-  logic [ENTRIES-1:0] open_now;
-  logic [ENTRIES-1:0] merge_pick;
-  logic [ENTRIES-1:0] alloc_pick;
-  logic [ENTRIES-1:0] line_pick;
-  logic [ENTRIES-1:0] way_owner;
-  logic [ENTRIES-1:0] way_pick;
-  logic [ENTRIES-1:0] pinning;
-  logic [ENTRIES-1:0] pin_pick;
-
-  assign open_now   = valid_r & ~closed_r & ~filled_r;
-  assign merge_pick = lowest_one(line_now & scope_ok_r & open_now);
-  assign alloc_pick = lowest_one(line_now & allocating_r & ~superseded_r & open_now);
-  assign line_pick  = lowest_one(line_now);
-  assign way_owner  = line_now & allocating_r;
-  assign way_pick   = lowest_one(way_owner);
-  assign pinning    = set_match_r & valid_r & allocating_r;
-  assign pin_pick   = lowest_one(pinning);
+  // ADDRESS CAM
+  logic [ENTRIES-1:0][SECTORS-1:0] read_sectors;
 
   always_comb begin
-    o_t2                   = '0;
-    o_t2.merge_valid       = merge_pick != '0;
-    o_t2.merge_entry       = onehot_index(merge_pick);
-    o_t2.alloc_entry_valid = alloc_pick != '0;
-    o_t2.alloc_entry       = onehot_index(alloc_pick);
-    o_t2.line_pending      = line_pick != '0;
-    o_t2.line_entry        = onehot_index(line_pick);
-    o_t2.alloc_pending     = way_pick != '0;
-    o_t2.pin_entry         = onehot_index(pin_pick);
     for (int i = 0; i < ENTRIES; i++) begin
-      if (merge_pick[i]) begin
-        o_t2.merge_allocating = allocating_r[i];
-        o_t2.merge_issued     = issued_r[i];
-        o_t2.merge_sectors    = allocating_r[i] ? fetch_r[i] : fetch_r[i] | copied_r[i];
-      end
-      if (way_pick[i]) begin
-        o_t2.alloc_way = way_r[i];
-      end
-      if (line_now[i] && !filled_r[i]) begin
-        o_t2.fill_sectors = o_t2.fill_sectors | fetch_r[i];
-      end
-      if (line_now[i] && allocating_r[i] && !superseded_r[i]) begin
-        o_t2.read_sectors = o_t2.read_sectors | half_sectors(read_halves_r[i]);
-      end
-      if (line_now[i]) begin
-        o_t2.wt_sectors = o_t2.wt_sectors | wt_r[i];
-      end
-      if (pinning[i]) begin
-        o_t2.pinned_ways = o_t2.pinned_ways | (WAYS'(1) << way_r[i]);
-      end
+      read_sectors[i] = half_sectors(read_halves_r[i]);
     end
   end
 
+  bzm_mshr_cam u_cam (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_lookup       (i_lookup),
+      .o_t2           (o_t2),
+      .o_t2_line_match(t2_line_match),
+      .i_valid        (valid_r),
+      .i_line         (line_r),
+      .i_allocating   (allocating_r),
+      .i_way          (way_r),
+      .i_scope        (scope_r),
+      .i_closed       (closed_r),
+      .i_superseded   (superseded_r),
+      .i_issued       (issued_r),
+      .i_filled       (filled_r),
+      .i_fetch        (fetch_r),
+      .i_copied       (copied_r),
+      .i_wt           (wt_r),
+      .i_read         (read_sectors),
+      .i_alloc_valid  (i_alloc_valid),
+      .i_alloc_entry  (free_entry_r),
+      .i_alloc        (i_alloc),
+      .i_merge_valid  (i_merge_valid),
+      .i_merge        (i_merge),
+      .i_close        (i_close),
+      .i_issue_valid  (ar_fire),
+      .i_issue_entry  (ar_entry_r),
+      .i_fill_done    (last_fire),
+      .i_fill_entry   (i_fill.entry),
+      .i_free_valid   (walk_fire && walk_last),
+      .i_free_entry   (walk_entry_r)
+  );
+
   // READ ISSUE
-  logic               ar_queue_valid;
-  logic [SECTORS-1:0] ar_add_fetch;
+  // The request leaves from registers, filled from the queue head or straight from an
+  // allocation when the queue is empty. Only sectors that a merge adds in the cycle of
+  // the handshake are ORed in after the register, because the read must carry them.
+  logic                 ar_queue_valid;
+  logic   [ENTRY_W-1:0] ar_queue_entry;
+  logic                 ar_queue_push;
+  logic                 ar_queue_pop;
+  logic                 ar_load;
+  logic   [ LINE_W-1:0] ar_line_r;
+  logic   [SECTORS-1:0] ar_fetch_r;
+  scope_e               ar_scope_r;
+  logic   [SECTORS-1:0] ar_add_fetch;
+  logic   [SECTORS-1:0] head_add_fetch;
 
   bzm_mshr_fifo #(
       .DEPTH(ENTRIES),
@@ -345,20 +339,49 @@ module bzm_mshr
   ) u_ar_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (i_alloc_valid),
-      .i_data (o_free_entry),
-      .i_pop  (ar_fire),
+      .i_write(i_alloc_valid),
+      .i_push (ar_queue_push),
+      .i_data (free_entry_r),
+      .i_pop  (ar_queue_pop),
       .o_valid(ar_queue_valid),
-      .o_data (ar_entry)
+      .o_data (ar_queue_entry)
   );
 
-  // Sectors added by a merge in this cycle ride on the read being presented.
-  assign ar_add_fetch = (i_merge_valid && i_merge.entry == ar_entry) ? i_merge.add_fetch : '0;
-  assign o_ar_valid   = ar_queue_valid;
-  assign o_ar.line    = line_r[ar_entry];
-  assign o_ar.fetch   = fetch_r[ar_entry] | ar_add_fetch;
-  assign o_ar.scope   = scope_r[ar_entry];
-  assign o_ar.entry   = ar_entry;
+  assign ar_load = !ar_valid_r || ar_fire;
+  assign ar_queue_pop = ar_load && ar_queue_valid;
+  assign ar_queue_push = i_alloc_valid && !(ar_load && !ar_queue_valid);
+  assign ar_add_fetch = (i_merge_valid && i_merge.entry == ar_entry_r) ? i_merge.add_fetch : '0;
+  assign head_add_fetch = (i_merge_valid && i_merge.entry == ar_queue_entry) ? i_merge.add_fetch : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_valid_r <= 1'b0;
+      ar_entry_r <= '0;
+      ar_line_r  <= '0;
+      ar_fetch_r <= '0;
+      ar_scope_r <= SCOPE_DIE;
+    end else if (!ar_load) begin
+      ar_fetch_r <= ar_fetch_r | ar_add_fetch;
+    end else if (ar_queue_valid) begin
+      ar_valid_r <= 1'b1;
+      ar_entry_r <= ar_queue_entry;
+      ar_line_r  <= line_r[ar_queue_entry];
+      ar_fetch_r <= fetch_r[ar_queue_entry] | head_add_fetch;
+      ar_scope_r <= scope_r[ar_queue_entry];
+    end else begin
+      ar_valid_r <= i_alloc_valid;
+      ar_entry_r <= free_entry_r;
+      ar_line_r  <= i_alloc.line;
+      ar_fetch_r <= i_alloc.fetch;
+      ar_scope_r <= i_alloc.scope;
+    end
+  end
+
+  assign o_ar_valid = ar_valid_r;
+  assign o_ar.line  = ar_line_r;
+  assign o_ar.fetch = ar_fetch_r | ar_add_fetch;
+  assign o_ar.scope = ar_scope_r;
+  assign o_ar.entry = ar_entry_r;
 
   // FILL
   logic [ENTRY_W-1:0] fill_entry;
@@ -386,7 +409,10 @@ module bzm_mshr
     o_tag_fill.set    = line_set(line_r[fill_entry]);
     o_tag_fill.way    = way_r[fill_entry];
     o_tag_fill.valid  = fetch_r[fill_entry];
-    o_tag_fill.dirty  = wt_r[fill_entry];
+    // A write target merged in the last beat's cycle is part of this fill, so its
+    // sectors must leave the fill dirty too.
+    o_tag_fill.dirty  = wt_r[fill_entry]
+                      | (i_merge_valid && i_merge.entry == fill_entry ? i_merge.wt_sectors : '0);
     o_tag_fill.poison = fill_error ? fetch_r[fill_entry] : '0;
     o_tag_fill.scope  = scope_r[fill_entry];
     o_tag_fill.epoch  = epoch_r[fill_entry];
@@ -448,6 +474,7 @@ module bzm_mshr
   ) u_walk_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_write(last_fire),
       .i_push (last_fire),
       .i_data (fill_entry),
       .i_pop  (walk_queue_pop),
@@ -498,29 +525,21 @@ module bzm_mshr
 
   // UNUSED FIELDS
   logic unused_inputs;
-  assign unused_inputs = ^{i_alloc.group, i_fill.data, i_lookup.sectors, i_lookup.group,
-                           i_lookup.is_write, i_lookup.is_read, i_lookup.is_release, i_lookup.id,
-                           i_close.slot};
+  assign unused_inputs = ^{i_alloc.group, i_fill.data, i_close.slot};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   // Shadow state for the checks only.
-  logic                    t2_valid_r;
-  logic [      LINE_W-1:0] t2_line_r;
   logic [     TARGETS-1:0] slot_busy_r;
   logic [TARGET_CNT_W-1:0] target_count_r[ENTRIES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      t2_valid_r  <= 1'b0;
-      t2_line_r   <= '0;
       slot_busy_r <= '0;
       for (int i = 0; i < ENTRIES; i++) begin
         target_count_r[i] <= '0;
       end
     end else begin
-      t2_valid_r <= i_lookup.valid;
-      t2_line_r  <= i_lookup.line;
       if (slot_give) begin
         slot_busy_r[slot_given] <= 1'b0;
       end
@@ -528,7 +547,7 @@ module bzm_mshr
         slot_busy_r[slot_new] <= 1'b1;
       end
       for (int i = 0; i < ENTRIES; i++) begin
-        if (alloc_hit[i]) begin
+        if (i_alloc_valid && free_onehot_r[i]) begin
           target_count_r[i] <= TARGET_CNT_W'(1);
         end else if (merge_hit[i] && !(walk_fire && walk_entry_r == ENTRY_W'(i))) begin
           target_count_r[i] <= target_count_r[i] + 1'b1;
@@ -538,6 +557,10 @@ module bzm_mshr
       end
     end
   end
+
+  logic [ENTRIES-1:0] open_now;
+
+  assign open_now = valid_r & ~closed_r & ~filled_r;
 
   function automatic int unsigned open_count(input scope_e scope);
     int unsigned count;
@@ -563,10 +586,13 @@ module bzm_mshr
   a_alloc_or_merge :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_alloc_valid && i_merge_valid))
   else $error("bzm_mshr: allocation and merge in one cycle");
-  a_alloc_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc_valid |-> t2_valid_r && i_alloc.line == t2_line_r)
-  else $error("bzm_mshr: allocation line differs from the looked-up T2 line");
+  a_free_entry_lowest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_onehot_r == lowest_one(
+      ~valid_r
+  ) && free_entry_r == onehot_index(
+      free_onehot_r
+  ))
+  else $error("bzm_mshr: next free entry %0d is not the lowest free one", free_entry_r);
   a_merge_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_merge_valid |-> open_now[i_merge.entry])
@@ -617,8 +643,8 @@ module bzm_mshr
   else $error("bzm_mshr: read request changed while stalled");
   a_ar_unissued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ar_valid |-> valid_r[ar_entry] && !issued_r[ar_entry])
-  else $error("bzm_mshr: read presented for entry %0d, free or issued", ar_entry);
+    o_ar_valid |-> valid_r[ar_entry_r] && !issued_r[ar_entry_r])
+  else $error("bzm_mshr: read presented for entry %0d, free or issued", ar_entry_r);
   a_fill_issued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     beat_fire |-> valid_r[fill_entry] && issued_r[fill_entry] && !filled_r[fill_entry])

@@ -112,6 +112,13 @@ module bzm_mshr_slots
 
   assign store_we = push;
 
+  // The take decision comes late, so both next counts are ready ahead of it.
+  logic [TARGET_CNT_W-1:0] free_count_less;
+  logic [TARGET_CNT_W-1:0] free_count_more;
+
+  assign free_count_less = free_count_r - 1'b1;
+  assign free_count_more = free_count_r + 1'b1;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       staged_valid_r <= '0;
@@ -136,10 +143,8 @@ module bzm_mshr_slots
       if (store_re) begin
         read_ptr_r <= read_ptr_r + 1'b1;
       end
-      if (i_take && !i_give) begin
-        free_count_r <= free_count_r - 1'b1;
-      end else if (i_give && !i_take) begin
-        free_count_r <= free_count_r + 1'b1;
+      if (i_take != i_give) begin
+        free_count_r <= i_take ? free_count_less : free_count_more;
       end
     end
   end

@@ -1,5 +1,7 @@
 #include "axi_mem.h"
 
+#include <algorithm>
+
 #include "Vbzm_top.h"
 
 namespace {
@@ -49,6 +51,8 @@ void AxiMem::reset() {
   b_valid_ = false;
   ar_stall_ = aw_stall_ = w_stall_ = false;
   ar_ready_ = aw_ready_ = w_ready_ = false;
+  held_ids_.clear();
+  last_beat_serial_ = -1;
 }
 
 bool AxiMem::check_burst(const char* channel, int id, uint64_t addr, int len, int size, int burst) {
@@ -115,8 +119,16 @@ void AxiMem::observe(const Vbzm_top& top, uint64_t cycle) {
       burst.error_resp = rng_.chance(0.5) ? kRespSlvErr : kRespDecErr;
     }
     if (burst.error_beat >= 0) ++read_errors_injected;
+    if (config.snapshot > 0 && rng_.chance(config.snapshot)) {
+      burst.snapshot = true;
+      burst.data = line_data(line);
+    }
     reads_.push_back(burst);
+    max_reads_in_flight = std::max(max_reads_in_flight, int(reads_.size()));
     ++ar_count;
+    last_ar_id = ar.id;
+    last_ar_addr = burst.addr;
+    last_ar_beats = beats;
     ++ar_per_line[line];
     ++ar_per_line_scope[{line, ar.user}];
     listener_.on_ar(cycle, ar.id, burst.addr, beats, ar.user);
@@ -262,7 +274,7 @@ void AxiMem::drive(Vbzm_top& top, uint64_t cycle) {
       std::vector<int> ready;
       for (size_t i = 0; i < reads_.size(); ++i) {
         const ReadBurst& burst = reads_[i];
-        if (burst.ready > cycle || held_lines_.count(line_of(burst.addr))) continue;
+        if (burst.ready > cycle || held_lines_.count(line_of(burst.addr)) || held_ids_.count(burst.id)) continue;
         bool older_same_id = false;
         for (size_t j = 0; j < i; ++j)
           if (reads_[j].id == burst.id) older_same_id = true;
@@ -280,9 +292,13 @@ void AxiMem::drive(Vbzm_top& top, uint64_t cycle) {
     }
     if (pick >= 0) {
       ReadBurst& burst = reads_[size_t(pick)];
+      if (last_beat_serial_ >= 0 && last_beat_serial_ != int64_t(burst.serial))
+        for (const ReadBurst& other : reads_)
+          if (int64_t(other.serial) == last_beat_serial_ && other.sent > 0) ++interleaved_beats;
+      last_beat_serial_ = int64_t(burst.serial);
       current_read_ = int64_t(burst.serial);
       uint64_t addr = burst.addr + uint64_t(burst.sent) * 32;
-      auto& data = line_data(line_of(addr));
+      auto& data = burst.snapshot ? burst.data : line_data(line_of(addr));
       for (int k = 0; k < 8; ++k) {
         uint32_t word;
         std::memcpy(&word, &data[(addr & 127) + uint64_t(k) * 4], 4);

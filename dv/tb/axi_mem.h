@@ -35,6 +35,7 @@ struct AxiConfig {
   double r_gap = 0.0;
   double exokay = 0.05;  // EXOKAY counts as OKAY
   bool interleave = false;  // R beats of different IDs may interleave
+  double snapshot = 0.5;  // chance that a burst returns memory as it was at its AR
   double read_error = 0.0;  // per burst, on lines in error_lines
   double write_error = 0.0;  // per burst, on lines in error_lines
   std::set<uint64_t> error_lines;  // random injection only on these lines
@@ -63,12 +64,19 @@ class AxiMem {
   void force_write_error(uint64_t line, int resp) { forced_write_error_[line] = resp; }
   void hold_line(uint64_t line) { held_lines_.insert(line); }
   void release_line(uint64_t line) { held_lines_.erase(line); }
+  void hold_read_id(int id) { held_ids_.insert(id); }
+  void release_read_id(int id) { held_ids_.erase(id); }
 
   // statistics
   uint64_t r_beats = 0;
   uint64_t w_beats = 0;
   uint64_t w_empty_beats = 0;  // beats with no strobe bit
   uint64_t ar_count = 0;
+  int last_ar_id = -1;
+  uint64_t last_ar_addr = 0;
+  int last_ar_beats = 0;
+  int max_reads_in_flight = 0;
+  uint64_t interleaved_beats = 0;  // R beats sent while another burst was part way through
   uint64_t aw_count = 0;
   uint64_t read_errors_injected = 0;  // bursts
   uint64_t write_errors_injected = 0;
@@ -90,6 +98,8 @@ class AxiMem {
     int error_beat = -1;
     int error_resp = kRespOkay;
     uint64_t serial = 0;
+    bool snapshot = false;
+    std::array<uint8_t, kLineBytes> data{};
   };
   struct WriteBurst {
     int id;
@@ -149,5 +159,7 @@ class AxiMem {
   std::map<uint64_t, int> forced_read_error_;
   std::map<uint64_t, int> forced_write_error_;
   std::set<uint64_t> held_lines_;
+  std::set<int> held_ids_;
+  int64_t last_beat_serial_ = -1;
   bool attribute_reported_ = false;
 };

@@ -123,7 +123,10 @@ void Harness::observe() {
 
   // request accepted
   if (req_valid_ && top_->o_req_ready) {
-    if (current_.id == options.trace_id)
+    bool traced = current_.id == options.trace_id ||
+                  ((current_.op == kOpRead || current_.op == kOpWrite) && line_of(current_.addr) == options.trace_line);
+    if (traced) traced_[key(current_.id, current_.tag)] = true;
+    if (traced)
       TB_INFO("accept id %d tag %d op %d scope %d addr %llx mask %016llx", current_.id, current_.tag,
               current_.op, current_.scope, (unsigned long long)current_.addr,
               (unsigned long long)current_.mask);
@@ -157,7 +160,7 @@ void Harness::observe() {
   if (top_->o_rsp_valid && rsp_ready_) {
     ++responses;
     last_progress_ = cycle;
-    if (rsp.id == options.trace_id)
+    if (traced_.erase(key(rsp.id, rsp.tag)))
       TB_INFO("answer id %d tag %d op %d error %d", rsp.id, rsp.tag, rsp.op, int(rsp.error));
     bool known = model.pending(rsp.id, rsp.tag);
     model.on_response(rsp, cycle);

@@ -20,6 +20,7 @@ struct Options {
   std::string coverage_file;
   bool stop_on_error = false;  // end the test at the first error
   int trace_id = -1;  // print every request and answer of this requester
+  uint64_t trace_line = kNever;  // print every request to this line and its answer
 };
 
 class Harness {
@@ -95,6 +96,7 @@ class Harness {
   int outstanding_[kRequesters] = {};
   bool acquire_open_[kRequesters] = {};
   std::bitset<256> tags_[kRequesters];
+  std::map<int, bool> traced_;  // id and tag of traced requests
   uint64_t last_progress_ = 0;
 
   // APB access in progress

@@ -34,6 +34,7 @@ int main(int argc, char** argv) {
   plusarg(argc, argv, "cov", options.coverage_file);
   options.stop_on_error = plusarg(argc, argv, "stop_on_error", value);
   if (plusarg(argc, argv, "trace_id", value)) options.trace_id = std::atoi(value.c_str());
+  if (plusarg(argc, argv, "trace_line", value)) options.trace_line = std::strtoull(value.c_str(), nullptr, 0);
   if (plusarg(argc, argv, "max_errors", value)) Log::get().set_max_errors(std::atoi(value.c_str()));
 
   auto it = test_registry().find(options.test);
@@ -45,8 +46,9 @@ int main(int argc, char** argv) {
   bool failed;
   {
     Harness harness(options, argc, argv);
-    harness.model.verbose = options.trace_id >= 0;
+    harness.model.verbose = options.trace_id >= 0 || options.trace_line != kNever;
     if (plusarg(argc, argv, "corrupt_every", value)) harness.mem->config.corrupt_every = std::strtoull(value.c_str(), nullptr, 0);
+    if (plusarg(argc, argv, "snapshot", value)) harness.mem->config.snapshot = std::atof(value.c_str());
     it->second(harness);
     if (!harness.hung) harness.model.end_of_test_checks();
     std::printf("checked: %llu responses, %llu read bytes (%llu unchecked), %llu acquires, %llu releases; "

@@ -222,13 +222,7 @@ void RefModel::check_read(const Pending& p, const Response& rsp, uint64_t cycle)
     uint8_t seen = rsp.data[i];
     bool found = false;
     if (state.remote) {
-      // newest remote write the requester has acquired at a scope its read covers
-      uint64_t floor = 0;
-      for (int s = kScopeDevice; s <= req.scope && s <= kScopeSystem; ++s) {
-        uint64_t acquired = p.acquire_accept[s];
-        for (const Version& v : versions)
-          if (v.writer == -2 && v.accept < acquired && v.release_scope == s) floor = std::max(floor, v.accept);
-      }
+      uint64_t floor = remote_floor(versions, p.acquire_accept, req.scope);
       for (const Version& v : versions)
         if (v.value == seen && v.accept >= floor && v.accept < cycle) found = true;
     } else {
@@ -270,6 +264,28 @@ void RefModel::check_read(const Pending& p, const Response& rsp, uint64_t cycle)
                allowed.c_str());
     }
   }
+}
+
+// A remote write released at S binds a read at R once the requester was answered for an acquire
+// at A, with S <= A <= R, accepted after the release. A SYSTEM acquire therefore binds no DEVICE read.
+uint64_t RefModel::remote_floor(const std::vector<Version>& versions, const uint64_t* acquire_accept,
+                                int read_scope) {
+  uint64_t floor = 0;
+  for (int acquire = kScopeDie; acquire <= read_scope && acquire <= kScopeSystem; ++acquire)
+    for (const Version& v : versions)
+      if (v.writer == -2 && v.release_scope <= acquire && v.accept < acquire_accept[acquire])
+        floor = std::max(floor, v.accept);
+  return floor;
+}
+
+bool RefModel::remote_read_allowed(uint64_t addr, uint8_t value, int id, int scope, uint64_t answer) const {
+  auto it = lines_.find(line_of(addr));
+  if (it == lines_.end()) return false;
+  const std::vector<Version>& versions = it->second.bytes[addr & 127];
+  uint64_t floor = remote_floor(versions, requesters_[id].acquire_accept, scope);
+  for (const Version& v : versions)
+    if (v.value == value && v.accept >= floor && v.accept < answer) return true;
+  return false;
 }
 
 void RefModel::finish_write(const Pending& p, const Response& rsp, uint64_t cycle) {
@@ -353,7 +369,8 @@ void RefModel::check_release(const Pending& p, const Response& rsp, uint64_t cyc
 
 // AXI EVENTS
 void RefModel::on_ar(uint64_t cycle, int id, uint64_t addr, int beats, int scope) {
-  (void)beats;
+  if (verbose)
+    TB_INFO("AR id %d addr %llx beats %d scope %d", id, (unsigned long long)addr, beats, scope);
   auto record = std::make_shared<ArRecord>();
   record->id = id;
   record->line = line_of(addr);

@@ -86,6 +86,12 @@ class RefModel : public AxiListener {
   void prune(uint64_t cycle);
   void end_of_test_checks();
 
+  // Whether a read at `scope` by `id`, accepted now and answered at `answer`, may return `value`
+  // for a byte of a remote line. Tests use it to check the scoreboard's own rule.
+  bool remote_read_allowed(uint64_t addr, uint8_t value, int id, int scope, uint64_t answer) const;
+  // A local line becomes a remote one once the slice holds none of its writes.
+  void hand_over(uint64_t line) { lines_.at(line).remote = true; }
+
   // AXI events
   void on_ar(uint64_t cycle, int id, uint64_t addr, int beats, int scope) override;
   void on_r_beat(uint64_t cycle, int id, uint64_t addr, int resp, bool last) override;
@@ -139,6 +145,8 @@ class RefModel : public AxiListener {
   void check_acquire(const Pending& p, const Response& rsp, uint64_t cycle);
   void check_release(const Pending& p, const Response& rsp, uint64_t cycle);
   bool error_allowed(uint64_t line, uint64_t accept) const;
+  static uint64_t remote_floor(const std::vector<Version>& versions, const uint64_t* acquire_accept,
+                               int read_scope);
 
   AxiMem*& mem_;
   std::map<uint64_t, LineState> lines_;

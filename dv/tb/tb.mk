@@ -14,8 +14,10 @@ TB_VFLAGS   := --cc --exe --build -j 2 --top-module bzm_top \
 TB_BIN      := $(TB_OUT)/vl/Vbzm_top
 TB_COV_BIN  := $(TB_OUT)/cov/Vbzm_top
 TB_SIM_BIN  := $(TB_OUT)/sim/Vbzm_top
+TB_COV_VLT  := $(TB_DIR)/coverage.vlt
+TB_COV_MIN  := 90
 
-.PHONY: tb-build tb-build-cov tb-build-sim tb-test tb-coverage uc1 uc5
+.PHONY: tb-build tb-build-cov tb-build-sim tb-test tb-coverage coverage uc1 uc5
 
 tb-build: $(TB_BIN)
 tb-build-cov: $(TB_COV_BIN)
@@ -26,9 +28,9 @@ $(TB_BIN): $(TB_SRCS) $(TB_HDRS) $(TB_RTL) $(RTL_SIM_F)
 	$(VERILATOR) $(TB_VFLAGS) --Mdir $(TB_OUT)/vl -F $(RTL_SIM_F) $(abspath $(TB_SRCS)) > $(TB_OUT)/vl/build.log 2>&1 \
 	  || (tail -40 $(TB_OUT)/vl/build.log; exit 1)
 
-$(TB_COV_BIN): $(TB_SRCS) $(TB_HDRS) $(TB_RTL) $(RTL_SIM_F)
+$(TB_COV_BIN): $(TB_SRCS) $(TB_HDRS) $(TB_RTL) $(RTL_SIM_F) $(TB_COV_VLT)
 	@mkdir -p $(TB_OUT)/cov
-	$(VERILATOR) $(TB_VFLAGS) --coverage-line --coverage-user --Mdir $(TB_OUT)/cov -F $(RTL_SIM_F) $(abspath $(TB_SRCS)) > $(TB_OUT)/cov/build.log 2>&1 \
+	$(VERILATOR) $(TB_VFLAGS) --coverage-line --coverage-user --Mdir $(TB_OUT)/cov $(TB_COV_VLT) -F $(RTL_SIM_F) $(abspath $(TB_SRCS)) > $(TB_OUT)/cov/build.log 2>&1 \
 	  || (tail -40 $(TB_OUT)/cov/build.log; exit 1)
 
 $(TB_SIM_BIN): $(TB_SRCS) $(TB_HDRS) $(TB_RTL) $(RTL_SIM_F)
@@ -44,6 +46,14 @@ tb-test: $(TB_BIN) $(TB_SIM_BIN)
 tb-coverage: $(TB_COV_BIN)
 	bash $(TB_DIR)/run_tests.sh --bin $(TB_COV_BIN) --list $(TB_LIST) --known $(TB_KNOWN) \
 	  --logs $(TB_OUT)/cov-logs --coverage $(TB_OUT)/cov-data --no-sim
+
+# Line and branch coverage of rtl/ over the regression list. The macro models in rtl/macros/
+# and the C++ testbench carry no points (see coverage.vlt).
+coverage: $(TB_COV_BIN)
+	rm -rf $(TB_OUT)/cov-data
+	bash $(TB_DIR)/run_tests.sh --bin $(TB_COV_BIN) --list $(TB_LIST) --known $(TB_KNOWN) \
+	  --logs $(TB_OUT)/cov-logs --coverage $(TB_OUT)/cov-data --no-sim
+	bash $(TB_DIR)/coverage.sh $(TB_OUT)/cov-data $(BUILD)/coverage $(TB_COV_MIN)
 
 uc1: $(TB_BIN)
 	$(TB_BIN) +test=uc1_stream_bw +seed=1 +cycles=400000

@@ -12,35 +12,6 @@ std::map<std::string, TestFunction>& test_registry() {
 
 namespace {
 
-// Sends one request and waits for its answer.
-Response transact(Harness& h, int op, int scope, uint64_t addr, uint64_t mask, int id,
-                  const uint8_t* data = nullptr) {
-  int tag = h.alloc_tag(id);
-  Request req = make_request(op, scope, addr, mask, id, tag);
-  if (data)
-    std::memcpy(req.data, data, kChunkBytes);
-  else
-    fill_random(h, req);
-  h.send(req);
-  Response rsp;
-  h.wait_response(id, tag, &rsp);
-  return rsp;
-}
-
-void expect_error(const Response& rsp, bool error, const char* what) {
-  if (rsp.error != error)
-    TB_ERROR("%s: answered %s, expected %s", what, rsp.error ? "with error" : "without error",
-             error ? "an error" : "no error");
-}
-
-void expect_bytes(const Response& rsp, uint64_t mask, const uint8_t* expected, const char* what) {
-  for (int i = 0; i < kChunkBytes; ++i)
-    if ((mask >> i & 1) && rsp.data[i] != expected[i]) {
-      TB_ERROR("%s: byte %d is %02x, expected %02x", what, i, rsp.data[i], expected[i]);
-      return;
-    }
-}
-
 void random_run(Harness& h, const std::vector<int>& policies, bool remote, uint64_t cycles,
                 const TrafficMix& mix = TrafficMix()) {
   standard_setup(h);

@@ -155,3 +155,60 @@ void check_counters(Harness& h, uint64_t r_beats_base, uint64_t w_beats_base) {
   if (wr_err != h.model.write_error_bursts)
     TB_ERROR("CNT_WR_ERR %u, expected %llu B errors", wr_err, (unsigned long long)h.model.write_error_bursts);
 }
+
+// DIRECTED REQUESTS
+int post(Harness& h, int op, int scope, uint64_t addr, uint64_t mask, int id, const uint8_t* data) {
+  int tag = h.alloc_tag(id);
+  Request req = make_request(op, scope, addr, mask, id, tag);
+  if (data)
+    std::memcpy(req.data, data, kChunkBytes);
+  else
+    fill_random(h, req);
+  h.send(req);
+  return tag;
+}
+
+void memory_chunk(Harness& h, uint64_t addr, uint8_t* out) {
+  for (int i = 0; i < kChunkBytes; ++i) out[i] = h.mem->peek((addr & ~63ull) + uint64_t(i));
+}
+
+bool wait_ar(Harness& h, uint64_t count, uint64_t limit) {
+  uint64_t start = h.cycle;
+  while (h.mem->ar_count < count) {
+    if (h.stop()) return false;
+    if (h.cycle - start > limit) {
+      TB_ERROR("no AXI read within %llu cycles, %llu seen of %llu expected", (unsigned long long)limit,
+               (unsigned long long)h.mem->ar_count, (unsigned long long)count);
+      return false;
+    }
+    h.tick();
+  }
+  return true;
+}
+
+bool answered(Harness& h, int id, int tag) {
+  return h.answers.count(Harness::key(id, tag)) && !h.model.pending(id, tag);
+}
+
+// Sends one request and waits for its answer.
+Response transact(Harness& h, int op, int scope, uint64_t addr, uint64_t mask, int id,
+                  const uint8_t* data) {
+  int tag = post(h, op, scope, addr, mask, id, data);
+  Response rsp;
+  h.wait_response(id, tag, &rsp);
+  return rsp;
+}
+
+void expect_error(const Response& rsp, bool error, const char* what) {
+  if (rsp.error != error)
+    TB_ERROR("%s: answered %s, expected %s", what, rsp.error ? "with error" : "without error",
+             error ? "an error" : "no error");
+}
+
+void expect_bytes(const Response& rsp, uint64_t mask, const uint8_t* expected, const char* what) {
+  for (int i = 0; i < kChunkBytes; ++i)
+    if ((mask >> i & 1) && rsp.data[i] != expected[i]) {
+      TB_ERROR("%s: byte %d is %02x, expected %02x", what, i, rsp.data[i], expected[i]);
+      return;
+    }
+}

@@ -60,3 +60,15 @@ void fill_random(Harness& h, Request& req);
 // Runs generated traffic for `cycles`, with remote writes at the given rate, then drains.
 void run_traffic(Harness& h, const Pool& pool, uint64_t cycles, double remote_rate);
 void check_counters(Harness& h, uint64_t r_beats_base, uint64_t w_beats_base);
+
+// Queues one request ahead of generated traffic and returns its tag.
+int post(Harness& h, int op, int scope, uint64_t addr, uint64_t mask, int id, const uint8_t* data = nullptr);
+void memory_chunk(Harness& h, uint64_t addr, uint8_t* out);  // the 64 B chunk in memory now
+bool wait_ar(Harness& h, uint64_t count, uint64_t limit = 2000);  // until `count` AXI reads were seen
+bool answered(Harness& h, int id, int tag);
+
+// Sends one request and waits for its answer.
+Response transact(Harness& h, int op, int scope, uint64_t addr, uint64_t mask, int id,
+                  const uint8_t* data = nullptr);
+void expect_error(const Response& rsp, bool error, const char* what);
+void expect_bytes(const Response& rsp, uint64_t mask, const uint8_t* expected, const char* what);

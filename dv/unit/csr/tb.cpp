@@ -49,6 +49,7 @@ struct Model {
   uint64_t base[REGIONS], limit[REGIONS];
   bool fwt_clear;
   unsigned fwt_count;  // input level in the current cycle
+  Events counted;      // events of the last cycle, which the counters take at the next edge
 
   void reset() {
     merge_mode = 0;
@@ -68,6 +69,7 @@ struct Model {
     }
     fwt_clear = false;
     fwt_count = 0;
+    counted = Events();
   }
 
   static Access kind(uint32_t a) {
@@ -187,19 +189,24 @@ struct Model {
                        (ev.fwt_full ? BZM_ERR_STATUS_FWT_FULL_MASK : 0);
     err_status = (err_status & ~err_clear) | err_set;
 
+    // A clear also drops the events not yet counted, and the events of its own access
+    // phase are counted after it.
+    const Events& c = counted;
     if (count_clear) {
       merge = acq_stall = rd_err = wr_err = poison = 0;
-      for (auto& c : alloc) c = 0;
+      for (auto& a : alloc) a = 0;
       rd_bytes = wr_bytes = 0;
+    } else {
+      merge += c.merge;
+      acq_stall += c.acq_waiting;
+      rd_bytes += c.rd_beat ? BZM_CNT_BYTES_PER_BEAT : 0;
+      wr_bytes += c.wr_beat ? BZM_CNT_BYTES_PER_BEAT : 0;
+      rd_err += c.rd_error;
+      wr_err += c.wr_error;
+      poison += c.poison_drop;
+      if (c.alloc) alloc[c.alloc_group]++;
     }
-    merge += ev.merge;
-    acq_stall += ev.acq_waiting;
-    rd_bytes += ev.rd_beat ? BZM_CNT_BYTES_PER_BEAT : 0;
-    wr_bytes += ev.wr_beat ? BZM_CNT_BYTES_PER_BEAT : 0;
-    rd_err += ev.rd_error;
-    wr_err += ev.wr_error;
-    poison += ev.poison_drop;
-    if (ev.alloc) alloc[ev.alloc_group]++;
+    counted = ev;
     fwt_clear = fwt_next;
   }
 };
@@ -607,6 +614,7 @@ void test_counters(Bench& b, const std::vector<uint32_t>& mapped) {
   b.cycle(true, false, true, BZM_CNT_CTRL_OFFSET, 1);
   b.cycle(true, true, true, BZM_CNT_CTRL_OFFSET, 1);
   b.quiet();
+  b.idle();  // the access phase's events reach the counters one cycle later
   b.expect(b.read(BZM_CNT_MERGE_OFFSET) == 1, "clear then count in one cycle: merge");
   b.expect(b.read(BZM_CNT_ACQ_STALL_OFFSET) == 16, "clear then count in one cycle: stall");
   b.expect(b.read(BZM_CNT_RD_BYTES_LO_OFFSET) == BZM_CNT_BYTES_PER_BEAT, "clear then count: read bytes");
@@ -670,6 +678,24 @@ void test_byte_counter_high_word(Bench& b) {
   b.expect(err, "write to a counter gives PSLVERR", err, 1);
   hi = b.read(BZM_CNT_WR_BYTES_HI_OFFSET);
   b.expect(lo == 0xFFFFFFE0u && hi == 0, "HI keeps the snapshot of the last LO read", hi, 0);
+
+  // a beat count that crosses 2^32, read in each cycle around the crossing
+  Events read_beat;
+  read_beat.rd_beat = true;
+  for (unsigned wait = 0; wait < 4; wait++) {
+    const uint64_t before = (uint64_t(1) << 32) - 1;
+    t->rootp->csr_harness__DOT__u_csr__DOT__rd_beat_count_r = before;
+    b.model().rd_bytes = before * BZM_CNT_BYTES_PER_BEAT;
+    b.fixed_events(read_beat);
+    b.idle();
+    b.quiet();
+    b.idle(wait);
+    lo = b.read(BZM_CNT_RD_BYTES_LO_OFFSET);
+    hi = b.read(BZM_CNT_RD_BYTES_HI_OFFSET);
+    total = (uint64_t(hi) << 32) | lo;
+    uint64_t want = (before + (wait > 0 ? 1 : 0)) * BZM_CNT_BYTES_PER_BEAT;
+    b.expect(total == want, "read bytes across 2^32 beats", total, want);
+  }
   b.write(BZM_CNT_CTRL_OFFSET, 1);
 }
 

@@ -6,4 +6,5 @@ rtl/macros/fakeregfile_32x46.sv
 rtl/bzm_ram_1r1w.sv
 rtl/bzm_mshr_fifo.sv
 rtl/bzm_mshr_slots.sv
+rtl/bzm_mshr_cam.sv
 rtl/bzm_mshr.sv
