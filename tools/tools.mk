@@ -5,3 +5,4 @@ SYNTH        ?= gatesyn
 SYNTH_LINT   ?= gatesyn lint --rules chip --no-latches
 PNR          ?= laypnr
 EQUIV        ?= eqcheck
+SIM_ELAB     ?= poppy elab
