@@ -11,7 +11,7 @@ RTL_SIM_F   := rtl/bzm_sim.f
 MACRO_MODELS := $(addprefix rtl/,$(shell cat rtl/bzm_macros.f))
 TOP         := bzm_top
 
-.PHONY: all lint lint-verilator lint-slang elab test unit-test tb-test model clean
+.PHONY: all lint lint-verilator lint-slang elab test unit-test tb-test model mutants clean
 
 all: lint elab test
 
@@ -36,6 +36,13 @@ include dv/unit/unit.mk
 -include dv/tb/tb.mk
 
 test: unit-test tb-test
+
+# MUTANTS
+# Units whose share of the mutant table runs; a unit joins once its tests pass.
+MUTANT_UNITS ?= req mshr scope fair data wb axi csr
+
+mutants:
+	SIM="$(SIM)" SIM_VERILATE="$(SIM_VERILATE)" SIM_ELAB="$(SIM_ELAB)" bash dv/mutants/run.sh $(BUILD)/mutants $(MUTANT_UNITS)
 
 # PROTOCOL MODELS
 model:

@@ -1,0 +1,96 @@
+#!/usr/bin/env bash
+# Applies each mutant of the table to a copy of the RTL and runs its catching test.
+# Usage: run.sh OUT_DIR [UNIT...]   (no units: every row)
+set -u
+cd "$(dirname "$0")/../.."
+root=$(pwd)
+out="${1:?output folder}"
+shift
+units=" $* "
+table=dv/mutants/mutants.tsv
+waivers=dv/mutants/waivers.tsv
+sim="${SIM:?SIM must name the simulator command}"
+sim_verilate="${SIM_VERILATE:?SIM_VERILATE must name the simulator build command}"
+sim_elab="${SIM_ELAB:?SIM_ELAB must name the simulator elaboration command}"
+mkdir -p "$out"
+results="$out/results.tsv"
+printf 'id\tunit\toutcome\n' > "$results"
+
+# apply one row to a fresh copy, matching the old text nearest the recorded line
+apply() {
+  local dir="$1" file="$2" line="$3" old="$4" new="$5"
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl "$dir/rtl"
+  ln -s "$root/dv" "$dir/dv"
+  ln -s "$root/include" "$dir/include"
+  python3 - "$dir/$file" "$line" "$old" "$new" <<'PY'
+import sys
+path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+hits = [i for i, text in enumerate(lines) if text.strip() == old]
+if not hits:
+    sys.exit(3)
+i = min(hits, key=lambda k: abs(k + 1 - line))
+indent = lines[i][:len(lines[i]) - len(lines[i].lstrip())]
+lines[i] = indent + new
+open(path, "w").write("\n".join(lines))
+PY
+}
+
+run_test() {
+  local dir="$1" test="$2" log="$3"
+  case "$test" in
+    unit-csr)
+      (cd "$dir" && verilator --cc --exe --build -j 2 --assert --public-flat-rw -x-initial unique \
+        -x-assign unique --top-module csr_harness --Mdir build -o tb -CFLAGS -I"$dir/include" \
+        -f dv/unit/csr/files.f dv/unit/csr/tb.cpp) > "$log.build" 2>&1 || return 2
+      (cd "$dir" && timeout 600 ./build/tb +seed=1 +verilator+rand+reset+2 +verilator+seed+1) > "$log" 2>&1
+      ;;
+    unit-*)
+      local unit="${test#unit-}"
+      (cd "$dir" && $sim_elab -f "dv/unit/$unit/files.f" "dv/unit/$unit/tb.sv" --top tb) > "$log.build" 2>&1 \
+        || return 2
+      (cd "$dir" && timeout 600 $sim -f "dv/unit/$unit/files.f" "dv/unit/$unit/tb.sv" --top tb --seed 1) > "$log" 2>&1
+      ;;
+    tb:*)
+      local name="${test#tb:}"
+      (cd "$dir" && $sim_verilate --cc --exe --build -j 2 --top-module bzm_top --assert -x-assign unique \
+        -x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+        -CFLAGS "-O2 -std=c++17 -I$root/dv/tb -I$root/include" --Mdir build -F rtl/bzm_sim.f \
+        "$root"/dv/tb/*.cpp) > "$log.build" 2>&1 || return 2
+      local cycles
+      cycles=$(awk -v n="$name" '$1 == n && $2 == 1 { print $3; exit }' dv/tests/cases/regress.list)
+      (cd "$dir" && timeout 900 ./build/Vbzm_top +test="$name" +seed=1 +cycles="${cycles:-60000}") > "$log" 2>&1
+      ;;
+  esac
+}
+
+survivors=0
+while IFS=$'\t' read -r id file line unit kind old new test; do
+  case "$id" in ''|'#'*|id) continue ;; esac
+  [ "$units" = "  " ] || case "$units" in *" $unit "*) ;; *) continue ;; esac
+  dir="$out/$id"
+  if ! apply "$dir" "$file" "$line" "$old" "$new"; then
+    outcome="gone"
+  else
+    run_test "$dir" "$test" "$out/$id.log"
+    case $? in
+      0) outcome="survived" ;;
+      2) outcome="no-build" ;;
+      124) outcome="timeout" ;;
+      *) outcome="killed" ;;
+    esac
+  fi
+  if [ "$outcome" = "survived" ] && [ -f "$waivers" ] && grep -q "^$id	" "$waivers"; then
+    outcome="waived"
+  fi
+  # a wall-clock time-out is no kill
+  case "$outcome" in survived|timeout) survivors=$((survivors + 1)) ;; esac
+  printf '%s\t%s\t%s\n' "$id" "$unit" "$outcome" | tee -a "$results"
+  rm -rf "$dir"
+done < "$table"
+
+killed=$(grep -c "	killed$" "$results")
+echo "mutants: $killed killed, $survivors survived"
+[ "$survivors" -eq 0 ]
