@@ -116,13 +116,16 @@ unit         worst slack      failing           endpoints           total negati
 bzm_req      -102.0           462               14,995              -22,385
 bzm_mshr     -202.5           2,725             19,861              -156,950
 bzm_scope    -164.3           437               1,834               -27,620
-bzm_fair     -305.0           1,817             4,432               -152,373
+bzm_fair     +137.3           0                 4,622               0
 bzm_data     -1.7             2                 63,823              -3
 bzm_wb       -162.9           144               2,827               -7,053
 bzm_axi      -153.1           279               1,560               -8,730
-bzm_csr      -334.2           198               2,092               -21,888
+bzm_csr      +286.3           0                 2,119               0
 outputs      +95.6            0                 976                 0
 ===========  ===============  ================  ==================  =============
+
+The ``bzm_fair`` and ``bzm_csr`` rows are from a later ``make synth``, after both
+units were pipelined as described below. The other rows are from the first run.
 
 The five worst paths are:
 
@@ -184,17 +187,26 @@ and go through design review like the plan.
        ``poison_count_r``, ``rd_beat_count_r``
      - -334.2
      - 198
-     - Decode the written register in the APB setup phase and register it, since
-       ``i_paddr`` is stable into the access phase. Apply the clear after the increment
-       (``clear ? increment : count + increment``) from that register. Register
-       ``i_events`` at the unit input, because the allocation and poison events arrive
-       late from T2.
+     - Done. Writes, the counter clear included, are decoded in the setup phase and
+       applied from flops in the access phase. ``i_events`` is registered at the
+       unit input, and the clear selects zero behind the adders. The 59-bit beat
+       counters carry into their upper 27 bits one cycle late, and a read adds the
+       pending carry. Counters now see an event one cycle later (Registers section of
+       the interface specification). Worst slack +286.3 ps by ``make synth``, into
+       ``alloc_count_r``.
    * - ``bzm_fair``, ADMISSION: ``granted_r``, ``fired_r``, ``reserved_r``
      - -305.0
      - 37
-     - Split admission over two cycles. The first registers the groups with waiters and
-       the next group in rotation, the second picks the oldest waiter of that group and
-       sets its ``granted_r`` bit from a one-hot pick, with no index encode and decode.
+     - Done. Admission takes two cycles. The first registers the next group in
+       rotation that has waiters, and the second sets ``granted_r`` from a one-hot pick
+       of that group's oldest waiter. The T2 result (``rq_update``) is registered and
+       applied to the slots a cycle later, which removes the T2 paths into
+       ``id_r``, ``line_r``, ``ahead_r``, ``older_r``, ``fired_r`` and
+       ``free_count_r``. The order block forwards both updates, with the late T2
+       signals at its last gates. The reservation returns from T2 are registered and
+       subtracted in the next cycle. Worst slack +137.3 ps by ``make synth``, from
+       the lowest empty slot through the push enables into ``id_r``. Use case 1 stays
+       at 0.9496 (``make uc1``).
    * - T2 decision: ``bzm_mshr`` CAM STAGE 2 into ``bzm_req_decide`` and on into every
        T2 update (``bzm_mshr`` entry fields and target table, ``bzm_fair`` queue push,
        ``bzm_scope`` slots and write counts, ``bzm_wb`` order matrix, ``bzm_req``

@@ -1,0 +1,182 @@
+Design review
+=============
+
+The plan was reviewed twice before and during the design. Reviewers worked
+concrete cases through it (requests that meet on one line, full queues, errors
+and resets in mid-operation) and recomputed its budgets. Each finding below was
+checked, the plan was changed where the case held, and each row names the test
+or run that covers it. Tests are top-level tests of ``make test`` unless named
+otherwise; protocol model runs are in ``make model``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - A die read allocates entry E1 on a line, a device acquire follows, and a
+       device read allocates E2 on the same way. E2 fills first, then E1's late
+       fill overwrites the newer data while E2's targets are walked: a stale
+       device read after an acknowledged acquire.
+     - high
+     - A new allocating entry takes over the array writes of the older pending
+       entries of its line (superseding). Until superseding is built, a read
+       that cannot merge waits for the pending allocating entry of its line, so
+       two allocating entries never coexist on one line.
+     - ``late_fill_after_acquire``; protocol model counterexample M1
+   * - 2
+     - At saturation a held miss keeps T2 for 8 cycles while freed entries are
+       reserved for queued waiters that cannot pass it, so entries stay idle and
+       use case 1 misses 90%.
+     - high
+     - The hold applies only while no queued request waits for an entry and
+       the request behind is the same kind of miss.
+     - ``uc1_stream_bw`` (``make uc1``)
+   * - 3
+     - Freshness kept per line only: a die fill of sectors 0-1 and a device
+       fill of 2-3 leave the line at die scope, so device reads refetch for
+       ever.
+     - high
+     - An allocating entry fetches every invalid or stale clean sector and
+       takes the wider scope of a fresh line, so every fill leaves the line
+       uniformly fresh.
+     - ``uc3_hot_merge``, ``rand_mixed``
+   * - 4
+     - Epoch buckets alias: a long die fill blocks a device acquire from
+       advancing, or a filtered alias check loses an older entry.
+     - high
+     - Per-fence counters with a 16-bit wait mask in each entry, set at the
+       fence's T2 and cleared by the fill.
+     - ``uc2_acquire_latency``, ``acquire_at_fill_return``, unit test of the
+       fence engine (``make unit-scope``)
+   * - 5
+     - The epoch scrubber's sweep equals the compare range with no slack and
+       lowest priority, so one late visit lets an old line compare fresh.
+     - high
+     - Freshness is an equality compare with the epoch; the scrubber demotes
+       every line whose epoch differs once per 2^15 acquires and takes S0
+       first when due.
+     - not built yet (known issue)
+   * - 6
+     - A fill of one sector returns SLVERR on a line with acknowledged dirty
+       sectors; the poisoned line is dropped at eviction and a later read
+       returns old memory data without error.
+     - high
+     - Poison per sector; unpoisoned dirty sectors are written back; a
+       full-sector write clears poison.
+     - ``err_poison_drop``, ``err_fill_slverr16``
+   * - 7
+     - A region goes from write-back to uncached under traffic; an uncached
+       read spans a dirty and a clean sector and the fill buffer has no data
+       for the dirty one.
+     - high
+     - A no-allocate miss on a present line copies the sectors it may take
+       from the array into its fill buffer line at T2 and fetches the rest.
+     - ``uc_read_dirty_span``, ``stream_read_dirty_span``
+   * - 8
+     - A BRESP error on an eviction or write-through loses the line, and a
+       later read returns old memory data with OKAY.
+     - medium
+     - A 16-line failed-write table; a read that misses on a listed line gets
+       an error until software clears the table.
+     - ``err_bresp``, ``err_fwt_full``
+   * - 9
+     - A device acquire with only die fills pending is delayed past 8 cycles by
+       a held miss, busy fence slots or replays entering S0 first.
+     - high
+     - An acquire with an empty wait is answered at T2 without a slot, fences
+       at the head of the port enter S0 ahead of replays, and the hold gives
+       way to anything but the same kind of miss.
+     - ``uc2_acquire_latency``
+   * - 10
+     - Device reads of the two halves of a line allocate two entries for the
+       same line, scope and epoch.
+     - medium
+     - Allocating entries fetch the whole stale part of the line in one burst;
+       sector fetches are kept for no-allocate entries.
+     - ``uc3_hot_merge``
+   * - 11
+     - A write to a sector that a pending entry's read target will read from
+       the array reaches the array first, so the walk returns a younger write.
+     - high
+     - A write also waits for pending entries whose read targets read its
+       sector from the array.
+     - ``read_then_own_write``, ``partial_write_on_fill``, ``write_at_fill_end``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - Requesters of several groups poll an uncached flag with overlapping
+       reads, each with its own entry. A write to the flag waits for the
+       pending fill, a newer poll covers the sector again, and the write starves.
+       The protocol models show the same on a write-through line when polls
+       alternate scopes.
+     - high
+     - While a write waits in the replay queue, a later read or write of its
+       line from any group waits behind it, neither merging nor allocating.
+     - ``polled_flag_uc``, ``polled_flag_wt``; protocol model
+       counterexamples M4 and M5
+   * - S2
+     - A write-back region with dirty sectors is changed to write-through; a
+       device read after a device acquire hits a dirty sector older than a
+       remote write, and the eviction later overwrites that remote write.
+     - high
+     - Drain requests that captured the old policy, write back and clean the
+       region's dirty sectors, and report the change complete after the last
+       B. Not built yet (known issue).
+     - ``wb_to_wt_remote_write`` (known failure); protocol model
+       counterexample M6
+   * - S3
+     - With 16 fill buffer slots, slots held by bursts whose first beats have
+       arrived block a beat of another burst, and with legal read interleaving
+       the read channel hangs.
+     - high
+     - The fill buffer has one line per MSHR entry (128 lines), so every R beat
+       has a place.
+     - ``interleaved_fill_beats``, ``rand_interleave``
+
+Protocol model counterexamples
+------------------------------
+
+Each counterexample of the protocol models (see the protocol model notes) has a
+directed test at the top level.
+
+=====  ===============================================  ==================================
+case   what it shows                                    covered by
+=====  ===============================================  ==================================
+M1     late fill of an older entry after an acquire     ``late_fill_after_acquire``
+M2     SYSTEM acquire and a DEVICE read                 ``system_acquire_device_read``
+M3     write past an open streaming entry               ``write_closes_stream_entry``
+M4     write to a polled uncached flag                  ``polled_flag_uc``
+M5     the same starvation on a write-through line      ``polled_flag_wt``
+M6     dirty data after leaving write-back              ``wb_to_wt_remote_write`` (known
+                                                        failure)
+M7     superseded entry and a dirty sector              ``dirty_sector_other_scope``
+P1     epoch advance while a lookup is in T1            no test: the freshness compare is
+                                                        made in T2 with the current epoch,
+                                                        so the case cannot arise
+P2     tag write in the lookup's S0 cycle               ``back_to_back_one_free_way``
+P3     fill in the cycle of a fence's T2                ``acquire_at_fill_return``
+=====  ===============================================  ==================================
+
+In the slice as built, a write-through, streaming or uncached write waits for a
+pending no-allocate fill of its sector, so ``write_closes_stream_entry`` passes
+without reaching the path of M3; the protocol models' alternative rule (such a
+write closes the entry instead of waiting) is not built.

@@ -1,0 +1,95 @@
+# Bazaruto-MSHR
+
+Bazaruto-MSHR is the miss-handling side of one GPU L2 slice, written in
+SystemVerilog for ASAP7 at 400 MHz. The slice holds 512 KiB in 16 ways of
+128-byte lines with four 32-byte sectors. It takes one 64-byte request per cycle,
+returns one 64-byte response per cycle, tracks misses in 128 scope-tagged MSHR
+entries that share 512 merge targets, and reaches memory through a 256-bit AXI4
+master. Software sets region policies, the merge mode and reads counters through
+APB.
+
+```
+                 request port                         response port
+                      |                                     ^
+                      v                                     |
+  APB --> bzm_csr --> bzm_req ---------------------------> bzm_data
+          regions    S0 front end, T1/T2 tag pipeline     4 banks x 16 ways of
+          counters   tag array, PLRU, T2 decision         256x256 SRAM macros,
+                      |        |         |         |      fill buffer, responses
+                      |        |         |         |         ^    |      ^
+                      v        v         v         v         |    |      |
+                  bzm_fair  bzm_mshr  bzm_scope  bzm_wb <----+----+      |
+                  replay    128 entr. fences,    16-entry    victim and  |
+                  queue,    512 tgts  colours,   write buf.  write data  |
+                  admission CAM, walk epoch      fail table              |
+                               |   ^                |                    |
+                               v   | fill beats     v                    |
+                              bzm_axi: AR/R, AW/W/B, 256-bit AXI4 -------+
+```
+
+## Features
+
+- Two-stage tag pipeline at one request per cycle with forwarding, so requests to
+  one set or line never stall for a hazard; way-sliced tag array with per-sector
+  valid, dirty and poison bits and per-line freshness scope and epoch.
+- Region table of eight regions with write-back, write-through, streaming and
+  uncached policies; full-sector write-validate and partial-write fetch and merge.
+- 128 MSHR entries with a two-stage address CAM, scope tag, issue epoch and
+  merge-closed bit; 512 targets in linked lists; one target answered per cycle.
+- Scoped reads (a valid sector serves a read at S when it is dirty, S is DIE, or
+  the line is fresh at S in the current acquire epoch) and merging into open
+  entries of the read's scope or wider.
+- Fence engine with 16 slots: acquires wait on per-fence counters fed by the
+  entries' wait masks (scoped or conservative), releases wait on per-requester
+  write counters.
+- Replay queue of 32 with level wake-up conditions, group and line order, and MSHR
+  admission in rotation over 16 groups.
+- Data array on 64 fakeram7_256x256 macros in four banks, read-modify-write for
+  partial writes, write-target merge into fills, one fill buffer line per entry.
+- 16-entry eviction and write-through buffer with read-after-evict forwarding and
+  a 16-line failed-write table; AXI4 master with 128 read ids and 16 writes
+  outstanding, scope on AxUSER, SLVERR/DECERR poisoning and BRESP error capture.
+
+The interface is specified in `doc/interface.rst` and the units in
+`doc/microarchitecture.rst`.
+
+## Measured results
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| use case 1: downstream read bandwidth, streaming sector reads, 128-cycle round trip, 200,000 cycles | at least 0.90 | 0.950 | `make uc1` |
+| use case 2: device acquire with only die-scope fills pending | at most 8 cycles | 4 cycles (conservative mode: 334) | `make test` (uc2_acquire_latency) |
+| use case 3: downstream reads per line and scope under 64 requesters on 8 lines | at most 1 | 1 | `make test` (uc3_hot_merge) |
+| use case 4: worst deviation from the fair share of allocations per 4,096-cycle window | at most 10% | 11.4% (missed) | `make test` (uc4_fairness) |
+| use case 5: requests accepted per cycle on all-hit traffic with 25% partial writes | at least 0.95 | 0.981 | `make uc5` |
+
+The bandwidth of use case 1 is read from the CNT_RD_BYTES counter and checked
+against the testbench's own count.
+
+## Building and testing
+
+```
+make test
+```
+
+runs the unit testbenches (RAM wrappers, registers, MSHR file, fence engine) and
+the top-level regression under Verilator and the simulator. `make lint` runs
+Verilator with `-Wall` and slang, `make elab` checks the design for latches,
+combinational loops and undriven or multiply driven nets, and `make model` runs
+the protocol models (outside CI). The tools and the steps they run are listed in
+`tools/README.rst`.
+
+Repository layout: `rtl/` (RTL and file lists, `rtl/macros/` simulation models of
+the macros), `include/` (register header), `dv/` (testbenches, test lists,
+protocol models), `doc/` (specification and notes), `syn/` (constraints),
+`tools/` (tool commands).
+
+## Known issues
+
+| issue | reason |
+|---|---|
+| Superseding of older entries on a line is not built | a read that cannot merge while an allocating entry of its line is pending waits for that entry instead of allocating a second one |
+| The epoch scrubber is not built | after 65,536 device or system acquires a line left untouched since can compare fresh again and serve a stale read |
+| The fairness credits are not built | use case 4 misses its target (11.4% against 10%) |
+| A region that leaves write-back keeps its dirty sectors | a later read at device scope can be served from a dirty sector that another die has overwritten, and the eviction overwrites that remote write |
+| Tag writes of T2 and a fill to one way slice in different sets | T2 pauses one cycle instead of queueing and forwarding the later write |
