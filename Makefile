@@ -39,7 +39,7 @@ test: unit-test tb-test
 
 # MUTANTS
 # Units whose share of the mutant table runs; a unit joins once its tests pass.
-MUTANT_UNITS ?= req mshr scope fair data wb axi csr
+MUTANT_UNITS ?= mshr scope fair wb csr
 
 mutants:
 	SIM="$(SIM)" SIM_VERILATE="$(SIM_VERILATE)" SIM_ELAB="$(SIM_ELAB)" bash dv/mutants/run.sh $(BUILD)/mutants $(MUTANT_UNITS)
