@@ -320,6 +320,13 @@ encodings to software and to the testbench.
 Limits of this release
 ----------------------
 
+A region that leaves write-back must first drain the requests that captured
+the old policy, then have every dirty sector of the region written back and
+marked clean, and report the change complete after the last B; remote agents may
+write the region only after that. This is not built: today the dirty sectors stay
+in the slice, so a device read after a device acquire can be served from them
+over a remote write, and their eviction overwrites that write.
+
 Superseding of older entries on a line is not built: a read that cannot merge
 while an allocating entry of its line is pending waits for that entry instead of
 allocating a second one. The epoch scrubber and the fairness credits are not
