@@ -2,11 +2,35 @@ Synthesis and timing
 ====================
 
 The slice is synthesized whole, at full size, for ASAP7 at the slow corner and timed
-against its one clock of 2.5 ns (400 MHz). The netlist meets that clock only by the
-synthesis estimate of the layout, with 2 ps to spare, and misses it by up to 334 ps
-when timed as it stands. The failing paths come from five structures, each of which
+against its one clock of 2.5 ns (400 MHz). In the first run the netlist met that
+clock only by the synthesis estimate of the layout, with 2 ps to spare, and missed
+it by up to 334 ps when timed as it stands. The failing paths come from five structures, each of which
 needs an RTL change. The clock is the requirement's figure and is never relaxed to
 make a path pass.
+
+Latest run
+----------
+
+The last ``make synth`` on the current RTL gives 309,475 cells (63,798 registers)
+and these worst slacks per unit at 2.5 ns, slow corner, netlist view:
+
+=========  ===========  =================  ==================================
+unit       worst (ps)   failing endpoints  worst endpoint
+=========  ===========  =================  ==================================
+bzm_req    +40.9        0                  T2 tag entries
+bzm_mshr   -14.7        127                free entry one-hot
+bzm_scope  -188.7       192                per-requester write counters
+bzm_fair   +225.2       0                  named wake flags
+bzm_data   +239.0       0                  fill stage
+bzm_wb     -85.5        45                 age order matrix
+bzm_axi    +54.1        0                  AR length
+bzm_csr    +385.0       0                  allocation counters
+ports      +50.5        0                  ``o_req_ready``
+=========  ===========  =================  ==================================
+
+The write counters of the fence engine now hold four colours per requester and
+are reached from ``i_req_id`` through the colour select, which is the worst path.
+The sections below record the first run and the fixes made since.
 
 Running it
 ----------

@@ -62,9 +62,9 @@ The interface is specified in `doc/interface.rst` and the units in
 | use case 3: downstream reads per line and scope, 64 requesters on 8 lines | at most 1 | 1 | `make test` (uc3_hot_merge) |
 | use case 4: worst deviation from the fair share of allocations per 4,096-cycle window | at most 10% | 9.3% on the regression seed, 11% to 14% on other seeds | `make test` (uc4_fairness) |
 | use case 5: requests accepted per cycle on all-hit traffic with 25% partial writes | at least 0.95 | 0.981 | `make uc5` |
-| line and branch coverage of `rtl/` | at least 90% | see `make coverage` | `make coverage` |
+| line and branch coverage of `rtl/` | at least 90% | 98.9% of lines, 98.9% of branches | `make coverage` |
 | mutants killed | 30, at most 2 waived | 24 of 30 (see `doc/verification.rst`) | `dv/mutants/run.sh` |
-| worst setup slack at 2.5 ns, slow corner | at least 0 | -304 ps (write buffer age order) | `make synth` |
+| worst setup slack at 2.5 ns, slow corner | at least 0 | -188.7 ps (fence engine write counters) | `make synth` |
 
 The bandwidth of use case 1 is read from the CNT_RD_BYTES counter and checked
 against the testbench's own count.
@@ -96,7 +96,7 @@ protocol models), `doc/` (specification and notes), `syn/` (constraints),
 | The fairness credits are not built | use case 4 meets 10% on the regression seed only (11% to 14% on others) |
 | A region that leaves write-back keeps its dirty sectors | a device read after a device acquire can return a dirty sector over a remote write, and its eviction overwrites that write (test `wb_to_wt_remote_write`, known failure) |
 | Test `read_after_write_in_flight` disagrees with the specification | it orders a queued AR behind a later write to other sectors of the line, which the specification leaves free; the test is to follow the specification |
-| Timing at 2.5 ns is not met | `make synth` leaves negative slack in the write buffer, fence engine, MSHR file and tag pipeline (worst -304 ps), see `doc/timing.rst` |
+| Timing at 2.5 ns is not met | `make synth` leaves negative slack in the fence engine (-188.7 ps), the write buffer (-85.5 ps) and the MSHR file (-14.7 ps), see `doc/timing.rst` |
 | Six mutants survive | in the tag pipeline, AXI master and data path, so those units' mutant shares are not in CI yet |
 | Formal proofs are not written | the ordering and free-list properties are checked only in simulation |
 | Tag writes of T2 and a fill to one way slice in different sets | T2 pauses one cycle instead of queueing and forwarding the later write |
