@@ -6,6 +6,8 @@ cd "$(dirname "$0")/../.."
 root=$(pwd)
 out="${1:?output folder}"
 shift
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
 units=" $* "
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
