@@ -46,7 +46,6 @@ for path, quota in ((sys.argv[1], want // 2), (sys.argv[2], want - want // 2)):
         if taken == quota:
             break
         f, n, kind, text = line.rstrip("\n").split("\t", 3)
-        body = text.split("<=", 1)[1] if "<=" in text and "==" not in text.split("<=", 1)[0] else text
         new = None
         for old, rep in ops:
             if old == "<=" and re.search(r"^\s*\w[\w\[\]\.\s]*<=", text):

@@ -14,7 +14,6 @@ waivers=dv/mutants/waivers.tsv
 sim="${SIM:?SIM must name the simulator command}"
 sim_verilate="${SIM_VERILATE:?SIM_VERILATE must name the simulator build command}"
 sim_elab="${SIM_ELAB:?SIM_ELAB must name the simulator elaboration command}"
-mkdir -p "$out"
 results="$out/results.tsv"
 printf 'id\tunit\toutcome\n' > "$results"
 
