@@ -18,18 +18,20 @@ and these worst slacks per unit at 2.5 ns, slow corner, netlist view:
 unit       worst (ps)   failing endpoints  worst endpoint
 =========  ===========  =================  ==================================
 bzm_req    +40.9        0                  T2 tag entries
-bzm_mshr   -14.7        127                free entry one-hot
+bzm_mshr   +30.5        0                  CAM result for T2
 bzm_scope  -188.7       192                per-requester write counters
 bzm_fair   +225.2       0                  named wake flags
 bzm_data   +239.0       0                  fill stage
 bzm_wb     -85.5        45                 age order matrix
-bzm_axi    +54.1        0                  AR length
+bzm_axi    +153.2       0                  AR length
 bzm_csr    +385.0       0                  allocation counters
 ports      +50.5        0                  ``o_req_ready``
 =========  ===========  =================  ==================================
 
-The write counters of the fence engine now hold four colours per requester and
-are reached from ``i_req_id`` through the colour select, which is the worst path.
+The ``bzm_mshr`` and ``bzm_axi`` rows come from a later ``make synth``, after the
+changes to both units described below. The write counters of the fence engine now
+hold four colours per requester and are reached from ``i_req_id`` through the
+colour select, which is the worst path.
 The sections below record the first run and the fixes made since.
 
 Running it
@@ -138,18 +140,19 @@ unit         worst slack      failing           endpoints           total negati
              (ps)             endpoints                             slack (ps)
 ===========  ===============  ================  ==================  =============
 bzm_req      -102.0           462               14,995              -22,385
-bzm_mshr     -202.5           2,725             19,861              -156,950
+bzm_mshr     +30.5            0                 19,942              0
 bzm_scope    -164.3           437               1,834               -27,620
 bzm_fair     +137.3           0                 4,622               0
 bzm_data     -1.7             2                 63,823              -3
 bzm_wb       -162.9           144               2,827               -7,053
-bzm_axi      -153.1           279               1,560               -8,730
+bzm_axi      +153.2           0                 1,613               0
 bzm_csr      +286.3           0                 2,119               0
 outputs      +95.6            0                 976                 0
 ===========  ===============  ================  ==================  =============
 
-The ``bzm_fair`` and ``bzm_csr`` rows are from a later ``make synth``, after both
-units were pipelined as described below. The other rows are from the first run.
+The ``bzm_fair``, ``bzm_csr``, ``bzm_mshr`` and ``bzm_axi`` rows are from later
+runs of ``make synth``, after these units were pipelined as described below. The
+other rows are from the first run.
 
 The five worst paths are:
 
@@ -237,31 +240,38 @@ and go through design review like the plan.
        ``t2_entries_r``)
      - -202.5
      - 5,513
-     - Move the CAM stage 2 picks (``lowest_one`` over 128 entries, the index encodes,
-       the OR of fill, read and write-target sectors and of pinned ways) into T1 and
-       register them for T2, with the T2 updates of the request ahead forwarded into
-       them as for the stage 1 match. Keep the next free entry in a register (a free
-       list, or a pick from the next valid bits) instead of ``lowest_one(~valid_r)``
-       every cycle. Pass one-hot entry selects to the updates. If that is not enough,
-       the queue, slot and write-buffer updates take the decision from a register one
-       cycle later, and the replay queue reserves room for one more stage.
+     - Done in ``bzm_mshr``. The CAM picks in T1 and ``o_t2`` leaves registers. A line
+       has at most one merge-open entry per scope, so the merge and allocating
+       candidates are gathered per scope with an OR. The other picks are trees of
+       two-way selects that leave out the entry the walk frees in that cycle. The
+       result is formed for each T2 command with the fill, issue and free of the
+       cycle applied, and the late command valids only choose among them. The next
+       free entry is a register, always the lowest free one. The free entry takes the
+       allocation fields in every cycle, and a merge is written into its entry and
+       the target table one cycle later, with the readers of those fields forwarded.
+       Worst slack +30.5 ps by ``make synth``.
    * - Read issue: ``bzm_mshr`` read-issue queue head through the line check of
        ``bzm_wb`` into the park queue and AR registers of ``bzm_axi``
        (``park_count_r``, ``park_q_r``, ``araddr_r``, ``arid_r``), and back into the
        queue's ``count_r`` and ``head_r``
      - -158.4
      - 293
-     - Register the read request leaving ``bzm_mshr``, filled from the queue one cycle
-       ahead, so that the head read (queue slot, then entry fields, two 128-way
-       selects) and the 16-entry write-buffer check fall in different cycles and
-       ``i_ar_ready`` no longer depends on the check. Every entry then lives one cycle
-       longer, so the read bandwidth of use case 1 must be measured again.
+     - Done. ``o_ar`` leaves registers in ``bzm_mshr``, loaded from the queue head, or
+       from the allocation when the queue is empty, so an entry still reaches the
+       handshake in the cycle after its allocation. Only sectors that a merge adds in
+       the handshake cycle are ORed in after the register. ``bzm_axi`` checks a new
+       read for its line alone and parks it when the line is in the write buffer. The
+       parked head is kept in a register copy and checked with its sectors, and a
+       registered priority flag keeps that check out of ``o_ar_ready``. Worst slack
+       +153.2 ps by ``make synth``. Use case 1 stays at 0.9496 (``make uc1``), so the
+       register costs no bandwidth.
    * - ``bzm_mshr`` walk queue and target slots: ``u_walk_queue.count_r``,
        ``u_slots.read_ptr_r``, ``u_slots.free_count_r``
      - -84.0
      - 23
-     - These follow the walk and T2 target-slot decisions and should pass with the T2
-       fix. Otherwise register the walk-end pulse before the walk queue.
+     - Done. The queues keep their pointers with a lap bit and no count, and the slot
+       list takes its new count from values formed ahead of the T2 decision. None of
+       these endpoints fails in ``make synth``.
 
 Two paths from the request port are worth a fix in the same change, though one of
 them passes. ``u_req.t1_r`` fails by 27 ps from ``i_req_addr`` through the region

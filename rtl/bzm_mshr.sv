@@ -107,7 +107,6 @@ module bzm_mshr
 
   // EVENTS PER ENTRY
   logic [ENTRIES-1:0] line_now;
-  logic [ENTRIES-1:0] merge_hit;
   logic [ENTRIES-1:0] close_hit;
   logic [ENTRIES-1:0] supersede_hit;
   logic [ENTRIES-1:0] mark_hit;
@@ -138,7 +137,6 @@ module bzm_mshr
   // closing and superseding.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      merge_hit[i] = i_merge_valid && i_merge.entry == ENTRY_W'(i);
       close_hit[i]     = (i_close.valid && valid_r[i]
                           && (i_close.all || scope_r[i] >= i_close.scope))
                        || (i_alloc_valid && line_now[i] && scope_r[i] == i_alloc.scope);
@@ -150,6 +148,52 @@ module bzm_mshr
       beat_hit[i] = beat_fire && i_fill.entry == ENTRY_W'(i);
       last_hit[i] = last_fire && i_fill.entry == ENTRY_W'(i);
       free_hit[i] = walk_fire && walk_last && walk_entry_r == ENTRY_W'(i);
+    end
+  end
+
+  // MERGE APPLY
+  // A merge, decided late in T2, is registered and written into its entry and the
+  // target table one cycle later. Readers take the entry through the views below,
+  // which include the registered merge, so they see it from the next cycle on.
+  logic                                    merge_valid_r;
+  mshr_merge_t                             merge_r;
+  logic        [TARGET_W-1:0]              merge_slot_r;
+  logic        [ ENTRIES-1:0]              merge_pend;
+  logic        [ ENTRIES-1:0][SECTORS-1:0] fetch_now;
+  logic        [ ENTRIES-1:0][SECTORS-1:0] wt_now;
+  logic        [ ENTRIES-1:0][ HALVES-1:0] read_halves_now;
+  logic        [TARGET_W-1:0]              tail_now        [ENTRIES];
+  target_t                                 tail_target_now [ENTRIES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      merge_valid_r <= 1'b0;
+      merge_r       <= '0;
+      merge_slot_r  <= '0;
+    end else begin
+      merge_valid_r <= i_merge_valid;
+      merge_r       <= i_merge;
+      merge_slot_r  <= slot_new;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      merge_pend[i]      = merge_valid_r && merge_r.entry == ENTRY_W'(i);
+      fetch_now[i]       = fetch_r[i];
+      wt_now[i]          = wt_r[i];
+      read_halves_now[i] = read_halves_r[i];
+      tail_now[i]        = tail_r[i];
+      tail_target_now[i] = tail_target_r[i];
+      if (merge_pend[i]) begin
+        fetch_now[i]       = fetch_r[i] | merge_r.add_fetch;
+        wt_now[i]          = wt_r[i] | merge_r.wt_sectors;
+        tail_now[i]        = merge_slot_r;
+        tail_target_now[i] = merge_r.target;
+        if (!merge_r.target.is_write) begin
+          read_halves_now[i] = read_halves_r[i] | HALVES'(1) << merge_r.target.half;
+        end
+      end
     end
   end
 
@@ -247,14 +291,12 @@ module bzm_mshr
           if (supersede_hit[i]) begin
             superseded_r[i] <= 1'b1;
           end
-          if (merge_hit[i]) begin
-            fetch_r[i]       <= fetch_r[i] | i_merge.add_fetch;
-            wt_r[i]          <= wt_r[i] | i_merge.wt_sectors;
-            tail_r[i]        <= slot_new;
-            tail_target_r[i] <= i_merge.target;
-            if (!i_merge.target.is_write) begin
-              read_halves_r[i] <= read_halves_r[i] | (HALVES'(1) << i_merge.target.half);
-            end
+          if (merge_pend[i]) begin
+            fetch_r[i]       <= fetch_now[i];
+            wt_r[i]          <= wt_now[i];
+            read_halves_r[i] <= read_halves_now[i];
+            tail_r[i]        <= tail_now[i];
+            tail_target_r[i] <= tail_target_now[i];
           end
           if (issue_hit[i]) begin
             issued_r[i] <= 1'b1;
@@ -281,7 +323,7 @@ module bzm_mshr
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      read_sectors[i] = half_sectors(read_halves_r[i]);
+      read_sectors[i] = half_sectors(read_halves_now[i]);
     end
   end
 
@@ -300,9 +342,9 @@ module bzm_mshr
       .i_superseded   (superseded_r),
       .i_issued       (issued_r),
       .i_filled       (filled_r),
-      .i_fetch        (fetch_r),
+      .i_fetch        (fetch_now),
       .i_copied       (copied_r),
-      .i_wt           (wt_r),
+      .i_wt           (wt_now),
       .i_read         (read_sectors),
       .i_alloc_valid  (i_alloc_valid),
       .i_alloc_entry  (free_entry_r),
@@ -366,7 +408,7 @@ module bzm_mshr
       ar_valid_r <= 1'b1;
       ar_entry_r <= ar_queue_entry;
       ar_line_r  <= line_r[ar_queue_entry];
-      ar_fetch_r <= fetch_r[ar_queue_entry] | head_add_fetch;
+      ar_fetch_r <= fetch_now[ar_queue_entry] | head_add_fetch;
       ar_scope_r <= scope_r[ar_queue_entry];
     end else begin
       ar_valid_r <= i_alloc_valid;
@@ -395,7 +437,7 @@ module bzm_mshr
     o_fill_info.set        = line_set(line_r[fill_entry]);
     o_fill_info.way        = way_r[fill_entry];
     o_fill_info.allocating = allocating_r[fill_entry];
-    o_fill_info.in_fetch   = fetch_r[fill_entry][i_fill.sector];
+    o_fill_info.in_fetch   = fetch_now[fill_entry][i_fill.sector];
     o_fill_info.superseded = superseded_r[fill_entry];
   end
 
@@ -404,18 +446,18 @@ module bzm_mshr
   assign fill_error      = error_r[fill_entry] || i_fill.error;
 
   always_comb begin
-    o_tag_fill_valid  = last_fire && allocating_r[fill_entry] && !fill_superseded;
-    o_tag_fill        = '0;
-    o_tag_fill.set    = line_set(line_r[fill_entry]);
-    o_tag_fill.way    = way_r[fill_entry];
-    o_tag_fill.valid  = fetch_r[fill_entry];
+    o_tag_fill_valid = last_fire && allocating_r[fill_entry] && !fill_superseded;
+    o_tag_fill = '0;
+    o_tag_fill.set = line_set(line_r[fill_entry]);
+    o_tag_fill.way = way_r[fill_entry];
+    o_tag_fill.valid = fetch_now[fill_entry];
     // A write target merged in the last beat's cycle is part of this fill, so its
     // sectors must leave the fill dirty too.
-    o_tag_fill.dirty  = wt_r[fill_entry]
+    o_tag_fill.dirty  = wt_now[fill_entry]
                       | (i_merge_valid && i_merge.entry == fill_entry ? i_merge.wt_sectors : '0);
-    o_tag_fill.poison = fill_error ? fetch_r[fill_entry] : '0;
-    o_tag_fill.scope  = scope_r[fill_entry];
-    o_tag_fill.epoch  = epoch_r[fill_entry];
+    o_tag_fill.poison = fill_error ? fetch_now[fill_entry] : '0;
+    o_tag_fill.scope = scope_r[fill_entry];
+    o_tag_fill.epoch = epoch_r[fill_entry];
   end
 
   always_comb begin
@@ -437,11 +479,26 @@ module bzm_mshr
   slot_t                table_wslot;
   slot_t                table_rslot;
 
-  assign table_we           = i_merge_valid;
-  assign table_waddr        = tail_r[i_merge.entry];
-  assign table_wslot.target = tail_target_r[i_merge.entry];
-  assign table_wslot.next   = slot_new;
-  assign table_rslot        = slot_t'(table_rdata);
+  // A walk can read the slot that the registered merge writes, when the merge came in
+  // the cycle of the last beat, so such a read takes the written record instead.
+  logic                 table_bypass_r;
+  slot_t                table_bypass_slot_r;
+
+  assign table_we           = merge_valid_r;
+  assign table_waddr        = tail_r[merge_r.entry];
+  assign table_wslot.target = tail_target_r[merge_r.entry];
+  assign table_wslot.next   = merge_slot_r;
+  assign table_rslot        = table_bypass_r ? table_bypass_slot_r : slot_t'(table_rdata);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      table_bypass_r      <= 1'b0;
+      table_bypass_slot_r <= '0;
+    end else if (table_re) begin
+      table_bypass_r      <= table_we && table_raddr == table_waddr;
+      table_bypass_slot_r <= table_wslot;
+    end
+  end
 
   bzm_ram_1r1w #(
       .DEPTH(TARGETS),
@@ -482,6 +539,8 @@ module bzm_mshr
       .o_data (walk_queue_entry)
   );
 
+  // A walk shows its first target two cycles after the last merge into its entry,
+  // when that merge is written, so the walk reads the tail registers directly.
   assign walk_last      = walk_slot_r == tail_r[walk_entry_r];
   assign walk_fire      = walk_valid_r && i_walk_ready;
   assign walk_advance   = !walk_valid_r || i_walk_ready;
@@ -530,7 +589,15 @@ module bzm_mshr
   // ASSERTIONS
 `ifndef SYNTHESIS
   // Shadow state for the checks only.
-  logic [     TARGETS-1:0] slot_busy_r;
+  logic [TARGETS-1:0] slot_busy_r;
+  logic [ENTRIES-1:0] merge_hit;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      merge_hit[i] = i_merge_valid && i_merge.entry == ENTRY_W'(i);
+    end
+  end
+
   logic [TARGET_CNT_W-1:0] target_count_r[ENTRIES];
 
   always_ff @(posedge i_clk) begin
@@ -649,10 +716,12 @@ module bzm_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     beat_fire |-> valid_r[fill_entry] && issued_r[fill_entry] && !filled_r[fill_entry])
   else $error("bzm_mshr: fill beat for entry %0d, free, unissued or filled", fill_entry);
-  a_table_no_collision :
+  a_table_collision_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    table_re && table_we |-> table_raddr != table_waddr)
-  else $error("bzm_mshr: target table read and write of slot %0d in one cycle", table_raddr);
+    table_re && table_we && table_raddr == table_waddr
+    |-> walk_queue_pop && walk_queue_entry == merge_r.entry)
+  else
+    $error("bzm_mshr: target table slot %0d read while written, outside a new walk", table_raddr);
   a_one_open_die :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) open_count(SCOPE_DIE) <= 1)
   else $error("bzm_mshr: two merge-open die entries on one line");

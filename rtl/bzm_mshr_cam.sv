@@ -101,8 +101,8 @@ module bzm_mshr_cam
   endfunction
 
   // T2 OCCUPANT
-  // The allocation and merge of this cycle are on the T2 line, which was looked up
-  // in the previous cycle.
+  // An allocation in this cycle is on the T2 line, which was looked up in the
+  // previous cycle.
   logic              t2_valid_r;
   logic [LINE_W-1:0] t2_line_r;
   logic              same_line;
@@ -145,7 +145,9 @@ module bzm_mshr_cam
   end
 
   // The entry updates at T2 act on every entry of the T2 line, so the plain match
-  // is kept as well, with this cycle's allocation in it.
+  // is kept as well, with this cycle's allocation in it. The free entry takes the
+  // allocation's match whether or not it is allocated, because its valid bit masks
+  // the match while it stays free, and so the late allocation decision stays out.
   logic [ENTRIES-1:0] line_match_r;
 
   always_ff @(posedge i_clk) begin
@@ -153,7 +155,7 @@ module bzm_mshr_cam
       line_match_r <= '0;
     end else begin
       for (int i = 0; i < ENTRIES; i++) begin
-        if (i_alloc_valid && alloc_onehot[i]) begin
+        if (alloc_onehot[i] && !i_valid[i]) begin
           line_match_r[i] <= same_line;
         end else begin
           line_match_r[i] <= line_hit[i];
