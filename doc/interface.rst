@@ -178,6 +178,36 @@ Merge modes
 A mode write takes effect for acquires and allocations ordered from the cycle
 after the write; entries already pending keep their closed state.
 
+Fair admission
+~~~~~~~~~~~~~~
+
+A requester's group is bits [5:2] of its id, so there are 16 groups. When MSHR
+entries run short, misses wait in the replay queue and entries are handed out by
+a cyclic reservation scheme, adapted from section 3.2 of the reference document
+on fair contention resolution for input-buffered ATM switches:
+
+* Each group counts the entries it allocates in a fairness period of
+  FAIR_PERIOD cycles.
+* At the end of a period the threshold is the largest of the 16 counts. A group
+  below it receives credits equal to its deficit, capped by its backlog (its
+  requests waiting in the replay queue for an entry), and its count restarts at
+  minus its credits. The other counts restart at zero.
+* A group with credits may allocate while any entry is free, and each allocation
+  uses one credit. A group without credits allocates only while the free entries
+  exceed the sum of all outstanding credits. Unused credits lapse at the next
+  period end.
+* Among waiting requests the admission arbiter serves credited groups first and
+  rotates among the rest.
+
+A group's fair share in a window of cycles is its max-min fair share of the
+entries allocated in that window. Its demand is the entries it allocated in the
+window plus its reads outstanding at the end of the window that have no earlier
+outstanding read of the same line and scope. The allocations of the window are
+divided by water-filling: every group receives the same level, or its demand
+where that is lower, and the level is set so that the shares add up to the
+window's allocations. Use case 4 accepts a window when every group's allocations
+lie within 10% of its share, rounded up to a whole allocation.
+
 Visibility rule
 ---------------
 
