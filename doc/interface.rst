@@ -163,6 +163,36 @@ answered). A fourth release of that requester waits at the request port, with
 ``o_req_ready`` low, until one of them is answered. Those answers never wait for
 the request port.
 
+Epoch scrubber
+~~~~~~~~~~~~~~
+
+A line is fresh for a DEVICE or SYSTEM read only while its epoch equals the
+acquire epoch G, and G has 16 bits, so a line left alone for 65,536 device or
+system acquires would compare fresh again. The scrubber prevents this. It visits
+the sets in order (0, 1, ..., 255, 0, ...), and a visit sets to DIE scope every
+line of the set whose epoch differs from G. The line keeps its data, valid,
+dirty and poison bits and its epoch, and such a line already misses for DEVICE
+and SYSTEM reads, so a visit changes no response at the time it is made.
+
+Visits are counted against G. With V the number of visits made since reset,
+modulo 512:
+
+* a visit is due while V differs from G[15:7], that is once per 128 device or
+  system acquires (DIE acquires do not count);
+* a visit is overdue while (G[15:7] - V) modulo 512 is 2 or more, that is when a
+  second visit has become due before the first was made.
+
+A full sweep of the 256 sets therefore takes 2^15 acquires, and no line can reach
+the next wrap of G to its own epoch without a visit in between.
+
+A due visit takes S0 ahead of every other request, at the first cycle S0 can take
+one, and passes T1 and T2 like a lookup of its set. ``o_req_ready`` is low in that
+cycle. While a visit is overdue, a DEVICE or SYSTEM acquire that reaches the point
+of order waits in the replay queue and is ordered after the visit. Because only
+the requests already between S0 and T2 can be ordered ahead of a due visit, a
+visit never becomes overdue in the slice as built, and the 8-cycle answer of an
+acquire with an empty wait holds whatever the traffic.
+
 Merge modes
 ~~~~~~~~~~~
 
@@ -207,6 +237,63 @@ divided by water-filling: every group receives the same level, or its demand
 where that is lower, and the level is set so that the shares add up to the
 window's allocations. Use case 4 accepts a window when every group's allocations
 lie within 10% of its share, rounded up to a whole allocation.
+
+Leaving write-back
+~~~~~~~~~~~~~~~~~~
+
+Write-back regions are private to the die, so their dirty sectors must reach
+memory before an address stops being write-back and remote agents write it. The
+slice does this with a clean walk and reports it in STATUS.CLEAN_BUSY.
+
+A clean walk starts on the register writes that can move an address out of
+write-back:
+
+* a REGION_CTRL(r) write while region r is enabled as write-back, or a
+  REGION_CTRL(r) write with ENABLE set and a POLICY other than write-back;
+* a CTRL write with a DEFAULT_POLICY other than write-back while DEFAULT_POLICY
+  is write-back.
+
+CLEAN_BUSY is set from the cycle after the access phase of such a write, so a
+read whose setup phase follows the write already sees it. The walk then runs in
+three steps:
+
+1. Drain. The walk waits until every write accepted before it started with the
+   write-back policy has passed the point of order, and every MSHR entry that
+   took such a write as a write target has been freed. Requests with the old
+   policy can then no longer make a sector dirty.
+2. Walk. The walk visits the 256 sets in order and takes every valid line with
+   dirty sectors whose address has a policy other than write-back under the
+   region table of the moment. The line's dirty sectors that are not poisoned are
+   written to memory through the write buffer as at an eviction (AWUSER is the
+   line's scope), every dirty bit of the line is cleared, and the line stays
+   valid with its data, scope and epoch. A poisoned dirty sector is dropped and
+   counted as at an eviction (ERR_STATUS.POISON_DROP, CNT_POISON_DROP).
+3. Completion. CLEAN_BUSY clears in the cycle after the B of the walk's last
+   write-back. The change is complete when CLEAN_BUSY reads 0, and remote agents
+   may write the region only from then on.
+
+Requests are accepted and served throughout the walk:
+
+* Each walk visit takes one S0 slot, after a due scrubber visit and ahead of
+  replays and the request port. One visit is in the pipeline at a time, so the
+  walk takes at most one S0 slot in three. A set with no line to write back takes
+  one visit, and every line written back takes one more.
+* Requests keep the policy they captured at acceptance. A write-back write
+  accepted before the change is performed in the cache and is then written back
+  by the walk. A request accepted after the change uses the new policy.
+* Until the walk has cleaned a sector, a read of any scope is served from it as
+  from any dirty sector. A write-through, streaming or uncached write to such a
+  sector updates it and is written downstream, and the walk later writes back the
+  whole sector. Memory receives the two writes in the order the slice issued
+  them.
+* A BRESP error on a walk's write-back is handled as on an eviction, and the walk
+  still completes.
+* A write that starts a walk while one is running restarts it. The drain is
+  repeated for the writes accepted up to the new write, the walk starts again at
+  set 0, and CLEAN_BUSY stays set until the restarted walk is complete. Register
+  writes that start no walk leave a running walk alone.
+* A reset abandons the walk and clears CLEAN_BUSY, and dirty data is lost with
+  the rest of the slice.
 
 Visibility rule
 ---------------
@@ -314,6 +401,8 @@ offset             name                      access  fields (reset value)
                                                      table; reads [4:0] lines in the table
 0x018              CNT_CTRL                  WO      write 1 to [0] clears every counter;
                                                      reads 0
+0x01C              STATUS                    RO      [0] CLEAN_BUSY, a clean walk is running
+                                                     (see Leaving write-back; reset 0)
 0x020              CNT_MERGE                 RO      reads merged into a pending entry
 0x024              CNT_ACQ_STALL             RO      cycles acquires waited, summed over acquires
 0x028              CNT_RD_BYTES_LO           RO      downstream read bytes [31:0] (32 per R

@@ -9,6 +9,7 @@
 #define BZM_IRQ_ENABLE_OFFSET      0x010u
 #define BZM_FWT_CTRL_OFFSET        0x014u
 #define BZM_CNT_CTRL_OFFSET        0x018u
+#define BZM_STATUS_OFFSET          0x01Cu
 #define BZM_CNT_MERGE_OFFSET       0x020u
 #define BZM_CNT_ACQ_STALL_OFFSET   0x024u
 #define BZM_CNT_RD_BYTES_LO_OFFSET 0x028u
@@ -61,6 +62,9 @@
 
 #define BZM_CNT_CTRL_CLEAR_SHIFT       0u
 #define BZM_CNT_CTRL_CLEAR_MASK        0x00000001u
+
+#define BZM_STATUS_CLEAN_BUSY_SHIFT    0u
+#define BZM_STATUS_CLEAN_BUSY_MASK     0x00000001u
 
 #define BZM_CNT_BYTES_PER_BEAT         32u
 
