@@ -243,7 +243,7 @@ Leaving write-back
 
 Write-back regions are private to the die, so their dirty sectors must reach
 memory before an address stops being write-back and remote agents write it. The
-slice does this with a clean walk and reports it in STATUS.CLEAN_BUSY.
+slice does this with a clean walk and reports it in CTRL.CLEAN_BUSY.
 
 A clean walk starts on the register writes that can move an address out of
 write-back:
@@ -276,8 +276,8 @@ Requests are accepted and served throughout the walk:
 
 * Each walk visit takes one S0 slot, after a due scrubber visit and ahead of
   replays and the request port. One visit is in the pipeline at a time, so the
-  walk takes at most one S0 slot in three. A set with no line to write back takes
-  one visit, and every line written back takes one more.
+  walk takes at most one S0 slot in three. A visit looks at one line with dirty
+  sectors, so a set takes one visit for each such line, and at least one.
 * Requests keep the policy they captured at acceptance. A write-back write
   accepted before the change is performed in the cache and is then written back
   by the walk. A request accepted after the change uses the new policy.
@@ -391,7 +391,8 @@ offset             name                      access  fields (reset value)
 0x004              CTRL                      RW      [1:0] MERGE_MODE (0 scoped, 1 conservative,
                                                      2 no merging, 3 as 1; reset 0), [5:4]
                                                      DEFAULT_POLICY (0 WB, 1 WT, 2 STREAM, 3 UC;
-                                                     reset 0)
+                                                     reset 0), [8] CLEAN_BUSY (read-only, a
+                                                     clean walk is running; reset 0)
 0x008              FAIR_PERIOD               RW      [15:0] cycles per fairness period (reset
                                                      512; 0 acts as 1)
 0x00C              ERR_STATUS                RW1C    [0] RD_ERR, [1] WR_ERR, [2] POISON_DROP,
@@ -401,8 +402,6 @@ offset             name                      access  fields (reset value)
                                                      table; reads [4:0] lines in the table
 0x018              CNT_CTRL                  WO      write 1 to [0] clears every counter;
                                                      reads 0
-0x01C              STATUS                    RO      [0] CLEAN_BUSY, a clean walk is running
-                                                     (see Leaving write-back; reset 0)
 0x020              CNT_MERGE                 RO      reads merged into a pending entry
 0x024              CNT_ACQ_STALL             RO      cycles acquires waited, summed over acquires
 0x028              CNT_RD_BYTES_LO           RO      downstream read bytes [31:0] (32 per R

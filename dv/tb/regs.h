@@ -12,7 +12,6 @@ constexpr uint32_t kRegErrStatus = BZM_ERR_STATUS_OFFSET;
 constexpr uint32_t kRegIrqEnable = BZM_IRQ_ENABLE_OFFSET;
 constexpr uint32_t kRegFwtCtrl = BZM_FWT_CTRL_OFFSET;
 constexpr uint32_t kRegCntCtrl = BZM_CNT_CTRL_OFFSET;
-constexpr uint32_t kRegStatus = BZM_STATUS_OFFSET;
 constexpr uint32_t kRegCntMerge = BZM_CNT_MERGE_OFFSET;
 constexpr uint32_t kRegCntAcqStall = BZM_CNT_ACQ_STALL_OFFSET;
 constexpr uint32_t kRegCntRdBytesLo = BZM_CNT_RD_BYTES_LO_OFFSET;
@@ -41,8 +40,8 @@ constexpr uint32_t kErrWr = BZM_ERR_STATUS_WR_ERR_MASK;
 constexpr uint32_t kErrPoisonDrop = BZM_ERR_STATUS_POISON_DROP_MASK;
 constexpr uint32_t kErrFwtFull = BZM_ERR_STATUS_FWT_FULL_MASK;
 
-// STATUS BITS
-constexpr uint32_t kStatusCleanBusy = BZM_STATUS_CLEAN_BUSY_MASK;
+// CTRL BITS
+constexpr uint32_t kCtrlCleanBusy = BZM_CTRL_CLEAN_BUSY_MASK;
 
 inline uint32_t region_reg(int region, uint32_t offset) {
   return kRegRegionBase + kRegRegionStride * uint32_t(region) + offset;
