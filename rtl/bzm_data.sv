@@ -96,13 +96,6 @@ module bzm_data
     logic [ENTRY_W-1:0]      fb_entry;
   } stage_t;
 
-  typedef struct packed {
-    logic               valid;
-    logic [ENTRY_W-1:0] entry;
-    logic               half;
-    logic [MASK_W-1:0]  mask;
-  } wt_write_t;
-
   function automatic logic [SECTORS-1:0] lowest4(input logic [SECTORS-1:0] bits);
     return bits & (~bits + 1'b1);
   endfunction
@@ -116,16 +109,6 @@ module bzm_data
       end
     end
     return index;
-  endfunction
-
-  function automatic logic [SECTOR_BYTES-1:0] wt_bits(
-    input wt_write_t wt_write, input logic [ENTRY_W-1:0] entry, input logic [SECTOR_W-1:0] sector);
-    logic [SECTOR_BYTES-1:0] bits;
-    bits = '0;
-    if (wt_write.valid && wt_write.entry == entry && wt_write.half == sector[1]) begin
-      bits = wt_write.mask[sector[0]*SECTOR_BYTES+:SECTOR_BYTES];
-    end
-    return bits;
   endfunction
 
   // COMMAND QUEUE
@@ -153,29 +136,13 @@ module bzm_data
   logic [SECTOR_BITS-1:0] wdb_data[PARTS];
   logic [SECTOR_BYTES-1:0] wdb_mask[PARTS];
 
-  // WRITE-TARGET MASKS
-  wt_write_t wt_wr_r;
-  logic wt_clear_r;
-  logic [ENTRY_W-1:0] wt_clear_entry_r;
-  logic [ENTRIES-1:0] wt_valid_r;
-  logic [LINE_MASK_W-1:0] wt_wdata;
-  logic [LINE_MASK_W-1:0] wt_wmask;
-  logic [LINE_MASK_W-1:0] wt_place;
-  logic [LINE_MASK_W-1:0] wt_rdata;
-
   // FILL STAGE
-  logic fill_take;
   logic fill_keep;
-  logic fill_clear_hit;
-  logic fill_valid_r;
-  fill_beat_t fill_r;
-  fill_info_t fill_info_r;
-  logic [PEND_W-1:0] fill_ahead_r;
-  logic fill_first_r;
-  logic fill_wt_valid_r;
-  logic [SECTOR_BYTES-1:0] fill_fwd_r;
-  logic [SECTOR_BYTES-1:0] fill_wt_r;
-  logic [SECTOR_BYTES-1:0] f_wt;
+  logic fill_valid;
+  fill_beat_t fill_beat;
+  fill_info_t fill_info;
+  logic [PEND_W-1:0] fill_ahead;
+  logic [SECTOR_BYTES-1:0] fill_kept;
   logic fill_older_r;  // the fill came before the walk op
 
   // WALK STAGE
@@ -243,7 +210,7 @@ module bzm_data
   logic [WAY_W-1:0] acc_way[SECTORS];
   logic [SECTOR_BITS-1:0] acc_wdata[SECTORS];
   logic [SECTOR_BYTES-1:0] acc_take[SECTORS];
-  logic [SECTOR_BITS-1:0] bank_rdata[SECTORS];
+  logic [SECTORS-1:0][SECTOR_BITS-1:0] bank_rdata;
 
   // ISSUE PIPELINE
   stage_t issue_stage;
@@ -252,23 +219,7 @@ module bzm_data
   logic [SECTOR_BITS-1:0] ps1_wbd_data_r;
   logic [SECTOR_BITS-1:0] ps2_wbd_data_r;
 
-  // FILL BUFFER
-  logic [SECTORS-1:0] fb_re;
-  logic [SECTORS-1:0] fb_we;
-  logic [ENTRY_W-1:0] fb_waddr[SECTORS];
-  logic [SECTOR_BITS-1:0] fb_wdata[SECTORS];
-  logic [SECTOR_BITS-1:0] fb_rdata[SECTORS];
-  logic [CHUNK_BITS-1:0] fb_chunk_r;
-
   // OUTPUTS
-  logic rsp_push;
-  logic [CHUNK_BITS-1:0] rsp_push_data;
-  logic wbd_valid_r;
-  wb_data_write_t wbd_r;
-  logic capture_valid_r;
-  logic [WB_W-1:0] capture_idx_r;
-  logic capture_out_valid_r;
-  logic [WB_W-1:0] capture_out_idx_r;
   logic wdb_free_valid_r;
   logic [WDB_W-1:0] wdb_free_idx_r;
 
@@ -390,117 +341,33 @@ module bzm_data
     end
   end
 
-  // WRITE-TARGET MASKS
-  // The mask is merged at the command's arrival, in T2 order. A clear valid bit
-  // stands for an all-zero mask, so the first write of an entry overwrites the word.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wt_wr_r.valid <= 1'b0;
-    end else begin
-      wt_wr_r.valid <= i_dcmd_valid && i_dcmd.kind == DCMD_WRITE && i_dcmd.wt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    wt_wr_r.entry <= i_dcmd.entry;
-    wt_wr_r.half  <= i_dcmd.half;
-    wt_wr_r.mask  <= i_dcmd.mask;
-  end
-
-  // The clear of the last beat waits one cycle, so that a merge decided in the
-  // same cycle as that beat lands first.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wt_clear_r <= 1'b0;
-    end else begin
-      wt_clear_r <= fill_take && i_fill.last;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    wt_clear_entry_r <= i_fill.entry;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wt_valid_r <= '0;
-    end else begin
-      for (int e = 0; e < ENTRIES; e++) begin
-        if (wt_clear_r && wt_clear_entry_r == ENTRY_W'(e)) begin
-          wt_valid_r[e] <= 1'b0;
-        end else if (wt_wr_r.valid && wt_wr_r.entry == ENTRY_W'(e)) begin
-          wt_valid_r[e] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  assign wt_place = wt_wr_r.half ? {wt_wr_r.mask, MASK_W'(0)} : {MASK_W'(0), wt_wr_r.mask};
-  assign wt_wdata = wt_valid_r[wt_wr_r.entry] ? '1 : wt_place;
-  assign wt_wmask = wt_valid_r[wt_wr_r.entry] ? wt_place : '1;
-
-  bzm_ram_1r1w #(
-    .DEPTH(ENTRIES),
-    .WIDTH(LINE_MASK_W)
-  ) u_wt (
-    .i_clk  (i_clk),
-    .i_re   (i_fill_valid),
-    .i_raddr(i_fill.entry),
-    .o_rdata(wt_rdata),
-    .i_we   (wt_wr_r.valid),
-    .i_waddr(wt_wr_r.entry),
-    .i_wdata(wt_wdata),
-    .i_wmask(wt_wmask)
-  );
-
   // FILL STAGE
-  // Beats outside the fetch mask are taken and dropped here.
-  assign o_fill_ready = i_rst_n && (!fill_valid_r || f_go);
-  assign fill_take    = i_fill_valid && o_fill_ready;
-  assign fill_keep    = fill_take && i_fill_info.in_fetch;
-
-  // The entry's clear still pending from the beat before counts as done.
-  assign fill_clear_hit = wt_clear_r && wt_clear_entry_r == i_fill.entry;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fill_valid_r <= 1'b0;
-      fill_ahead_r <= '0;
-      fill_first_r <= 1'b0;
-    end else begin
-      fill_valid_r <= fill_keep || (fill_valid_r && !f_go);
-      fill_first_r <= fill_keep;
-      if (fill_keep) begin
-        fill_ahead_r <= pending_nxt;
-      end else if (d_done && fill_ahead_r != '0) begin
-        fill_ahead_r <= fill_ahead_r - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (fill_keep) begin
-      fill_r          <= i_fill;
-      fill_info_r     <= i_fill_info;
-      fill_wt_valid_r <= wt_valid_r[i_fill.entry] && !fill_clear_hit;
-      fill_fwd_r      <= fill_clear_hit ? '0 : wt_bits(wt_wr_r, i_fill.entry, i_fill.sector);
-    end
-    fill_wt_r <= f_wt;
-  end
-
-  // Bytes under the write-target mask keep the array contents. The mask word is
-  // read as the beat is taken. The merges of that cycle and the one before are
-  // still in flight to the RAM, so both are forwarded, and later merges are younger.
-  always_comb begin
-    logic [SECTOR_BYTES-1:0] stored;
-    stored = fill_wt_valid_r ? wt_rdata[fill_r.sector*SECTOR_BYTES+:SECTOR_BYTES] : '0;
-    f_wt = fill_first_r ? stored | fill_fwd_r | wt_bits(wt_wr_r, fill_r.entry, fill_r.sector) :
-      fill_wt_r;
-  end
-
-  assign f_array = fill_info_r.allocating && !fill_info_r.superseded;
-  assign f_rmw   = f_wt != '0;
-  assign f_banks = f_array ? SECTORS'(1) << fill_r.sector : '0;
+  bzm_data_fill #(
+    .PEND_W(PEND_W)
+  ) u_fill (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_merge_valid(i_dcmd_valid && i_dcmd.kind == DCMD_WRITE && i_dcmd.wt),
+    .i_merge_entry(i_dcmd.entry),
+    .i_merge_half (i_dcmd.half),
+    .i_merge_mask (i_dcmd.mask),
+    .i_fill_valid (i_fill_valid),
+    .i_fill       (i_fill),
+    .o_fill_ready (o_fill_ready),
+    .i_fill_info  (i_fill_info),
+    .i_pending_nxt(pending_nxt),
+    .i_head_done  (d_done),
+    .i_issue      (f_go),
+    .o_keep       (fill_keep),
+    .o_valid      (fill_valid),
+    .o_beat       (fill_beat),
+    .o_info       (fill_info),
+    .o_ahead      (fill_ahead),
+    .o_array      (f_array),
+    .o_rmw        (f_rmw),
+    .o_banks      (f_banks),
+    .o_kept_bytes (fill_kept)
+  );
 
   // WALK STAGE
   assign o_walk_ready = i_rst_n && (!walk_valid_r || w_go);
@@ -610,7 +477,7 @@ module bzm_data
 
   // BANK READINESS
   assign probe[PROBE_D] = {dhead_r.set, dhead_r.way};
-  assign probe[PROBE_F] = {fill_info_r.set, fill_info_r.way};
+  assign probe[PROBE_F] = {fill_info.set, fill_info.way};
   assign probe[PROBE_W] = {walk_r.set, walk_r.way};
 
   always_comb begin
@@ -634,9 +501,9 @@ module bzm_data
   // for copies in flight.
   assign d_ok = dhead_valid_r && (d_banks & ~ready_d) == '0 && (!d_stage.rsp || rsp_credit);
 
-  assign f_ok = fill_valid_r
-             && (fill_ahead_r == '0 || (fill_ahead_r == PEND_W'(1) && dhead_valid_r))
-             && (f_array ? ready_f[fill_r.sector] : ps1_r.fb_copy == '0 && ps2_r.fb_copy == '0);
+  assign f_ok = fill_valid
+             && (fill_ahead == '0 || (fill_ahead == PEND_W'(1) && dhead_valid_r))
+             && (f_array ? ready_f[fill_beat.sector] : ps1_r.fb_copy == '0 && ps2_r.fb_copy == '0);
 
   assign w_ok = walk_valid_r
              && (walk_ahead_r == '0 || (walk_ahead_r == PEND_W'(1) && dhead_valid_r))
@@ -647,15 +514,15 @@ module bzm_data
   assign conflict_df = (d_banks & f_banks) != '0 || (d_stage.fb_copy != '0 && !f_array);
   assign conflict_dw = (d_banks & w_banks) != '0 || d_stage.rsp || (d_stage.fb_copy != '0 && w_fb);
   assign conflict_fw = (f_banks & w_banks) != '0
-                    || (!f_array && w_fb && fill_r.entry == walk_r.entry
-                        && fill_r.sector[1] == walk_r.target.half);
+                    || (!f_array && w_fb && fill_beat.entry == walk_r.entry
+                        && fill_beat.sector[1] == walk_r.target.half);
 
-  assign older_fd = fill_valid_r && dhead_valid_r && fill_ahead_r == '0;
-  assign older_df = fill_valid_r && dhead_valid_r && fill_ahead_r != '0;
+  assign older_fd = fill_valid && dhead_valid_r && fill_ahead == '0;
+  assign older_df = fill_valid && dhead_valid_r && fill_ahead != '0;
   assign older_wd = walk_valid_r && dhead_valid_r && walk_ahead_r == '0;
   assign older_dw = walk_valid_r && dhead_valid_r && walk_ahead_r != '0;
-  assign older_fw = fill_valid_r && walk_valid_r && fill_older_r;
-  assign older_wf = fill_valid_r && walk_valid_r && !fill_older_r;
+  assign older_fw = fill_valid && walk_valid_r && fill_older_r;
+  assign older_wf = fill_valid && walk_valid_r && !fill_older_r;
 
   assign d_go = d_ok
              && (!older_fd || (f_ok && !conflict_df))
@@ -686,17 +553,17 @@ module bzm_data
       logic pick_f;
       logic pick_w;
       want_d       = dhead_valid_r && d_banks[b];
-      want_f       = fill_valid_r && f_banks[b];
+      want_f       = fill_valid && f_banks[b];
       want_w       = walk_valid_r && w_banks[b];
       pick_f       = want_f && !(want_d && older_df) && !(want_w && older_wf);
       pick_w       = want_w && !(want_d && older_dw) && !(want_f && older_fw);
       acc_valid[b] = (d_go && d_banks[b]) || (f_go && f_banks[b]) || (w_go && w_banks[b]);
       acc_write[b] = pick_f ? !f_rmw : (!pick_w && d_write[b]);
       acc_rmw[b]   = pick_f ? f_rmw : (!pick_w && d_rmw[b]);
-      acc_set[b]   = pick_f ? fill_info_r.set : (pick_w ? walk_r.set : dhead_r.set);
-      acc_way[b]   = pick_f ? fill_info_r.way : (pick_w ? walk_r.way : dhead_r.way);
-      acc_wdata[b] = pick_f ? fill_r.data : wdb_data[b%PARTS];
-      acc_take[b]  = pick_f ? ~f_wt : wdb_mask[b%PARTS];
+      acc_set[b]   = pick_f ? fill_info.set : (pick_w ? walk_r.set : dhead_r.set);
+      acc_way[b]   = pick_f ? fill_info.way : (pick_w ? walk_r.way : dhead_r.way);
+      acc_wdata[b] = pick_f ? fill_beat.data : wdb_data[b%PARTS];
+      acc_take[b]  = pick_f ? ~fill_kept : wdb_mask[b%PARTS];
     end
   end
 
@@ -753,104 +620,53 @@ module bzm_data
     end
   end
 
-  // FILL BUFFER
-  // Walk reads are issued whenever a walk op waits, and the data of the issuing
-  // one is caught in the next cycle.
-  always_comb begin
-    for (int s = 0; s < SECTORS; s++) begin
-      logic fill_here;
-      fill_here   = f_go && !f_array && fill_r.sector == SECTOR_W'(s);
-      fb_re[s]    = walk_valid_r && w_fb && walk_r.target.half == s[1];
-      fb_we[s]    = ps2_r.fb_copy[s] || fill_here;
-      fb_waddr[s] = ps2_r.fb_copy[s] ? ps2_r.fb_entry : fill_r.entry;
-      fb_wdata[s] = ps2_r.fb_copy[s] ? bank_rdata[s] : fill_r.data;
-    end
-  end
-
-  for (genvar s = 0; s < SECTORS; s++) begin : g_fb
-    bzm_ram_1r1w #(
-      .DEPTH(ENTRIES),
-      .WIDTH(SECTOR_BITS)
-    ) u_fb (
-      .i_clk  (i_clk),
-      .i_re   (fb_re[s]),
-      .i_raddr(walk_r.entry),
-      .o_rdata(fb_rdata[s]),
-      .i_we   (fb_we[s]),
-      .i_waddr(fb_waddr[s]),
-      .i_wdata(fb_wdata[s]),
-      .i_wmask('1)
-    );
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ps1_r.rsp && ps1_r.src == SRC_FB) begin
-      fb_chunk_r <= ps1_r.half ? {fb_rdata[3], fb_rdata[2]} : {fb_rdata[1], fb_rdata[0]};
-    end
-  end
-
-  // RESPONSES
-  assign rsp_push = ps2_r.rsp;
-
-  always_comb begin
-    case (ps2_r.src)
-      SRC_BANKS:
-      rsp_push_data = ps2_r.half ? {bank_rdata[3], bank_rdata[2]} : {bank_rdata[1], bank_rdata[0]};
-      SRC_FB: rsp_push_data = fb_chunk_r;
-      default: rsp_push_data = '0;
-    endcase
-  end
-
-  bzm_data_rsp #(
-    .DEPTH(RSPQ_DEPTH)
-  ) u_rsp (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_push_valid (rsp_push),
-    .i_push_head  (ps2_r.head),
-    .i_push_data  (rsp_push_data),
-    .o_count      (rspq_count),
-    .i_fence_valid(i_fence_rsp_valid),
-    .i_fence      (i_fence_rsp),
-    .o_fence_ready(o_fence_rsp_ready),
-    .o_rsp_valid  (o_rsp_valid),
-    .i_rsp_ready  (i_rsp_ready),
-    .o_rsp_op     (o_rsp_op),
-    .o_rsp_id     (o_rsp_id),
-    .o_rsp_tag    (o_rsp_tag),
-    .o_rsp_data   (o_rsp_data),
-    .o_rsp_error  (o_rsp_error)
+  // FILL BUFFER AND RESPONSES
+  bzm_data_out #(
+    .RSPQ_DEPTH(RSPQ_DEPTH)
+  ) u_out (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_walk_read       (walk_valid_r && w_fb),
+    .i_walk_half       (walk_r.target.half),
+    .i_walk_entry      (walk_r.entry),
+    .i_fill_write      (f_go && !f_array),
+    .i_fill_sector     (fill_beat.sector),
+    .i_fill_entry      (fill_beat.entry),
+    .i_fill_data       (fill_beat.data),
+    .i_copy            (ps2_r.fb_copy),
+    .i_copy_entry      (ps2_r.fb_entry),
+    .i_bank_rdata      (bank_rdata),
+    .i_fb_catch        (ps1_r.rsp && ps1_r.src == SRC_FB),
+    .i_fb_catch_half   (ps1_r.half),
+    .i_push_valid      (ps2_r.rsp),
+    .i_push_head       (ps2_r.head),
+    .i_push_banks      (ps2_r.src == SRC_BANKS),
+    .i_push_fb         (ps2_r.src == SRC_FB),
+    .i_push_half       (ps2_r.half),
+    .i_wbd_valid       (ps2_r.wbd),
+    .i_wbd_victim      (ps2_r.wbd_victim),
+    .i_wbd_idx         (ps2_r.wbd_idx),
+    .i_wbd_sector      (ps2_r.wbd_sector),
+    .i_wbd_strobe      (ps2_r.wbd_strobe),
+    .i_wbd_data        (ps2_wbd_data_r),
+    .i_capture_valid   (ps2_r.capture),
+    .i_capture_idx     (ps2_r.capture_idx),
+    .o_rspq_count      (rspq_count),
+    .o_wbd_wr_valid    (o_wbd_wr_valid),
+    .o_wbd_wr          (o_wbd_wr),
+    .o_wb_capture_valid(o_wb_capture_valid),
+    .o_wb_capture_idx  (o_wb_capture_idx),
+    .i_fence_rsp_valid (i_fence_rsp_valid),
+    .i_fence_rsp       (i_fence_rsp),
+    .o_fence_rsp_ready (o_fence_rsp_ready),
+    .o_rsp_valid       (o_rsp_valid),
+    .i_rsp_ready       (i_rsp_ready),
+    .o_rsp_op          (o_rsp_op),
+    .o_rsp_id          (o_rsp_id),
+    .o_rsp_tag         (o_rsp_tag),
+    .o_rsp_data        (o_rsp_data),
+    .o_rsp_error       (o_rsp_error)
   );
-
-  // WRITE BUFFER DATA
-  // Capture follows the last data write of the entry by one cycle.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wbd_valid_r         <= 1'b0;
-      capture_valid_r     <= 1'b0;
-      capture_out_valid_r <= 1'b0;
-    end else begin
-      wbd_valid_r         <= ps2_r.wbd;
-      capture_valid_r     <= ps2_r.capture;
-      capture_out_valid_r <= capture_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ps2_r.wbd) begin
-      wbd_r.idx    <= ps2_r.wbd_idx;
-      wbd_r.sector <= ps2_r.wbd_sector;
-      wbd_r.data   <= ps2_r.wbd_victim ? bank_rdata[ps2_r.wbd_sector] : ps2_wbd_data_r;
-      wbd_r.strobe <= ps2_r.wbd_strobe;
-    end
-    capture_idx_r     <= ps2_r.capture_idx;
-    capture_out_idx_r <= capture_idx_r;
-  end
-
-  assign o_wbd_wr_valid     = wbd_valid_r;
-  assign o_wbd_wr           = wbd_r;
-  assign o_wb_capture_valid = capture_out_valid_r;
-  assign o_wb_capture_idx   = capture_out_idx_r;
 
   // WRITE DATA BUFFER RELEASE
   always_ff @(posedge i_clk) begin
@@ -870,8 +686,8 @@ module bzm_data
 
   // Error and last flags act through the MSHR file and the tag array.
   logic unused_flags;
-  assign unused_flags = fill_r.error ^ fill_r.last ^ fill_info_r.in_fetch ^ walk_r.last
-                      ^ dhead_r.read_wdb;
+  assign unused_flags = fill_beat.error ^ fill_beat.last ^ fill_info.allocating ^ fill_info.in_fetch
+                      ^ fill_info.superseded ^ walk_r.last ^ dhead_r.read_wdb;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -898,11 +714,6 @@ module bzm_data
   a_dcmd_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dcmd_valid |-> !$isunknown(i_dcmd))
   else $error("bzm_data: unknown data command");
-  a_fill_info :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_take |-> !$isunknown(
-    {i_fill.entry, i_fill.sector, i_fill.last, i_fill_info}
-  ))
-  else $error("bzm_data: fill beat taken without its entry state");
   a_walk_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_take |-> !$isunknown(i_walk))
   else $error("bzm_data: unknown walk op");
@@ -915,14 +726,14 @@ module bzm_data
   else $error("bzm_data: write data buffer slot %0d freed twice", o_wdb_free_idx);
   a_pending_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fill_ahead_r <= pending && walk_ahead_r <= pending)
+    fill_ahead <= pending && walk_ahead_r <= pending)
   else $error("bzm_data: stage order count beyond the queued commands");
   a_rsp_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(d_go && d_stage.rsp && w_go))
   else $error("bzm_data: two responses issued in one cycle");
   a_fb_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (ps2_r.fb_copy & (f_go && !f_array ? SECTORS'(1) << fill_r.sector : '0)) == '0)
+    (ps2_r.fb_copy & (f_go && !f_array ? SECTORS'(1) << fill_beat.sector : '0)) == '0)
   else $error("bzm_data: two writes to one fill buffer port");
   a_wbd_after_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wbd_wr_valid |-> !$isunknown(

@@ -16,6 +16,8 @@ bzm_scope.sv
 bzm_fair.sv
 bzm_data_bank.sv
 bzm_data_rsp.sv
+bzm_data_fill.sv
+bzm_data_out.sv
 bzm_data.sv
 bzm_wb.sv
 bzm_axi.sv
