@@ -151,6 +151,20 @@ Second review
      - The fill buffer has one line per MSHR entry (128 lines), so every R beat
        has a place.
      - ``interleaved_fill_beats``, ``rand_interleave``
+   * - S6
+     - A write-back line with one acknowledged dirty sector is evicted, and
+       its write waits for B. A read of the line parks behind the write, and
+       the B returns SLVERR. The B releases the read, which fetches old memory
+       data with OKAY and leaves the line valid, so later reads hit it without
+       consulting the failed-write table.
+     - high
+     - A read that waits for a write whose B fails, or that reaches issue
+       while its line is in the failed-write table, is answered by the AXI
+       master with error beats instead of an AR. The entry completes as a
+       failed fill: every target gets an error and an allocating entry
+       poisons the sectors it was to fetch.
+     - ``read_waits_on_failed_write``, ``evicted_line_reads_fail``,
+       ``queued_read_after_failed_write``, ``forwarded_read_failed_write``
 
 Protocol model counterexamples
 ------------------------------

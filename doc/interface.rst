@@ -339,6 +339,13 @@ The outcome of every meeting seen at the ports:
   served from the evicted data. A later write to sectors the read does not fetch
   can reach memory before or after the read, and a later write to a sector it
   fetches waits for the read's entry.
+* A read whose downstream read waits for the B of a write to its line, when that
+  B is an error, completes as a failed fill and is never issued downstream. A
+  read that was allocated before the failure and reaches issue while its line is
+  in the failed-write table ends the same way, whatever its order against the
+  write. A read served from the evicted data keeps that data. When the table was
+  full and the line was not entered, a read that reaches issue after the B is
+  issued as usual.
 * A fence and an earlier request of its requester: the fence does not wait for
   reads; the release waits for writes as above.
 
@@ -362,6 +369,11 @@ BRESP error                                ERR_STATUS.WR_ERR, CNT_WR_ERR, the li
                                            failed-write table (or ERR_STATUS.FWT_FULL when the
                                            16-line table is full); a release waiting on the
                                            write is answered with error
+BRESP error with reads waiting on it       each such read entry completes as a failed fill
+                                           without a downstream read: every target gets an
+                                           error response, and an allocating entry poisons
+                                           the sectors it was to fetch; counted as the write
+                                           error only, not in RD_ERR or CNT_RD_ERR
 read miss on a failed-write table line     error response, no downstream read
 =========================================  ====================================================
 

@@ -226,17 +226,52 @@ Data path (bzm_data)
 Write buffer and AXI master (bzm_wb, bzm_axi)
 ---------------------------------------------
 
-* 16 entries, one per AXI write. An eviction holds the victim's dirty sectors,
-  a write its bytes. An entry may send its AW once its data is captured and no
-  older entry of the same line is waiting for its B. AWID is the entry index and
-  AWUSER its scope; the burst runs from its first to its last sector, with
-  strobes only on held bytes.
-* Before an AR is sent, the write buffer is checked for the line: an entry that
-  has not received its B blocks the read, except that when the newest entry of
-  the line is a captured eviction holding every fetched sector, the fill is
-  served from it as ordinary fill beats.
-* ARID is the MSHR entry, one burst in flight per entry. R beats are routed as
-  fill beats with their sector.
-* B ends the entry. A write's B is reported to the fence engine. A BRESP error is
-  counted, sets the error status and enters the line into the failed-write
-  table, which ``o_t2_fwt_hit`` checks for T2 reads.
+The write buffer holds 16 entries, one per AXI write. An eviction holds the
+victim's dirty sectors and a write its bytes, in a 1R1W RAM of 64 sectors with
+their strobes.
+
+Writes:
+
+* An entry may send its AW once its data is captured and no older entry of the
+  same line is waiting for its B. Of those, the oldest goes first. AWID is the
+  entry index and AWUSER its scope. The burst runs from the first to the last
+  held sector, with strobes only on held bytes.
+* The W job is queued when the AW is loaded, because the interconnect may take W
+  beats ahead of their AW. The write buffer's read register is the output stage
+  of W beats and of forwarded beats, which share it.
+* B ends the entry. The entry is freed one cycle later, so a forward that starts
+  in the cycle of the B has pinned it by then. A write's B is reported to the
+  fence engine. A BRESP error is counted, sets the error status and enters the
+  line into the failed-write table, which ``o_t2_fwt_hit`` checks for T2 reads.
+
+Reads:
+
+* A read from the MSHR file is checked against the write buffer for its line
+  alone. It parks in a queue of four when the line has a live entry or an
+  earlier read of the line is parked. The head of the queue is checked again
+  with its fetch sectors: a live entry of the line blocks it, except that when
+  the newest one is a captured eviction holding every fetched sector, the forward
+  engine serves the fill from it as ordinary fill beats. A registered priority
+  bit lets the head go ahead of new reads in the cycle after it was free to go
+  and did not.
+* ARID is the MSHR entry, one burst in flight per entry. R beats pass a
+  two-register skid buffer and are routed to the fill port with their sector.
+  R beats and forwarded beats take turns on the fill port when both wait.
+
+Reads behind a failed write:
+
+* When a write's B is an error, every parked read of its line is marked failed,
+  and so is a read of the line that parks in that cycle. The write is still live
+  in the cycle of its B, so no read of its line can leave for AR before it is
+  marked. A read that reaches the AXI master later and finds its line in the
+  failed-write table (``o_ar_fwt_hit``) parks marked.
+* A marked head goes to the forward engine, which sends one error beat with zero
+  data for each fetched sector and reads and pins nothing in the write buffer.
+  The MSHR file completes the entry as a failed fill: every target gets an error
+  and an allocating entry poisons the fetched sectors, so reads of them get an
+  error until a full-sector write or the eviction of the line. Such a fill is
+  not counted as a read error (``o_fill_failed_write``).
+* A read that the forward engine serves from an eviction keeps its data, even
+  when the eviction's B fails afterwards.
+* When the failed-write table is full, a read allocated before the failure that
+  reaches the AXI master after the B is issued as usual.

@@ -12,6 +12,9 @@ module bzm_axi
   input  logic                          i_ar_block,
   input  logic                          i_ar_fwd,
   input  logic       [        WB_W-1:0] i_ar_fwd_idx,
+  input  logic                          i_ar_fwt_hit,
+  input  logic                          i_wr_fail_valid,
+  input  logic       [      LINE_W-1:0] i_wr_fail_line,
   output logic       [      LINE_W-1:0] o_park_check_line,
   output logic       [     SECTORS-1:0] o_park_check_sectors,
   input  logic                          i_park_block,
@@ -22,6 +25,7 @@ module bzm_axi
   output logic                          o_fill_valid,
   output fill_beat_t                    o_fill,
   input  logic                          i_fill_ready,
+  output logic                          o_fill_failed_write,
   input  logic                          i_aw_req_valid,
   input  logic       [        WB_W-1:0] i_aw_req_idx,
   input  logic       [      LINE_W-1:0] i_aw_line,
@@ -125,6 +129,10 @@ module bzm_axi
   ar_req_t                    park_head_r;
   logic    [PARK_ENTRIES-1:0] park_valid_r;
   logic    [PARK_ENTRIES-1:0] park_valid_nxt;
+  logic    [PARK_ENTRIES-1:0] park_fail_r;
+  logic    [PARK_ENTRIES-1:0] park_fail_nxt;
+  logic                       park_head_fail;
+  logic                       new_fail;
   logic    [      PARK_W-1:0] park_head_idx_r;
   logic    [      PARK_W-1:0] park_tail_r;
   logic    [  PARK_CNT_W-1:0] park_count_r;
@@ -161,6 +169,7 @@ module bzm_axi
   logic    [        WB_W-1:0] fwd_idx_r;
   logic    [     SECTORS-1:0] fwd_left_r;
   logic    [    SECTOR_W-1:0] fwd_sector;
+  logic                       fwd_fail_r;
 
   assign park_any             = park_count_r != '0;
   assign park_room            = 32'(park_count_r) < PARK_ENTRIES;
@@ -181,15 +190,18 @@ module bzm_axi
   end
 
   assign park_same_line = |park_line_hit;
+  assign park_head_fail = park_fail_r[park_head_idx_r];
   assign ar_free = !arvalid_r || i_arready;
   assign fwd_free = !fwd_busy_r;
 
   // A new read on another line goes ahead of the parked head, except in the cycle
   // after the head was free to go and did not, so the head cannot starve. The
   // priority is a register, so o_ar_ready never waits for the check of the head.
-  assign park_ready  = park_any && !i_park_block && !i_park_fwd;
-  assign park_to_fwd = park_any && i_park_fwd && fwd_free;
-  assign new_in_wb   = i_ar_block || i_ar_fwd;
+  // A head whose line had a failed write is answered by the forward engine with
+  // error beats and never reaches AR.
+  assign park_ready  = park_any && !park_head_fail && !i_park_block && !i_park_fwd;
+  assign park_to_fwd = park_any && (park_head_fail || i_park_fwd) && fwd_free;
+  assign new_in_wb   = i_ar_block || i_ar_fwd || i_ar_fwt_hit;
   assign new_to_ar   = i_ar_valid && !park_same_line && !new_in_wb && ar_free && !park_prio_r;
   assign park_to_ar  = park_ready && ar_free && !new_to_ar;
   assign park_pop    = park_to_ar || park_to_fwd;
@@ -209,15 +221,31 @@ module bzm_axi
     end
   end
 
+  // FAILED WRITES
+  // A write whose B fails is still live in its cycle, so every read of its line
+  // is parked behind it by then and is marked here.
+  assign new_fail = i_ar_fwt_hit || (i_wr_fail_valid && i_wr_fail_line == i_ar.line);
+
+  always_comb begin
+    for (int k = 0; k < PARK_ENTRIES; k++) begin
+      park_fail_nxt[k] = park_fail_r[k] || (i_wr_fail_valid && park_q_r[k].line == i_wr_fail_line);
+    end
+    if (park_push) begin
+      park_fail_nxt[park_tail_r] = new_fail;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       park_valid_r    <= '0;
+      park_fail_r     <= '0;
       park_head_idx_r <= '0;
       park_tail_r     <= '0;
       park_count_r    <= '0;
       park_prio_r     <= 1'b0;
     end else begin
       park_valid_r    <= park_valid_nxt;
+      park_fail_r     <= park_fail_nxt;
       park_head_idx_r <= park_head_idx_r + PARK_W'(park_pop);
       park_tail_r     <= park_tail_r + PARK_W'(park_push);
       park_count_r    <= park_count_r + PARK_CNT_W'(park_push) - PARK_CNT_W'(park_pop);
@@ -442,7 +470,7 @@ module bzm_axi
   assign wq_pop      = w_grant && w_sector == wq_head.last;
   assign fwd_sector  = first_sector(fwd_left_r);
 
-  assign o_rd_en     = w_grant || f_grant;
+  assign o_rd_en     = w_grant || (f_grant && !fwd_fail_r);
   assign o_rd_idx    = w_grant ? wq_head.idx : fwd_idx_r;
   assign o_rd_sector = w_grant ? w_sector : fwd_sector;
 
@@ -486,16 +514,19 @@ module bzm_axi
 
   // FORWARD ENGINE
   // The eviction stays pinned in the write buffer until its last beat has left,
-  // because its B may arrive while the beats are still being read.
+  // because its B may arrive while the beats are still being read. Error beats
+  // take the same slots but read nothing and pin nothing.
   assign fwd_start     = park_to_fwd;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fwd_busy_r <= 1'b0;
+      fwd_fail_r <= 1'b0;
       fwd_left_r <= '0;
     end else begin
       if (fwd_start) begin
         fwd_busy_r <= 1'b1;
+        fwd_fail_r <= park_head_fail;
         fwd_left_r <= park_head_r.fetch;
       end else begin
         if (f_accept && f_last_r) begin
@@ -515,7 +546,7 @@ module bzm_axi
     end
   end
 
-  assign o_pin_valid = fwd_busy_r;
+  assign o_pin_valid = fwd_busy_r && !fwd_fail_r;
   assign o_pin_idx   = fwd_idx_r;
 
   // A new read is never forwarded directly, so its entry index goes unused.
@@ -530,6 +561,7 @@ module bzm_axi
   logic       fill_prefer_fwd_r;
   logic       fill_fwd;
   fill_beat_t f_beat;
+  fill_beat_t fail_beat;
 
   assign fill_fwd = fill_hold_r ? fill_hold_fwd_r
                                 : f_beat_r && (!r_main_valid_r || fill_prefer_fwd_r);
@@ -540,8 +572,15 @@ module bzm_axi
   assign f_beat.error = 1'b0;
   assign f_beat.data = i_rd_data;
 
+  assign fail_beat.entry = fwd_entry_r;
+  assign fail_beat.sector = f_sector_r;
+  assign fail_beat.last = f_last_r;
+  assign fail_beat.error = 1'b1;
+  assign fail_beat.data = '0;
+
   assign o_fill_valid = r_main_valid_r || f_beat_r;
-  assign o_fill = fill_fwd ? f_beat : r_main_r;
+  assign o_fill = !fill_fwd ? r_main_r : fwd_fail_r ? fail_beat : f_beat;
+  assign o_fill_failed_write = fill_fwd && fwd_fail_r;
   assign f_accept = fill_fwd && i_fill_ready;
   assign r_pop = !fill_fwd && r_main_valid_r && i_fill_ready;
 

@@ -213,6 +213,10 @@ module bzm_top
   logic [WB_W-1:0]         park_fwd_idx;
   logic                    wb_pin_valid;
   logic [WB_W-1:0]         wb_pin_idx;
+  logic                    ar_fwt_hit;
+  logic                    wr_fail_valid;
+  logic [LINE_W-1:0]       wr_fail_line;
+  logic                    fill_failed_write;
   logic                    wr_done_b_valid;
   write_done_t             wr_done_b;
 
@@ -473,6 +477,7 @@ module bzm_top
     .o_ar_block         (ar_block),
     .o_ar_fwd           (ar_fwd),
     .o_ar_fwd_idx       (ar_fwd_idx),
+    .o_ar_fwt_hit       (ar_fwt_hit),
     .i_park_line        (park_check_line),
     .i_park_sectors     (park_check_sectors),
     .o_park_block       (park_block),
@@ -482,6 +487,8 @@ module bzm_top
     .i_pin_idx          (wb_pin_idx),
     .o_wr_done_valid    (wr_done_b_valid),
     .o_wr_done          (wr_done_b),
+    .o_wr_fail_valid    (wr_fail_valid),
+    .o_wr_fail_line     (wr_fail_line),
     .o_evt_wr_error     (evt_wr_error),
     .o_evt_fwt_full     (evt_fwt_full),
     .o_fwt_count        (fwt_count)
@@ -498,6 +505,9 @@ module bzm_top
     .i_ar_block       (ar_block),
     .i_ar_fwd         (ar_fwd),
     .i_ar_fwd_idx     (ar_fwd_idx),
+    .i_ar_fwt_hit     (ar_fwt_hit),
+    .i_wr_fail_valid  (wr_fail_valid),
+    .i_wr_fail_line   (wr_fail_line),
     .o_park_check_line(park_check_line),
     .o_park_check_sectors(park_check_sectors),
     .i_park_block     (park_block),
@@ -508,6 +518,7 @@ module bzm_top
     .o_fill_valid     (fill_valid),
     .o_fill           (fill),
     .i_fill_ready     (fill_ready),
+    .o_fill_failed_write(fill_failed_write),
     .i_aw_req_valid   (aw_req_valid),
     .i_aw_req_idx     (aw_req_idx),
     .i_aw_line        (wb_line),
@@ -571,7 +582,8 @@ module bzm_top
     events.acq_waiting = evt_acq_waiting;
     events.rd_beat     = evt_rd_beat;
     events.wr_beat     = evt_wr_beat;
-    events.rd_error    = fill_done_valid && fill_done.error;
+    // A fill failed by a write is counted once, as that write's error.
+    events.rd_error    = fill_done_valid && fill_done.error && !fill_failed_write;
     events.wr_error    = evt_wr_error;
     events.poison_drop = evt_poison_drop;
     events.fwt_full    = evt_fwt_full;

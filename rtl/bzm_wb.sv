@@ -35,6 +35,7 @@ module bzm_wb
   output logic                              o_ar_block,
   output logic                              o_ar_fwd,
   output logic           [        WB_W-1:0] o_ar_fwd_idx,
+  output logic                              o_ar_fwt_hit,
   input  logic           [      LINE_W-1:0] i_park_line,
   input  logic           [     SECTORS-1:0] i_park_sectors,
   output logic                              o_park_block,
@@ -44,6 +45,8 @@ module bzm_wb
   input  logic           [        WB_W-1:0] i_pin_idx,
   output logic                              o_wr_done_valid,
   output write_done_t                       o_wr_done,
+  output logic                              o_wr_fail_valid,
+  output logic           [      LINE_W-1:0] o_wr_fail_line,
   output logic                              o_evt_wr_error,
   output logic                              o_evt_fwt_full,
   output logic           [   FWT_CNT_W-1:0] o_fwt_count
@@ -322,6 +325,7 @@ module bzm_wb
   logic                   fwt_failed;
   logic                   fwt_insert;
   logic                   fwt_lookup_hit;
+  logic                   fwt_ar_hit;
   logic                   fwt_hit_r;
 
   assign fwt_kept   = i_fwt_clear ? '0 : fwt_valid_r;
@@ -331,6 +335,7 @@ module bzm_wb
   always_comb begin
     fwt_present    = 1'b0;
     fwt_lookup_hit = 1'b0;
+    fwt_ar_hit     = 1'b0;
     fwt_slot       = '0;
     for (int k = 0; k < FWT_ENTRIES; k++) begin
       if (fwt_kept[k] && fwt_line_r[k] == b_line) begin
@@ -338,6 +343,9 @@ module bzm_wb
       end
       if (fwt_kept[k] && fwt_line_r[k] == i_lookup.line) begin
         fwt_lookup_hit = 1'b1;
+      end
+      if (fwt_kept[k] && fwt_line_r[k] == i_ar_line) begin
+        fwt_ar_hit = 1'b1;
       end
     end
     for (int k = FWT_ENTRIES - 1; k >= 0; k--) begin
@@ -377,6 +385,12 @@ module bzm_wb
   logic unused_lookup;
   assign unused_lookup = ^{i_lookup.scope, i_lookup.sectors, i_lookup.group, i_lookup.is_write,
                            i_lookup.is_read, i_lookup.is_release, i_lookup.id};
+
+  // Reads allocated before the line entered the table are answered with error
+  // when they reach issue, and the reads already parked are told of the failure.
+  assign o_ar_fwt_hit = fwt_ar_hit;
+  assign o_wr_fail_valid = fwt_failed;
+  assign o_wr_fail_line = b_line;
 
   assign o_t2_fwt_hit = fwt_hit_r;
   assign o_fwt_count = FWT_CNT_W'($countones(fwt_valid_r));
