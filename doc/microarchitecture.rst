@@ -236,6 +236,13 @@ Writes:
   same line is waiting for its B. Of those, the oldest goes first. AWID is the
   entry index and AWUSER its scope. The burst runs from the first to the last
   held sector, with strobes only on held bytes.
+* Two matrices keep the order: ``older_r`` holds, for each entry, the entries
+  allocated before it, and ``ahead_r`` those of them on the same line. The
+  allocation comes from T2 late in the cycle, so it never enters the matrices.
+  The rows of free entries are rewritten in every cycle with the valid entries,
+  and the same-line row of a new entry is formed from registers in the cycle
+  after its allocation (``fresh_r``), with that cycle's readers taking the formed
+  row directly. Columns of free entries are cleared.
 * The W job is queued when the AW is loaded, because the interconnect may take W
   beats ahead of their AW. The write buffer's read register is the output stage
   of W beats and of forwarded beats, which share it.

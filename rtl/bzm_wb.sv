@@ -71,6 +71,8 @@ module bzm_wb
   logic [WB_ENTRIES-1:0] older_nxt[WB_ENTRIES];
   logic [WB_ENTRIES-1:0] ahead_r[WB_ENTRIES];  // [i][j]: j is an older entry of the same line
   logic [WB_ENTRIES-1:0] ahead_nxt[WB_ENTRIES];
+  logic [WB_ENTRIES-1:0] ahead_now[WB_ENTRIES];  // ahead_r with the row of the newest entry
+  logic [WB_ENTRIES-1:0] fresh_r;  // allocated in the previous cycle
   logic [WB_ENTRIES-1:0] evict_r;
   colour_t colour_r[WB_ENTRIES];
   logic [LINE_W-1:0] line_r[WB_ENTRIES];
@@ -79,7 +81,8 @@ module bzm_wb
   logic [SECTORS-1:0] sectors_r[WB_ENTRIES];
 
   logic [WB_ENTRIES-1:0] live;  // allocated and still waiting for its B
-  logic [WB_ENTRIES-1:0] alloc_line_hit;
+  logic [LINE_W-1:0] fresh_line;
+  logic [WB_ENTRIES-1:0] fresh_line_hit;
   logic [WB_ENTRIES-1:0] freeing;
   logic [WB_W-1:0] alloc_idx;
 
@@ -101,8 +104,27 @@ module bzm_wb
   // the cycle of the B has pinned it by then.
   always_comb begin
     for (int j = 0; j < WB_ENTRIES; j++) begin
-      alloc_line_hit[j] = live[j] && line_r[j] == i_alloc.line;
       freeing[j] = valid_r[j] && b_done_r[j] && !(i_pin_valid && i_pin_idx == WB_W'(j));
+    end
+  end
+
+  // AGE ORDER
+  // The allocation comes late from T2, so it is kept out of the order matrices.
+  // Free rows take the valid entries in every cycle, and a new entry's same-line
+  // row is formed from registers in the cycle after its allocation, when every
+  // live entry but itself is older. Columns of free entries are cleared.
+  always_comb begin
+    fresh_line = '0;
+    for (int i = 0; i < WB_ENTRIES; i++) begin
+      fresh_line = fresh_line | (fresh_r[i] ? line_r[i] : '0);
+    end
+    for (int j = 0; j < WB_ENTRIES; j++) begin
+      fresh_line_hit[j] = live[j] && !fresh_r[j] && line_r[j] == fresh_line;
+    end
+    for (int i = 0; i < WB_ENTRIES; i++) begin
+      ahead_now[i] = fresh_r[i] ? fresh_line_hit : ahead_r[i];
+      ahead_nxt[i] = ahead_now[i] & valid_r;
+      older_nxt[i] = valid_r[i] ? older_r[i] & valid_r : valid_r;
     end
   end
 
@@ -112,8 +134,6 @@ module bzm_wb
     captured_nxt = captured_r;
     aw_sent_nxt  = aw_sent_r;
     b_done_nxt   = b_done_r;
-    older_nxt    = older_r;
-    ahead_nxt    = ahead_r;
 
     if (i_capture_valid) begin
       captured_nxt[i_capture_idx] = 1'b1;
@@ -132,12 +152,6 @@ module bzm_wb
       captured_nxt[alloc_idx] = 1'b0;
       aw_sent_nxt[alloc_idx]  = 1'b0;
       b_done_nxt[alloc_idx]   = 1'b0;
-      for (int i = 0; i < WB_ENTRIES; i++) begin
-        older_nxt[i][alloc_idx] = 1'b0;
-        ahead_nxt[i][alloc_idx] = 1'b0;
-      end
-      older_nxt[alloc_idx] = valid_r;
-      ahead_nxt[alloc_idx] = alloc_line_hit;
     end
   end
 
@@ -147,6 +161,7 @@ module bzm_wb
       captured_r <= '0;
       aw_sent_r  <= '0;
       b_done_r   <= '0;
+      fresh_r    <= '0;
       for (int i = 0; i < WB_ENTRIES; i++) begin
         older_r[i] <= '0;
         ahead_r[i] <= '0;
@@ -156,6 +171,7 @@ module bzm_wb
       captured_r <= captured_nxt;
       aw_sent_r  <= aw_sent_nxt;
       b_done_r   <= b_done_nxt;
+      fresh_r    <= i_alloc_valid ? WB_ENTRIES'(1) << alloc_idx : '0;
       older_r    <= older_nxt;
       ahead_r    <= ahead_nxt;
     end
@@ -180,7 +196,7 @@ module bzm_wb
 
   always_comb begin
     for (int i = 0; i < WB_ENTRIES; i++) begin
-      aw_ready[i] = live[i] && captured_r[i] && !aw_sent_r[i] && !(|(ahead_r[i] & live));
+      aw_ready[i] = live[i] && captured_r[i] && !aw_sent_r[i] && !(|(ahead_now[i] & live));
     end
     for (int i = 0; i < WB_ENTRIES; i++) begin
       aw_pick[i] = aw_ready[i] && !(|(aw_ready & older_r[i]));
@@ -234,7 +250,7 @@ module bzm_wb
   always_comb begin
     for (int j = 0; j < WB_ENTRIES; j++) begin
       for (int i = 0; i < WB_ENTRIES; i++) begin
-        younger[j][i] = ahead_r[i][j];
+        younger[j][i] = ahead_now[i][j];
       end
     end
   end
