@@ -228,7 +228,10 @@ Write buffer and AXI master (bzm_wb, bzm_axi)
 
 The write buffer holds 16 entries, one per AXI write. An eviction holds the
 victim's dirty sectors and a write its bytes, in a 1R1W RAM of 64 sectors with
-their strobes.
+their strobes. The AXI master is built from three modules: ``bzm_axi_read``
+parks and issues reads and takes R beats, ``bzm_axi_write`` issues AW and takes
+B, and ``bzm_axi`` owns the write buffer's read port, the forward engine and the
+fill port.
 
 Writes:
 

@@ -20,5 +20,7 @@ bzm_data_fill.sv
 bzm_data_out.sv
 bzm_data.sv
 bzm_wb.sv
+bzm_axi_read.sv
+bzm_axi_write.sv
 bzm_axi.sv
 bzm_top.sv
