@@ -244,8 +244,8 @@ Writes:
   allocation comes from T2 late in the cycle, so it never enters the matrices.
   The rows of free entries are rewritten in every cycle with the valid entries,
   and the same-line row of a new entry is formed from registers in the cycle
-  after its allocation (``fresh_r``), with that cycle's readers taking the formed
-  row directly. Columns of free entries are cleared.
+  after its allocation (``fresh_r``). In that cycle the new entry sends no AW and
+  no read of its line is forwarded. Columns of free entries are cleared.
 * The W job is queued when the AW is loaded, because the interconnect may take W
   beats ahead of their AW. The write buffer's read register is the output stage
   of W beats and of forwarded beats, which share it.

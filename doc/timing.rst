@@ -22,16 +22,24 @@ bzm_mshr   +30.5        0                  CAM result for T2
 bzm_scope  -188.7       192                per-requester write counters
 bzm_fair   +225.2       0                  named wake flags
 bzm_data   +239.0       0                  fill stage
-bzm_wb     -85.5        45                 age order matrix
-bzm_axi    +153.2       0                  AR length
+bzm_wb     +191.2       0                  write buffer read register
+bzm_axi    +103.6       0                  AR length
 bzm_csr    +385.0       0                  allocation counters
 ports      +50.5        0                  ``o_req_ready``
 =========  ===========  =================  ==================================
 
-The ``bzm_mshr`` and ``bzm_axi`` rows come from a later ``make synth``, after the
-changes to both units described below. The write counters of the fence engine now
-hold four colours per requester and are reached from ``i_req_id`` through the
-colour select, which is the worst path.
+The ``bzm_mshr`` row comes from a later ``make synth``, after the changes to that
+unit described below, and the ``bzm_wb`` and ``bzm_axi`` rows from a later one
+still, after the write buffer's order matrices were taken off the allocation path
+and ``bzm_axi`` was split into its read and write sides. The write counters of the
+fence engine now hold four colours per requester and are reached from
+``i_req_id`` through the colour select, which is the worst path.
+
+The figures of one unit move between runs even when its RTL does not. Two runs of
+``make synth`` whose RTL differed only in ``bzm_wb`` gave ``bzm_scope`` -261.5 and
+-53.1 ps, ``bzm_mshr`` -87.0 and +3.2 ps and ``bzm_req`` -81.3 and -115.2 ps. A
+unit's own change is therefore judged by the paths into it, and a slack within
+about 200 ps of zero is not settled by one run.
 The sections below record the first run and the fixes made since.
 
 Running it
@@ -196,9 +204,9 @@ The five worst paths are:
 Failing paths and fixes
 -----------------------
 
-The 6,064 failing endpoints come from the five structures below. None of them can be
-fixed by constraints. The first two change only one unit. The
-others change the T2 step of the microarchitecture notes (section "Pipeline timing")
+The 6,064 failing endpoints come from the five structures below, of which the T2
+decision takes two rows. None of them can be fixed by constraints. The first two
+change only one unit. The others change the T2 step of the microarchitecture notes (section "Pipeline timing")
 and go through design review like the plan.
 
 .. list-table::
@@ -250,6 +258,24 @@ and go through design review like the plan.
        allocation fields in every cycle, and a merge is written into its entry and
        the target table one cycle later, with the readers of those fields forwarded.
        Worst slack +30.5 ps by ``make synth``.
+   * - T2 decision, continued: ``bzm_wb`` AGE ORDER, ``ahead_r`` and ``older_r``
+     - -76.5
+     - 38
+     - Done. The figures are from ``make synth`` on the RTL before the change (an
+       earlier run gave -85.5 ps at 45 endpoints). The path ran from the T2 decision
+       through the write buffer allocation (``i_alloc_valid``, and the victim line into
+       the same-line compare) into the rows and columns of both matrices. The rows of
+       free entries now take the valid entries in every cycle, a new entry's same-line
+       row is formed from registers in the cycle after its allocation, and the columns
+       of free entries are cleared, so the matrices load from registers alone. The first
+       attempt let the readers of that cycle use the formed row, which put its line
+       compare on the AW path (-212.0 ps into ``u_axi.u_write.awlen_r``). The second
+       holds back the new entry's AW and any forward from its line for that cycle
+       instead. Worst slack of ``bzm_wb`` +191.2 ps by ``make synth``, from ``i_rst_n``
+       through the fill port handshake and the write buffer read port into
+       ``rd_held_r``. ``bzm_axi`` is at +103.6 ps, from the T2 decision through the
+       fetch sectors a merge adds into ``arlen_r``. Use case 1 stays at 0.9496
+       (``make uc1``) and use case 5 at 0.9812 (``make uc5``).
    * - Read issue: ``bzm_mshr`` read-issue queue head through the line check of
        ``bzm_wb`` into the park queue and AR registers of ``bzm_axi``
        (``park_count_r``, ``park_q_r``, ``araddr_r``, ``arid_r``), and back into the

@@ -71,7 +71,6 @@ module bzm_wb
   logic [WB_ENTRIES-1:0] older_nxt[WB_ENTRIES];
   logic [WB_ENTRIES-1:0] ahead_r[WB_ENTRIES];  // [i][j]: j is an older entry of the same line
   logic [WB_ENTRIES-1:0] ahead_nxt[WB_ENTRIES];
-  logic [WB_ENTRIES-1:0] ahead_now[WB_ENTRIES];  // ahead_r with the row of the newest entry
   logic [WB_ENTRIES-1:0] fresh_r;  // allocated in the previous cycle
   logic [WB_ENTRIES-1:0] evict_r;
   colour_t colour_r[WB_ENTRIES];
@@ -112,7 +111,9 @@ module bzm_wb
   // The allocation comes late from T2, so it is kept out of the order matrices.
   // Free rows take the valid entries in every cycle, and a new entry's same-line
   // row is formed from registers in the cycle after its allocation, when every
-  // live entry but itself is older. Columns of free entries are cleared.
+  // live entry but itself is older. Columns of free entries are cleared. Until
+  // the row is in place the entry sends no AW and no read of its line is
+  // forwarded, which keeps the formed row off those paths.
   always_comb begin
     fresh_line = '0;
     for (int i = 0; i < WB_ENTRIES; i++) begin
@@ -122,8 +123,7 @@ module bzm_wb
       fresh_line_hit[j] = live[j] && !fresh_r[j] && line_r[j] == fresh_line;
     end
     for (int i = 0; i < WB_ENTRIES; i++) begin
-      ahead_now[i] = fresh_r[i] ? fresh_line_hit : ahead_r[i];
-      ahead_nxt[i] = ahead_now[i] & valid_r;
+      ahead_nxt[i] = (fresh_r[i] ? fresh_line_hit : ahead_r[i]) & valid_r;
       older_nxt[i] = valid_r[i] ? older_r[i] & valid_r : valid_r;
     end
   end
@@ -196,7 +196,8 @@ module bzm_wb
 
   always_comb begin
     for (int i = 0; i < WB_ENTRIES; i++) begin
-      aw_ready[i] = live[i] && captured_r[i] && !aw_sent_r[i] && !(|(ahead_now[i] & live));
+      aw_ready[i] = live[i] && captured_r[i] && !aw_sent_r[i] && !fresh_r[i]
+                    && !(|(ahead_r[i] & live));
     end
     for (int i = 0; i < WB_ENTRIES; i++) begin
       aw_pick[i] = aw_ready[i] && !(|(aw_ready & older_r[i]));
@@ -237,6 +238,7 @@ module bzm_wb
   logic [SECTORS-1:0] check_sectors[CHECKS];
   logic [WB_ENTRIES-1:0] check_hit[CHECKS];
   logic [WB_ENTRIES-1:0] check_fwd[CHECKS];
+  logic [CHECKS-1:0] check_fresh;
   logic [WB_ENTRIES-1:0] younger[WB_ENTRIES];  // [j][i]: i is a younger entry of the same line
   logic [CHECKS-1:0] check_block;
   logic [CHECKS-1:0] check_forward;
@@ -250,7 +252,7 @@ module bzm_wb
   always_comb begin
     for (int j = 0; j < WB_ENTRIES; j++) begin
       for (int i = 0; i < WB_ENTRIES; i++) begin
-        younger[j][i] = ahead_now[i][j];
+        younger[j][i] = ahead_r[i][j];
       end
     end
   end
@@ -263,9 +265,11 @@ module bzm_wb
       for (int j = 0; j < WB_ENTRIES; j++) begin
         check_hit[p][j] = live[j] && line_r[j] == check_line[p];
       end
+      check_fresh[p] = |(check_hit[p] & fresh_r);
       for (int j = 0; j < WB_ENTRIES; j++) begin
         check_fwd[p][j] = check_hit[p][j] && !(|(check_hit[p] & younger[j])) && evict_r[j]
-                          && captured_r[j] && (check_sectors[p] & ~sectors_r[j]) == '0;
+                          && captured_r[j] && (check_sectors[p] & ~sectors_r[j]) == '0
+                          && !check_fresh[p];
         if (check_fwd[p][j]) begin
           check_fwd_idx[p] = WB_W'(j);
         end
