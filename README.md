@@ -96,7 +96,7 @@ protocol models), `doc/` (specification and notes), `syn/` (constraints),
 | The fairness credits are not built | use case 4 meets 10% on the regression seed only (11% to 14% on others) |
 | A region that leaves write-back keeps its dirty sectors | a device read after a device acquire can return a dirty sector over a remote write, and its eviction overwrites that write (test `wb_to_wt_remote_write`, known failure) |
 | Test `read_after_write_in_flight` disagrees with the specification | it orders a queued AR behind a later write to other sectors of the line, which the specification leaves free; the test is to follow the specification |
-| Timing at 2.5 ns is not met | `make synth` leaves negative slack in the fence engine (-188.7 ps), the write buffer (-85.5 ps) and the MSHR file (-14.7 ps), see `doc/timing.rst` |
+| Timing at 2.5 ns is not met | `make synth` leaves negative slack in the fence engine (-188.7 ps) and the MSHR file (-14.7 ps), see `doc/timing.rst` |
 | Six mutants survive | in the tag pipeline, AXI master and data path, so those units' mutant shares are not in CI yet |
 | Formal proofs are not written | the ordering and free-list properties are checked only in simulation |
 | Tag writes of T2 and a fill to one way slice in different sets | T2 pauses one cycle instead of queueing and forwarding the later write |
