@@ -35,11 +35,13 @@ and ``bzm_axi`` was split into its read and write sides. The write counters of t
 fence engine now hold four colours per requester and are reached from
 ``i_req_id`` through the colour select, which is the worst path.
 
-The figures of one unit move between runs even when its RTL does not. Two runs of
-``make synth`` whose RTL differed only in ``bzm_wb`` gave ``bzm_scope`` -261.5 and
--53.1 ps, ``bzm_mshr`` -87.0 and +3.2 ps and ``bzm_req`` -81.3 and -115.2 ps. A
-unit's own change is therefore judged by the paths into it, and a slack within
-about 200 ps of zero is not settled by one run.
+The figures of one unit move when only another unit changes, because the netlist
+is flat and optimized whole. Two runs of ``make synth`` whose RTL differed only in
+``bzm_wb`` gave ``bzm_scope`` -261.5 and -53.1 ps, ``bzm_mshr`` -87.0 and +3.2 ps
+and ``bzm_req`` -81.3 and -115.2 ps. A unit's own change is therefore judged by
+the paths into it, and a slack within about 200 ps of zero is not settled by one
+run.
+
 The sections below record the first run and the fixes made since.
 
 Running it
