@@ -90,6 +90,7 @@ void Harness::tick() {
   context_->timeInc(1);
   ++cycle;
   drive();
+  if (tick_hook && !in_reset_) tick_hook(cycle - 1);
 
   if (!in_reset_) {
     bool busy = req_valid_ || model.pending_count() > 0;
@@ -131,6 +132,7 @@ void Harness::observe() {
               current_.op, current_.scope, (unsigned long long)current_.addr,
               (unsigned long long)current_.mask);
     model.on_accept(current_, cycle);
+    if (accept_hook) accept_hook(current_, cycle);
     answers.erase(key(current_.id, current_.tag));
     accept_cycle[key(current_.id, current_.tag)] = cycle;
     ++accepted;
@@ -170,6 +172,7 @@ void Harness::observe() {
       if (rsp.op == kRspAcquireAck) acquire_open_[rsp.id] = false;
       answers[key(rsp.id, rsp.tag)] = rsp;
       answer_cycle[key(rsp.id, rsp.tag)] = cycle;
+      if (response_hook) response_hook(rsp, cycle);
     }
   }
 

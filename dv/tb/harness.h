@@ -77,6 +77,11 @@ class Harness {
   std::map<int, uint64_t> answer_cycle;
   static int key(int id, int tag) { return (id << 8) | tag; }
 
+  // test hooks, called with the cycle of the event
+  std::function<void(const Request&, uint64_t)> accept_hook;
+  std::function<void(const Response&, uint64_t)> response_hook;
+  std::function<void(uint64_t)> tick_hook;  // after every edge, with the cycle just ended
+
  private:
   void observe();
   void drive();

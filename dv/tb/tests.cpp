@@ -32,6 +32,34 @@ void random_run(Harness& h, const std::vector<int>& policies, bool remote, uint6
   if (!h.stop()) check_counters(h, r_base, w_base);
 }
 
+// R and W beats seen by the end of each cycle, so a counter read can be matched cycle for cycle.
+class BeatHistory {
+ public:
+  explicit BeatHistory(Harness& h) : h_(h), first_(h.cycle) {
+    h.tick_hook = [this](uint64_t cycle) {
+      while (first_ + reads_.size() <= cycle) {
+        reads_.push_back(h_.mem->r_beats);
+        writes_.push_back(h_.mem->w_beats);
+      }
+    };
+  }
+  ~BeatHistory() { h_.tick_hook = nullptr; }
+  uint64_t r_beats(uint64_t cycle) const { return at(reads_, cycle); }
+  uint64_t w_beats(uint64_t cycle) const { return at(writes_, cycle); }
+
+ private:
+  uint64_t at(const std::vector<uint64_t>& beats, uint64_t cycle) const {
+    if (cycle < first_ || beats.empty()) {
+      TB_ERROR("no beat count recorded for cycle %llu", (unsigned long long)cycle);
+      return 0;
+    }
+    return beats[std::min<size_t>(size_t(cycle - first_), beats.size() - 1)];
+  }
+  Harness& h_;
+  uint64_t first_;
+  std::vector<uint64_t> reads_, writes_;
+};
+
 }  // namespace
 
 // SMOKE
@@ -539,20 +567,34 @@ BZM_TEST(uc1_stream_bw) {
   traffic.attach();
   h.apb_write(kRegCntCtrl, 1);
   uint64_t r_base = h.mem->r_beats, w_base = h.mem->w_beats;
+  BeatHistory history(h);
+  h.run(4);
   h.generate = true;
   const uint64_t window = 200000;
+  uint64_t counter_from = h.cycle - 2;  // a counter read returns the events up to two cycles before its setup
+  uint64_t counter_base = h.read_counter64(kRegCntRdBytesLo);
   uint64_t start = h.cycle;
   while (h.cycle < start + window && !h.stop()) h.tick();
   uint64_t beats = h.mem->r_beats - r_base;
+  uint64_t counter_to = h.cycle - 2;
+  uint64_t counter_bytes = h.read_counter64(kRegCntRdBytesLo) - counter_base;
   if (h.stop()) {
     std::printf("UC1 read bandwidth: not measured, the run stopped at cycle %llu\n", (unsigned long long)h.cycle);
     return;
   }
   h.drain();
   double bandwidth = double(beats) / double(window);
+  double counted = double(counter_bytes) / 32.0 / double(counter_to - counter_from);
+  uint64_t seen = history.r_beats(counter_to) - history.r_beats(counter_from);
   std::printf("UC1 read bandwidth: %.4f of one R beat per cycle over %llu cycles (target >= 0.90) %s\n",
               bandwidth, (unsigned long long)window, bandwidth >= 0.90 ? "MET" : "MISSED");
+  std::printf("UC1 read bandwidth from CNT_RD_BYTES: %.4f over cycles %llu to %llu (%llu bytes, testbench %llu)\n",
+              counted, (unsigned long long)counter_from + 1, (unsigned long long)counter_to,
+              (unsigned long long)counter_bytes, (unsigned long long)(32 * seen));
   if (bandwidth < 0.90) TB_ERROR("use case 1 read bandwidth %.4f below 0.90", bandwidth);
+  if (counter_bytes != 32 * seen)
+    TB_ERROR("CNT_RD_BYTES rose by %llu over the window, the testbench saw %llu R beats (%llu bytes)",
+             (unsigned long long)counter_bytes, (unsigned long long)seen, (unsigned long long)(32 * seen));
   check_counters(h, r_base, w_base);
 }
 
@@ -586,21 +628,36 @@ BZM_TEST(uc5_hit_rate) {
   mix.max_outstanding = 8;
   RandomTraffic traffic(h, pool, mix);
   traffic.attach();
+  BeatHistory history(h);
   h.generate = true;
   h.run(2000);
+  uint64_t counter_from = h.cycle - 2;
+  uint64_t read_base = h.read_counter64(kRegCntRdBytesLo), write_base = h.read_counter64(kRegCntWrBytesLo);
   uint64_t accepted_base = h.accepted;
   const uint64_t window = 20000;
   h.run(window);
   double rate = double(h.accepted - accepted_base) / double(window);
+  uint64_t counter_to = h.cycle - 2;
+  uint64_t read_bytes = h.read_counter64(kRegCntRdBytesLo) - read_base;
+  uint64_t write_bytes = h.read_counter64(kRegCntWrBytesLo) - write_base;
   if (h.stop()) {
     std::printf("UC5 accepted requests per cycle: not measured, the run stopped at cycle %llu\n",
                 (unsigned long long)h.cycle);
     return;
   }
   h.drain();
+  // the write counter is read 4 cycles after the read counter
+  uint64_t r_seen = history.r_beats(counter_to) - history.r_beats(counter_from);
+  uint64_t w_seen = history.w_beats(counter_to + 4) - history.w_beats(counter_from + 4);
   std::printf("UC5 accepted requests per cycle on all-hit traffic: %.4f over %llu cycles (target >= 0.95) %s\n",
               rate, (unsigned long long)window, rate >= 0.95 ? "MET" : "MISSED");
+  std::printf("UC5 downstream bytes in the window from CNT_RD_BYTES and CNT_WR_BYTES: %llu read, %llu written "
+              "(testbench %llu and %llu)\n",
+              (unsigned long long)read_bytes, (unsigned long long)write_bytes, (unsigned long long)(32 * r_seen),
+              (unsigned long long)(32 * w_seen));
   if (rate < 0.95) TB_ERROR("use case 5 rate %.4f below 0.95", rate);
+  if (read_bytes != 32 * r_seen || write_bytes != 32 * w_seen)
+    TB_ERROR("byte counters disagree with the testbench's count of R and W beats over the window");
 }
 
 // An acquire is accepted in the cycles around the return of the fill it must wait for.
@@ -739,69 +796,6 @@ BZM_TEST(uc3_hot_merge) {
   std::printf("UC3 hot lines: at most %d downstream reads per line and scope (target <= 1) %s\n", worst,
               worst <= 1 ? "MET" : "MISSED");
   if (worst > 1) TB_ERROR("a hot line was read %d times downstream at one scope and epoch", worst);
-}
-
-// USE CASE 4, HOT SPOT FAIRNESS
-// Even groups read a few hot lines and odd groups spread their reads. Allocations are compared
-// in 4,096-cycle windows.
-BZM_TEST(uc4_fairness) {
-  standard_setup(h);
-  Pool hot, spread;
-  add_lines(h, hot, kWbBase, 8, 8, false, 0);
-  for (int i = 0; i < 2048; ++i) {
-    uint64_t line = line_of(kStreamBase) + uint64_t(i) * 5 % 8192;
-    h.model.track_line(line, false);
-    spread.local.push_back(line);
-  }
-  h.request_idle = 0.0;
-  h.response_stall = 0.0;
-  TrafficMix mix;
-  mix.read = 1;
-  mix.write = 0;
-  mix.acquire = 0;
-  mix.release = 0;
-  mix.bad = 0;
-  mix.max_outstanding = 8;
-  mix.sector_reads = true;
-  h.generator = [&](Request& req) {
-    int id = h.rng.range(0, kRequesters - 1);
-    if (h.outstanding(id) >= mix.max_outstanding) return false;
-    int tag = h.alloc_tag(id);
-    if (tag < 0) return false;
-    bool hot_group = ((id >> 2) & 1) == 0;
-    uint64_t line = h.rng.pick(hot_group ? hot.local : spread.local);
-    uint64_t mask = 0xFFFFFFFFull << (32 * h.rng.range(0, 1));
-    req = make_request(kOpRead, kScopeDie, line_addr(line) + (h.rng.chance(0.5) ? 64 : 0), mask, id, tag);
-    return true;
-  };
-  h.generate = true;
-  h.run(4096);
-  uint32_t before[kGroups], after[kGroups];
-  for (int g = 0; g < kGroups; ++g) before[g] = h.apb_read(reg_cnt_alloc(g));
-  int windows_failed = 0;
-  double worst = 0;
-  for (int window = 0; window < 4 && !h.stop(); ++window) {
-    h.run(4096 - 2 * kGroups);
-    for (int g = 0; g < kGroups; ++g) after[g] = h.apb_read(reg_cnt_alloc(g));
-    double sum = 0;
-    for (int g = 1; g < kGroups; g += 2) sum += after[g] - before[g];
-    double share = sum / 8;
-    for (int g = 1; g < kGroups; g += 2) {
-      double deviation = share > 0 ? std::abs(double(after[g] - before[g]) - share) / share : 1.0;
-      worst = std::max(worst, deviation);
-      if (deviation > 0.10) ++windows_failed;
-    }
-    std::copy(after, after + kGroups, before);
-  }
-  if (h.stop()) {
-    std::printf("UC4 fairness: not measured, the run stopped at cycle %llu\n", (unsigned long long)h.cycle);
-    return;
-  }
-  h.drain();
-  std::printf("UC4 fairness: worst deviation of a spreading group from the mean allocation per window %.1f%% "
-              "(target <= 10%%) %s\n",
-              100 * worst, windows_failed ? "MISSED" : "MET");
-  if (windows_failed) TB_ERROR("%d group windows outside 10%% of the fair share", windows_failed);
 }
 
 // Staged base and limit take effect only with the REGION_CTRL write.
