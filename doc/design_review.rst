@@ -71,7 +71,7 @@ First review
      - high
      - Poison per sector; unpoisoned dirty sectors are written back; a
        full-sector write clears poison.
-     - ``err_poison_drop``, ``err_fill_slverr16``
+     - ``poison_dirty_sectors``, ``err_poison_drop``, ``err_fill_slverr16``
    * - 7
      - A region goes from write-back to uncached under traffic; an uncached
        read spans a dirty and a clean sector and the fill buffer has no data
@@ -86,7 +86,8 @@ First review
      - medium
      - A 16-line failed-write table; a read that misses on a listed line gets
        an error until software clears the table.
-     - ``err_bresp``, ``err_fwt_full``
+     - ``err_bresp``, ``err_fwt_full`` (write-through and uncached),
+       ``err_bresp_eviction`` (eviction)
    * - 9
      - A device acquire with only die fills pending is delayed past 8 cycles by
        a held miss, busy fence slots or replays entering S0 first.
@@ -141,8 +142,8 @@ Second review
      - Drain requests that captured the old policy, write back and clean the
        region's dirty sectors, and report the change complete after the last
        B. Not built yet (known issue).
-     - ``wb_to_wt_remote_write`` (known failure); protocol model
-       counterexample M6
+     - ``wb_to_wt_remote_write``, ``uc6_wb_exit_remote`` (known failures);
+       protocol model counterexample M6
    * - S3
      - With 16 fill buffer slots, slots held by bursts whose first beats have
        arrived block a beat of another burst, and with legal read interleaving

@@ -21,6 +21,75 @@ a request in the first cycle after reset). Tests that fail for a known reason
 are listed in ``dv/tests/known_issues.list``; they are reported on every run and
 do not fail it.
 
+Fair admission
+--------------
+
+Use case 4 (``uc4_fairness``) runs the hot-spot load of the reference document
+on fair contention resolution for input-buffered ATM switches (section 3.2):
+even groups read eight hot lines at every scope and odd groups spread over 256
+lines each, all in the streaming region, with six reads outstanding per
+requester, which offers more misses than 128 entries can take. Every 4,096
+cycles we read CNT_ALLOC of each group, take the demand from the reads
+outstanding at the window end, and compute each group's share by water-filling
+as the interface specification defines it. The test prints one table per window
+and fails if any group lies outside 10% of its share, rounded up to a whole
+allocation. The counters are read one after another, so group g's window is
+shifted by 2g cycles, and the testbench follows the counter lag exactly.
+
+The counters are checked against the ARs of each group's own lines. Between
+window ends, a group's count must lie between its ARs and its ARs plus its
+reads outstanding, because every entry issues one AR after it is allocated. The
+hot lines are shared by the even groups, so only their sum is checked. After the
+drain the counts must equal the ARs exactly.
+
+Three directed tests free one entry at a time while every other entry is held:
+
+* ``fair_credit_lapse``: four groups wait, and frees are spaced so that a
+  period ends between any two allocations and several periods end with credits
+  unused. Under the scheme every run of four allocations takes each group once,
+  for FAIR_PERIOD of 1, 3, 16 and 64.
+* ``fair_blocked_credit``: one group waits on a set whose 16 ways are pinned by
+  held fills. Credits are capped by backlog, so at most that group's four
+  waiters' worth of freed entries can be kept from a second waiting group.
+* ``fair_queue_full``: 56 reads of four groups wait, more than the 32-entry
+  replay queue holds, and each run of four allocations must still take each
+  group once.
+
+Mode changes and counters
+-------------------------
+
+Use case 6 (``uc6_mode_changes``) walks two regions through every ordered pair
+of the four policies and CTRL through every ordered pair of the three merge
+modes, under random traffic with acquires, releases and remote writes. Remote
+agents keep out of a region while it is write-back, and the lines they write are
+never written through the slice. ``uc6_wb_exit_remote`` hands dirty write-back
+lines to a remote agent after the region leaves write-back. It fails until the
+clean step of such a change is built and its completion can be read, and is
+listed as a known issue. ``mode_change_in_flight`` holds a write in the replay
+queue while its region turns write-back, and an entry born closed in no-merge
+mode while the mode returns to scoped.
+
+Every counter is compared with a count that the testbench forms itself:
+
+==========================  ======================================================
+counter                     test and reference
+==========================  ======================================================
+CNT_ALLOC, CNT_MERGE        ``counters_stream_exact``: streaming reads on lines
+                            owned by one group each, so every read either merges
+                            or allocates an entry with one AR;
+                            ``counters_alloc_merge`` (directed)
+CNT_ACQ_STALL               ``counters_stream_exact``: at most the cycles the
+                            acquires were outstanding, and for one acquire on a
+                            held fill at least the hold less 8 cycles
+CNT_RD_BYTES, CNT_WR_BYTES  32 bytes per R or W beat, at the end of every random
+                            test and after each request in ``counters_exact``;
+                            ``uc1_stream_bw`` and ``uc5_hit_rate`` compare them
+                            over their windows cycle for cycle
+CNT_RD_ERR, CNT_WR_ERR      error bursts seen at the AXI port, in the random and
+                            error tests
+CNT_POISON_DROP             ``err_poison_drop``, ``poison_dirty_sectors``
+==========================  ======================================================
+
 Coverage
 --------
 

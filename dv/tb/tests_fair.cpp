@@ -921,3 +921,77 @@ BZM_TEST(err_bresp_eviction) {
   h.drain();
   check_counters(h, r_base, w_base);
 }
+
+// MODE WRITES AND REQUESTS IN FLIGHT
+// A write that captured write-through, streaming or uncached waits behind a held fill of its
+// sector while the region turns write-back. It keeps its policy, so it reaches memory and its
+// writer's release waits for the B. Then an entry born closed in no-merge mode stays closed once
+// the mode is back to scoped, so a second read of its sector cannot merge into it.
+BZM_TEST(mode_change_in_flight) {
+  standard_setup(h);
+  h.response_stall = 0.0;
+  PortLog log(h);
+  int round = 0;
+  for (int policy : {int(kPolicyWt), int(kPolicyStream), int(kPolicyUc)}) {
+    if (h.stop()) break;
+    h.program_region(5, kSwitchA, kSwitchA + kRegionSpan - 1, policy);
+    uint64_t line = line_of(kSwitchA) + 300 + uint64_t(round);
+    h.model.track_line(line, false);
+    h.mem->hold_line(line);
+    uint64_t issued = h.mem->ar_count;
+    int read = post(h, kOpRead, kScopeDie, line_addr(line), kLowSector, 1);
+    if (!wait_ar(h, issued + 1)) break;
+    uint8_t data[kChunkBytes];
+    random_bytes(h, data);
+    int write = post(h, kOpWrite, kScopeDevice, line_addr(line), 0xFF, 20, data);
+    h.run(60);
+    if (!h.accept_cycle.count(Harness::key(20, write)) || answered(h, 20, write)) {
+      TB_ERROR("%s: the write to a sector with a held fill was not accepted and waiting", policy_name(policy));
+      break;
+    }
+    h.program_region(5, kSwitchA, kSwitchA + kRegionSpan - 1, kPolicyWb);
+    uint64_t aw = h.mem->aw_count;
+    int release = post(h, kOpRelease, kScopeDevice, 0, 0, 20);
+    h.run(100);
+    if (answered(h, 20, release))
+      TB_ERROR("%s: release answered while its requester's write waited for a held fill", policy_name(policy));
+    h.mem->release_line(line);
+    h.wait_response(1, read);
+    h.wait_response(20, write);
+    Response released;
+    h.wait_response(20, release, &released);
+    expect_error(released, false, "release after the region turned write-back");
+    h.drain();
+    if (h.mem->aw_count == aw)
+      TB_ERROR("%s write accepted before the region turned write-back never went downstream", policy_name(policy));
+    for (int i = 0; i < 8; ++i)
+      if (h.mem->peek(line_addr(line) + uint64_t(i)) != data[i]) {
+        TB_ERROR("%s write accepted before the region turned write-back: memory byte %d is %02x, expected %02x",
+                 policy_name(policy), i, h.mem->peek(line_addr(line) + uint64_t(i)), data[i]);
+        break;
+      }
+    ++round;
+  }
+
+  h.apb_write(kRegCtrl, kModeNoMerge);
+  uint64_t line = line_of(kStreamBase) + 900;
+  h.model.track_line(line, false);
+  h.mem->hold_line(line);
+  size_t mark = log.ars.size();
+  int first = post(h, kOpRead, kScopeDevice, line_addr(line), kLowSector, 2);
+  uint64_t start = h.cycle;
+  while (log.ars_since(mark, line) == 0 && h.cycle - start < 2000 && !h.stop()) h.tick();
+  h.apb_write(kRegCtrl, kModeScoped);
+  h.run(2);
+  uint32_t merges = h.apb_read(kRegCntMerge);
+  int second = post(h, kOpRead, kScopeDevice, line_addr(line), kLowSector, 6);
+  h.run(200);
+  h.mem->release_line(line);
+  h.wait_response(2, first);
+  h.wait_response(6, second);
+  h.drain();
+  uint32_t after = h.apb_read(kRegCntMerge);
+  if (after != merges) TB_ERROR("a read merged into an entry born closed in no-merge mode (CNT_MERGE %u to %u)", merges, after);
+  if (log.ars_since(mark, line) != 2)
+    TB_ERROR("%d AXI reads of the line, expected one for each of two reads that cannot merge", log.ars_since(mark, line));
+}

@@ -60,14 +60,16 @@ The interface is specified in `doc/interface.rst` and the units in
 | use case 1: downstream read bandwidth, streaming sector reads, 128-cycle round trip, 200,000 cycles | at least 0.90 | 0.950 | `make uc1` |
 | use case 2: device acquire with only die-scope fills pending | at most 8 cycles | 4 cycles (conservative mode: 334) | `make test` (uc2_acquire_latency) |
 | use case 3: downstream reads per line and scope, 64 requesters on 8 lines | at most 1 | 1 | `make test` (uc3_hot_merge) |
-| use case 4: worst deviation from the fair share of allocations per 4,096-cycle window | at most 10% | 9.3% on the regression seed, 11% to 14% on other seeds | `make test` (uc4_fairness) |
+| use case 4: worst deviation from the water-filled fair share of allocations per 4,096-cycle window | at most 10% (rounded up to a whole allocation) | 17.9% on the regression seed, 13.8% to 17.8% on seeds 2 to 5 | `make test` (uc4_fairness) |
 | use case 5: requests accepted per cycle on all-hit traffic with 25% partial writes | at least 0.95 | 0.981 | `make uc5` |
 | line and branch coverage of `rtl/` | at least 90% | 98.9% of lines, 98.9% of branches | `make coverage` |
 | mutants killed | 30, at most 2 waived | 24 of 30 (see `doc/verification.rst`) | `dv/mutants/run.sh` |
 | worst setup slack at 2.5 ns, slow corner | at least 0 | -188.7 ps (fence engine write counters) | `make synth` |
 
-The bandwidth of use case 1 is read from the CNT_RD_BYTES counter and checked
-against the testbench's own count.
+`make uc1` also reads the bandwidth of use case 1 from the CNT_RD_BYTES counter
+over the same cycles and fails if it differs from the testbench's count of R
+beats (0.950 both ways on seed 1). `make uc5` does the same for the downstream
+bytes of its window, which are zero on all-hit traffic.
 
 ## Building and testing
 
@@ -93,8 +95,8 @@ protocol models), `doc/` (specification and notes), `syn/` (constraints),
 |---|---|
 | Superseding of older entries on a line is not built | a read that cannot merge while an allocating entry of its line is pending waits for that entry instead of allocating a second one |
 | The epoch scrubber is not built | after 65,536 device or system acquires a line left untouched since can compare fresh again and serve a stale read |
-| The fairness credits are not built | use case 4 meets 10% on the regression seed only (11% to 14% on others) |
-| A region that leaves write-back keeps its dirty sectors | a device read after a device acquire can return a dirty sector over a remote write, and its eviction overwrites that write (test `wb_to_wt_remote_write`, known failure) |
+| The fairness credits are not built | admission only rotates, so under the hot-spot load of use case 4 the spreading groups stray up to 17.9% from their fair share (test `uc4_fairness`, known failure) |
+| A region that leaves write-back keeps its dirty sectors | a device read after a device acquire can return a dirty sector over a remote write, and its eviction overwrites that write (tests `wb_to_wt_remote_write` and `uc6_wb_exit_remote`, known failures) |
 | Test `read_after_write_in_flight` disagrees with the specification | it orders a queued AR behind a later write to other sectors of the line, which the specification leaves free; the test is to follow the specification |
 | Timing at 2.5 ns is not met | `make synth` leaves negative slack in the fence engine (-188.7 ps) and the MSHR file (-14.7 ps), see `doc/timing.rst` |
 | Six mutants survive | in the tag pipeline, AXI master and data path, so those units' mutant shares are not in CI yet |
