@@ -42,12 +42,16 @@ reads outstanding, because every entry issues one AR after it is allocated. The
 hot lines are shared by the even groups, so only their sum is checked. After the
 drain the counts must equal the ARs exactly.
 
-Three directed tests free one entry at a time while every other entry is held:
+Four directed tests free one entry at a time while every other entry is held:
 
 * ``fair_credit_lapse``: four groups wait, and frees are spaced so that a
   period ends between any two allocations and several periods end with credits
   unused. Under the scheme every run of four allocations takes each group once,
   for FAIR_PERIOD of 1, 3, 16 and 64.
+* ``fair_credit_catch_up``: one group takes three entries in a period while a
+  second starts to wait, so the second must hold three credits and take the
+  next three freed entries, where rotation alone would alternate. The period
+  phase is not visible at the ports, so of two repetitions one must show this.
 * ``fair_blocked_credit``: one group waits on a set whose 16 ways are pinned by
   held fills. Credits are capped by backlog, so at most that group's four
   waiters' worth of freed entries can be kept from a second waiting group.

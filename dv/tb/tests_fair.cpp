@@ -194,6 +194,11 @@ class HeldEntries {
     return -1;
   }
 
+  // Frees `count` of group 0's entries in one cycle.
+  void release(int count) {
+    for (int i = 0; i < count && released_ < base.size(); ++i) h_.mem->release_line(base[released_++]);
+  }
+
   int allocations(int group, size_t mark = 0) const {
     int count = 0;
     for (size_t i = mark; i < log_.ars.size(); ++i) {
@@ -447,6 +452,61 @@ BZM_TEST(fair_credit_lapse) {
     held.finish();
     next += 256;
   }
+}
+
+// CREDITS AFTER AN UNEQUAL PERIOD
+// Three entries freed together go to group 4, then group 9 starts to wait with five reads. At the
+// period end group 9 is three below the threshold, so it holds three credits, renewed at every
+// later period end while unused, and takes the next three entries freed one at a time; rotation
+// alone would alternate. The period phase is not visible at the ports, so a period end may fall
+// in the 100 cycles between group 4's allocations and group 9's reads and leave fewer credits.
+// Of two repetitions at least one must therefore show all three.
+BZM_TEST(fair_credit_catch_up) {
+  standard_setup(h);
+  h.response_stall = 0.0;
+  PortLog log(h);
+  const uint32_t period = 1024;
+  h.apb_write(kRegFairPeriod, period);
+  int caught_up = 0;
+  for (int repeat = 0; repeat < 2 && !h.stop(); ++repeat) {
+    HeldEntries held(h, log, line_of(kStreamBase) + uint64_t(repeat) * 256);
+    if (!held.take_all()) break;
+    h.run(2 * period);
+    held.queue({4}, 7);
+    h.run(100);
+
+    size_t mark = log.ars.size();
+    held.release(3);
+    uint64_t start = h.cycle;
+    while (held.allocations(4, mark) < 3 && h.cycle - start < 2000 && !h.stop()) h.tick();
+    if (held.allocations(4, mark) != 3) {
+      TB_ERROR("group 4 took %d of three entries freed together", held.allocations(4, mark));
+      break;
+    }
+    held.queue({9}, 5);
+    h.run(3 * period);
+
+    std::vector<int> order;
+    for (int i = 0; i < 6 && !h.stop(); ++i) {
+      int group = held.release_one(3000);
+      if (group < 0) {
+        TB_ERROR("no waiter took the entry freed by release %d", i);
+        break;
+      }
+      order.push_back(group);
+      h.run(200);
+    }
+    int leading = 0;
+    while (leading < int(order.size()) && order[size_t(leading)] == 9) ++leading;
+    std::string text;
+    for (int group : order) text += " " + std::to_string(group);
+    TB_INFO("repetition %d: allocation order%s", repeat, text.c_str());
+    if (leading > 4) TB_ERROR("group 9 took the first %d freed entries, at most three credits and one turn", leading);
+    if (leading >= 3) ++caught_up;
+    held.finish();
+  }
+  if (!h.stop() && caught_up == 0)
+    TB_ERROR("in neither repetition did group 9 spend its three credits before group 4 allocated again");
 }
 
 // A CREDITED GROUP THAT CANNOT ALLOCATE
