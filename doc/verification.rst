@@ -65,11 +65,12 @@ Mode changes and counters
 Use case 6 (``uc6_mode_changes``) walks two regions through every ordered pair
 of the four policies and CTRL through every ordered pair of the three merge
 modes, under random traffic with acquires, releases and remote writes. Remote
-agents keep out of a region while it is write-back, and the lines they write are
-never written through the slice. ``uc6_wb_exit_remote`` hands dirty write-back
-lines to a remote agent after the region leaves write-back. It fails until the
-clean step of such a change is built and its completion can be read, and is
-listed as a known issue. ``mode_change_in_flight`` holds a write in the replay
+agents keep out of a region while it is write-back and, after it leaves
+write-back, until CTRL.CLEAN_BUSY reads 0. The lines they write are never written
+through the slice. ``uc6_wb_exit_remote`` takes a region with dirty lines out of
+write-back under traffic, checks that CLEAN_BUSY is set at once and that the
+slice and memory agree once it clears, and then hands the lines to a remote
+agent. It fails until the clean walk is built and is listed as a known issue. ``mode_change_in_flight`` holds a write in the replay
 queue while its region turns write-back, and an entry born closed in no-merge
 mode while the mode returns to scoped.
 

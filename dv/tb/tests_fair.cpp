@@ -239,6 +239,20 @@ void check_rounds(const std::vector<int>& order, const std::vector<int>& groups,
 
 uint32_t counter_delta(uint32_t now, uint32_t before) { return now - before; }
 
+// Polls CTRL under whatever traffic runs until no clean walk is running.
+bool wait_clean(Harness& h, uint64_t limit) {
+  uint64_t start = h.cycle;
+  while (!h.stop()) {
+    if (!(h.apb_read(kRegCtrl) & kCtrlCleanBusy)) return true;
+    if (h.cycle - start > limit) {
+      TB_ERROR("CTRL.CLEAN_BUSY still set %llu cycles after the region left write-back", (unsigned long long)limit);
+      return false;
+    }
+    h.run(30);
+  }
+  return false;
+}
+
 void random_bytes(Harness& h, uint8_t* data) {
   for (int i = 0; i < kChunkBytes; ++i) data[i] = uint8_t(h.rng.next());
 }
@@ -617,8 +631,8 @@ BZM_TEST(fair_queue_full) {
 // Regions 5 and 6 walk every ordered pair of the four policies and CTRL every ordered pair of
 // the three merge modes, 1,000 cycles apart, under random traffic with acquires, releases and
 // remote writes. Remote agents keep out of a region while it is write-back, since such a region
-// is private to the die; its remote lines are never written through the slice, so they hold no
-// dirty data when it leaves write-back.
+// is private to the die, and after it leaves write-back until CTRL.CLEAN_BUSY reads 0. The lines
+// they write are never written through the slice.
 BZM_TEST(uc6_mode_changes) {
   standard_setup(h);
   const int policy_circuit[13] = {0, 1, 2, 3, 0, 2, 1, 3, 2, 0, 3, 1, 0};
@@ -642,13 +656,16 @@ BZM_TEST(uc6_mode_changes) {
   std::set<std::pair<int, int>> policy_pairs[2], mode_pairs;
   int mode_position = 0;
   int remote_writes = 0, held_back = 0;
+  bool cleaning_region[2] = {false, false};  // left write-back, CLEAN_BUSY not yet seen clear
   h.generate = true;
   for (int step = 0; step < 30 && !h.stop(); ++step) {
     int errors = Log::get().errors();
     for (int i = 0; i < 1000 && !h.stop(); ++i) {
       if (h.rng.chance(0.01)) {
         uint64_t line = h.rng.pick(pool.remote);
-        if (h.model.policy_of(line_addr(line)) == kPolicyWb) {
+        uint64_t region_base = line_addr(line) & ~(kRegionSpan - 1);
+        bool cleaning = (region_base == kSwitchA && cleaning_region[0]) || (region_base == kSwitchB && cleaning_region[1]);
+        if (h.model.policy_of(line_addr(line)) == kPolicyWb || cleaning) {
           ++held_back;
         } else {
           ++remote_writes;
@@ -660,6 +677,8 @@ BZM_TEST(uc6_mode_changes) {
         }
       }
       h.tick();
+      if ((cleaning_region[0] || cleaning_region[1]) && i % 64 == 0 && !(h.apb_read(kRegCtrl) & kCtrlCleanBusy))
+        cleaning_region[0] = cleaning_region[1] = false;
     }
     if (step > 0) TB_INFO("step %d: %d scoreboard errors in the 1,000 cycles after the change", step - 1,
                           Log::get().errors() - errors);
@@ -674,12 +693,14 @@ BZM_TEST(uc6_mode_changes) {
       int from = policy_circuit[position[region] % 12], to = policy_circuit[position[region] % 12 + 1];
       ++position[region];
       h.program_region(5 + region, bases[region], bases[region] + kRegionSpan - 1, to);
+      if (from == kPolicyWb) cleaning_region[region] = true;
       policy_pairs[region].insert({from, to});
       TB_INFO("step %d: region %d from %s to %s", step, 5 + region, policy_name(from), policy_name(to));
     }
   }
   int errors = Log::get().errors();
   for (int i = 0; i < 1000 && !h.stop(); ++i) h.tick();
+  wait_clean(h, 20000);
   TB_INFO("step 29: %d scoreboard errors in the 1,000 cycles after the change", Log::get().errors() - errors);
   h.drain();
   for (int region = 0; region < 2; ++region)
@@ -692,9 +713,11 @@ BZM_TEST(uc6_mode_changes) {
               Log::get().errors(), Log::get().errors() ? "MISSED" : "MET");
 }
 
-// A region holding dirty lines leaves write-back for each other policy. Once the change is
-// complete the lines are handed to a remote agent, which writes and releases at DEVICE; a DEVICE
-// acquire and read must see the remote data, and no later eviction may overwrite it.
+// A region holding dirty lines leaves write-back for each other policy under traffic. CLEAN_BUSY
+// must read 1 right after the REGION_CTRL write and 0 once the clean walk is complete. The lines
+// then read at DIE as memory holds them, since nothing dirty is left, and are handed to a remote
+// agent, which writes and releases at DEVICE. A DEVICE acquire and read must see the remote data,
+// and no later eviction may overwrite it.
 BZM_TEST(uc6_wb_exit_remote) {
   standard_setup(h);
   int round = 0;
@@ -711,11 +734,25 @@ BZM_TEST(uc6_wb_exit_remote) {
     h.generate = true;
     h.run(3000);
     h.program_region(7, base, base + kRegionSpan - 1, policy);
-
-    // the specification states the completion but no register reports it yet, so the slice
-    // is only left idle
+    if (!(h.apb_read(kRegCtrl) & kCtrlCleanBusy))
+      TB_ERROR("write-back to %s: CTRL.CLEAN_BUSY reads 0 right after the region left write-back", policy_name(policy));
+    if (!wait_clean(h, 50000)) break;
     h.drain();
-    h.run(2000);
+
+    // nothing dirty is left, so the slice and memory agree
+    int differ = 0;
+    for (uint64_t line : pool.local)
+      for (int half = 0; half < 2; ++half) {
+        uint64_t addr = line_addr(line) + uint64_t(half) * 64;
+        Response rsp = transact(h, kOpRead, kScopeDie, addr, ~0ull, 0);
+        uint8_t memory[kChunkBytes];
+        memory_chunk(h, addr, memory);
+        for (int i = 0; i < kChunkBytes; ++i) differ += !rsp.error && rsp.data[i] != memory[i];
+      }
+    if (differ)
+      TB_ERROR("write-back to %s: %d bytes read from the slice differ from memory after the clean walk",
+               policy_name(policy), differ);
+
     for (uint64_t line : pool.local) h.model.hand_over(line);
     std::vector<std::pair<uint64_t, std::vector<uint8_t>>> written;
     for (uint64_t line : pool.local) {
