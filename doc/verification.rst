@@ -82,7 +82,10 @@ counter                     test and reference
 CNT_ALLOC, CNT_MERGE        ``counters_stream_exact``: streaming reads on lines
                             owned by one group each, so every read either merges
                             or allocates an entry with one AR;
-                            ``counters_alloc_merge`` (directed)
+                            ``counters_alloc_exact``: every request type on
+                            write-back and write-through lines owned by one group
+                            each, without evictions, so every entry issues one
+                            AR; ``counters_alloc_merge`` (directed)
 CNT_ACQ_STALL               ``counters_stream_exact``: at most the cycles the
                             acquires were outstanding, and for one acquire on a
                             held fill at least the hold less 8 cycles

@@ -896,6 +896,54 @@ BZM_TEST(counters_stream_exact) {
   check_counters(h, r_base, w_base);
 }
 
+// Reads, writes, acquires and releases at every scope on write-back and write-through lines
+// owned by one group each, fewer than 16 lines a set so nothing is evicted. Every entry then
+// fetches once, so after the drain each group's CNT_ALLOC equals the ARs of its lines.
+BZM_TEST(counters_alloc_exact) {
+  standard_setup(h);
+  PortLog log(h);
+  uint64_t r_base = h.mem->r_beats, w_base = h.mem->w_beats;
+  Pool pools[kGroups];
+  std::map<uint64_t, int> owner;
+  for (int g = 0; g < kGroups; ++g) {
+    add_lines(h, pools[g], kWbBase, 2, 2, false, 2 * g);
+    add_lines(h, pools[g], kWtBase, 1, 1, false, 32 + g);
+    for (uint64_t line : pools[g].local) owner[line] = g;
+  }
+  Pool all;
+  RandomTraffic masks(h, all, TrafficMix());
+  h.generator = [&](Request& req) {
+    int id = h.rng.range(0, kRequesters - 1);
+    if (h.outstanding(id) >= 4 || h.acquire_open(id)) return false;
+    int tag = h.alloc_tag(id);
+    if (tag < 0) return false;
+    int roll = h.rng.range(0, 99);
+    int op = roll < 50 ? kOpRead : roll < 80 ? kOpWrite : roll < 90 ? kOpAcquire : kOpRelease;
+    uint64_t line = h.rng.pick(pools[id >> 2].local);
+    uint64_t addr = line_addr(line) + (h.rng.chance(0.5) ? 64 : 0);
+    req = make_request(op, h.rng.range(kScopeDie, kScopeSystem), addr, masks.random_mask(h.rng.chance(0.5)), id, tag);
+    fill_random(h, req);
+    return true;
+  };
+  h.generate = true;
+  h.run(20000);
+  h.drain();
+  int issued[kGroups] = {};
+  for (const AxiRead& ar : log.ars) {
+    auto it = owner.find(ar.line);
+    if (it != owner.end()) ++issued[it->second];
+  }
+  int total = 0;
+  for (int g = 0; g < kGroups; ++g) {
+    uint32_t count = h.apb_read(reg_cnt_alloc(g));
+    if (count != uint32_t(issued[g])) TB_ERROR("CNT_ALLOC(%d) %u, %d ARs of the group's lines", g, count, issued[g]);
+    total += issued[g];
+  }
+  if (total < 100) TB_ERROR("only %d allocations, too few to test the counters", total);
+  TB_INFO("%d allocations over %zu reads", total, log.reads.size());
+  check_counters(h, r_base, w_base);
+}
+
 // DESIGN REVIEW, POISON WITH DIRTY SECTORS
 // Sector 0 of a write-back line is written whole, so it is dirty without a fetch. A read of the
 // high half misses, and its fill returns SLVERR, which poisons the sectors the burst brought. The
