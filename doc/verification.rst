@@ -92,7 +92,9 @@ CNT_ACQ_STALL               ``counters_stream_exact``: at most the cycles the
 CNT_RD_BYTES, CNT_WR_BYTES  32 bytes per R or W beat, at the end of every random
                             test and after each request in ``counters_exact``;
                             ``uc1_stream_bw`` and ``uc5_hit_rate`` compare them
-                            over their windows cycle for cycle
+                            over their windows cycle for cycle, and
+                            ``counters_stream_exact`` across a CNT_CTRL clear
+                            under traffic
 CNT_RD_ERR, CNT_WR_ERR      error bursts seen at the AXI port, in the random and
                             error tests
 CNT_POISON_DROP             ``err_poison_drop``, ``poison_dirty_sectors``

@@ -870,6 +870,26 @@ BZM_TEST(counters_stream_exact) {
     TB_ERROR("CNT_ACQ_STALL %u above the %llu cycles the %llu acquires were outstanding", stall,
              (unsigned long long)log.acquire_cycles, (unsigned long long)log.acquires);
 
+  // a clear under traffic drops the events before its access phase and keeps those from it on
+  h.generate = true;
+  h.run(1000);
+  uint64_t setup = h.cycle;
+  h.apb_write(kRegCntCtrl, 1);
+  h.run(uint64_t(h.rng.range(50, 500)));
+  uint64_t upto = h.cycle - 2;
+  uint64_t read_bytes = h.read_counter64(kRegCntRdBytesLo);
+  uint64_t expected = 32 * (log.beats_by(upto) - log.beats_by(setup));
+  if (read_bytes != expected)
+    TB_ERROR("CNT_RD_BYTES %llu after a clear under traffic, the R beats of cycles %llu to %llu give %llu",
+             (unsigned long long)read_bytes, (unsigned long long)setup + 1, (unsigned long long)upto,
+             (unsigned long long)expected);
+  h.drain();
+  r_base = h.mem->r_beats;
+  w_base = h.mem->w_beats;
+  h.apb_write(kRegCntCtrl, 1);
+
+  stall = h.apb_read(kRegCntAcqStall);
+
   // one acquire waits for a held DIE fill
   uint64_t line = lines[3][0];
   h.mem->hold_line(line);
