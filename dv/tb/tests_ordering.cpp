@@ -488,8 +488,8 @@ BZM_TEST(interleaved_fill_beats) {
   }
 }
 
-// Case 2: a write-back region with a dirty sector changes to write-through. Once the slice is
-// idle, a remote agent writes the sector and releases at DEVICE. A DEVICE acquire and read must
+// Case 2: a write-back region with a dirty sector changes to write-through. Once CLEAN_BUSY
+// reads 0, a remote agent writes the sector and releases at DEVICE. A DEVICE acquire and read must
 // return the remote value, and the dirty data must never reach memory over it.
 BZM_TEST(wb_to_wt_remote_write) {
   standard_setup(h);
@@ -503,9 +503,16 @@ BZM_TEST(wb_to_wt_remote_write) {
   transact(h, kOpWrite, kScopeDie, addr, kHighSector, 1, data);
   h.drain();
   h.program_region(5, kSwitchBase, kSwitchBase + kRegionSpan - 1, kPolicyWt);
-  // the interface reports no completion of the change, so the slice is left idle for a while
   h.drain();
-  h.run(2000);
+  // remote agents may write the region once CLEAN_BUSY reads 0
+  uint64_t changed = h.cycle;
+  while ((h.apb_read(kRegCtrl) & kCtrlCleanBusy) && !h.stop()) {
+    if (h.cycle - changed > 50000) {
+      TB_ERROR("CTRL.CLEAN_BUSY still set 50,000 cycles after the region left write-back");
+      return;
+    }
+    h.run(30);
+  }
   h.model.hand_over(line);
   uint8_t remote[kChunkBytes];
   remote_chunk(h, addr, kHighSector, kScopeDevice, remote);
