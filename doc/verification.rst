@@ -33,7 +33,9 @@ cycles we read CNT_ALLOC of each group, take the demand from the reads
 outstanding at the window end, and compute each group's share by water-filling
 as the interface specification defines it. The test prints one table per window
 and fails if any group lies outside 10% of its share, rounded up to a whole
-allocation. The counters are read one after another, so group g's window is
+allocation. The table also shows how many of a group's pending reads have
+already seen an AR of their line, which tells reads in flight from reads still
+waiting for an entry. The counters are read one after another, so group g's window is
 shifted by 2g cycles, and the testbench follows the counter lag exactly.
 
 The counters are checked against the ARs of each group's own lines. Between

@@ -119,8 +119,9 @@ std::vector<double> water_fill(const std::vector<double>& demand, double total) 
 
 uint32_t allowance(double share) { return uint32_t(std::ceil(0.10 * share - 1e-9)); }
 
-// Reads outstanding at the end of `cycle` that have no earlier outstanding read of their line and scope.
-std::vector<int> first_outstanding(const PortLog& log, uint64_t cycle) {
+// Reads outstanding at the end of `cycle` that have no earlier outstanding read of their line and
+// scope, per group, and how many of them already saw an AR of their line.
+std::vector<int> first_outstanding(const PortLog& log, uint64_t cycle, std::vector<int>* issued = nullptr) {
   std::map<std::pair<uint64_t, int>, const ReadRecord*> first;
   for (const ReadRecord& read : log.reads) {
     if (read.accept > cycle || (read.answer != kNever && read.answer <= cycle)) continue;
@@ -128,7 +129,18 @@ std::vector<int> first_outstanding(const PortLog& log, uint64_t cycle) {
     if (!slot || read.accept < slot->accept) slot = &read;
   }
   std::vector<int> count(kGroups, 0);
-  for (const auto& entry : first) ++count[size_t(entry.second->group)];
+  if (issued) issued->assign(kGroups, 0);
+  std::map<uint64_t, std::vector<uint64_t>> ar_cycles;
+  if (issued)
+    for (const AxiRead& ar : log.ars)
+      if (ar.cycle <= cycle) ar_cycles[ar.line].push_back(ar.cycle);
+  for (const auto& entry : first) {
+    const ReadRecord* read = entry.second;
+    ++count[size_t(read->group)];
+    if (!issued) continue;
+    auto it = ar_cycles.find(read->line);
+    if (it != ar_cycles.end() && it->second.back() >= read->accept) ++(*issued)[size_t(read->group)];
+  }
   return count;
 }
 
@@ -359,14 +371,17 @@ BZM_TEST(uc4_fairness) {
     // shares of the window
     std::vector<double> demand(kGroups);
     uint32_t alloc[kGroups];
+    int in_flight[kGroups];
     double total = 0;
     int waiting = 0;
     for (int g = 0; g < kGroups; ++g) {
       if (ends[k][g] - ends[k - 1][g] != kWindow) TB_ERROR("window of group %d is %llu cycles", g,
                                                             (unsigned long long)(ends[k][g] - ends[k - 1][g]));
       alloc[g] = counter_delta(counts[k][g], counts[k - 1][g]);
-      std::vector<int> pending = first_outstanding(log, ends[k][g]);
+      std::vector<int> issued;
+      std::vector<int> pending = first_outstanding(log, ends[k][g], &issued);
       demand[size_t(g)] = double(alloc[g]) + pending[size_t(g)];
+      in_flight[g] = issued[size_t(g)];
       int outstanding = outstanding_reads(log, ends[k][g], g);
       if (outstanding == 0) TB_ERROR("window %d: group %d has no read outstanding at the window end", k, g);
       waiting += outstanding;
@@ -379,14 +394,14 @@ BZM_TEST(uc4_fairness) {
     std::vector<double> share = water_fill(demand, total);
     std::printf("UC4 window %d (cycles %llu to %llu for group 0), %.0f allocations, %d reads outstanding at the end\n",
                 k, (unsigned long long)ends[k - 1][0] + 1, (unsigned long long)ends[k][0], total, waiting);
-    std::printf("  group  demand   share  allocs  ARs  deviation  allowed\n");
+    std::printf("  group  demand   share  allocs  ARs  deviation  allowed  pending with AR\n");
     for (int g = 0; g < kGroups; ++g) {
       double deviation = double(alloc[g]) - share[size_t(g)];
       uint32_t allowed = allowance(share[size_t(g)]);
       int issued = g & 1 ? ar_count(g, ends[k - 1][g], ends[k][g]) : -1;
       bool outside = std::fabs(deviation) > double(allowed) + 1e-9;
-      std::printf("  %5d  %6.0f  %6.1f  %6u  %3d  %+9.1f  %7u%s\n", g, demand[size_t(g)], share[size_t(g)], alloc[g],
-                  issued, deviation, allowed, outside ? "  OUTSIDE" : "");
+      std::printf("  %5d  %6.0f  %6.1f  %6u  %3d  %+9.1f  %7u  %15d%s\n", g, demand[size_t(g)], share[size_t(g)],
+                  alloc[g], issued, deviation, allowed, in_flight[g], outside ? "  OUTSIDE" : "");
       if (outside) {
         ++failed;
         uint32_t excess = uint32_t(std::ceil(std::fabs(deviation) - allowed));
