@@ -59,7 +59,8 @@ Four directed tests free one entry at a time while every other entry is held:
   waiters' worth of freed entries can be kept from a second waiting group.
 * ``fair_queue_full``: 56 reads of four groups wait, more than the 32-entry
   replay queue holds, and each run of four allocations must still take each
-  group once.
+  group once. A write, a release and two acquires that wait at the port behind
+  the reads must be answered.
 
 Mode changes and counters
 -------------------------

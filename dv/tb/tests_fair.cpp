@@ -604,8 +604,9 @@ BZM_TEST(fair_blocked_credit) {
 
 // REPLAY QUEUE FULL
 // Fifty-six reads of four groups wait for entries, more than the 32-entry replay queue holds, so
-// the rest wait at the request port in group order. Each run of four allocations still takes
-// each group once.
+// the rest wait at the request port in group order, followed by a write, a release and two
+// acquires. Each run of four allocations still takes each group once, and every request is
+// answered.
 BZM_TEST(fair_queue_full) {
   standard_setup(h);
   h.response_stall = 0.0;
@@ -619,6 +620,15 @@ BZM_TEST(fair_queue_full) {
     std::vector<int> groups = {2, 7, 9, 12};
     uint64_t accepted = h.accepted;
     held.queue(groups, 14);
+
+    // fences and a write-through write wait at the port behind the reads
+    uint64_t other = line_of(kWtBase) + 40 + (period ? 0 : 1);
+    h.model.track_line(other, false);
+    std::vector<std::pair<int, int>> others;
+    others.push_back({4, post(h, kOpWrite, kScopeSystem, line_addr(other), ~0ull, 4)});
+    others.push_back({4, post(h, kOpRelease, kScopeSystem, 0, 0, 4)});
+    others.push_back({13, post(h, kOpAcquire, kScopeDevice, 0, 0, 13)});
+    others.push_back({14, post(h, kOpAcquire, kScopeDie, 0, 0, 14)});
     h.run(600);
     TB_INFO("FAIR_PERIOD %u: %llu of 56 waiting reads accepted before the first entry was freed", period,
             (unsigned long long)(h.accepted - accepted));
@@ -639,6 +649,9 @@ BZM_TEST(fair_queue_full) {
       if (held.allocations(group) != 14)
         TB_ERROR("%s: group %d allocated %d entries for its 14 reads", what, group, held.allocations(group));
     held.finish();
+    for (auto& request : others)
+      if (!answered(h, request.first, request.second))
+        TB_ERROR("%s: request of id %d tag %d never answered", what, request.first, request.second);
   }
 }
 
