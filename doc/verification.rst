@@ -33,10 +33,13 @@ cycles we read CNT_ALLOC of each group, take the demand from the reads
 outstanding at the window end, and compute each group's share by water-filling
 as the interface specification defines it. The test prints one table per window
 and fails if any group lies outside 10% of its share, rounded up to a whole
-allocation. The table also shows how many of a group's pending reads have
-already seen an AR of their line, which tells reads in flight from reads still
-waiting for an entry. The counters are read one after another, so group g's window is
+allocation. The counters are read one after another, so group g's window is
 shifted by 2g cycles, and the testbench follows the counter lag exactly.
+
+The table also shows how many of a group's pending reads have already seen an
+AR of their line. On the regression seeds most pending reads of the spreading
+groups are already in flight: the replay queue fills, and the rest of the
+backlog waits at the request port, where the demand does not count it.
 
 The counters are checked against the ARs of each group's own lines. Between
 window ends, a group's count must lie between its ARs and its ARs plus its
@@ -73,9 +76,10 @@ write-back, until CTRL.CLEAN_BUSY reads 0. The lines they write are never writte
 through the slice. ``uc6_wb_exit_remote`` takes a region with dirty lines out of
 write-back under traffic, checks that CLEAN_BUSY is set at once and that the
 slice and memory agree once it clears, and then hands the lines to a remote
-agent. It fails until the clean walk is built and is listed as a known issue. ``mode_change_in_flight`` holds a write in the replay
-queue while its region turns write-back, and an entry born closed in no-merge
-mode while the mode returns to scoped.
+agent. It fails until the clean walk is built and is listed as a known issue.
+``mode_change_in_flight`` holds a write in the replay queue while its region
+turns write-back, and an entry born closed in no-merge mode while the mode
+returns to scoped.
 
 Every counter is compared with a count that the testbench forms itself:
 
