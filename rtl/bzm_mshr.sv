@@ -80,6 +80,7 @@ module bzm_mshr
   logic [ENTRIES-1:0][HALVES-1:0] read_halves_r;  // halves with a read target
   logic [ENTRIES-1:0] issued_r;
   logic [ENTRIES-1:0] filled_r;
+  logic [ENTRIES-1:0] started_r;  // a fill beat has arrived
   logic [ENTRIES-1:0] error_r;
   logic [FENCES-1:0] wait_r[ENTRIES];
   logic [TARGET_W-1:0] head_r[ENTRIES];
@@ -107,6 +108,7 @@ module bzm_mshr
 
   // EVENTS PER ENTRY
   logic [ENTRIES-1:0] line_now;
+  logic [ENTRIES-1:0] writer_now;
   logic [ENTRIES-1:0] close_hit;
   logic [ENTRIES-1:0] supersede_hit;
   logic [ENTRIES-1:0] mark_hit;
@@ -128,20 +130,22 @@ module bzm_mshr
   logic [ENTRY_W-1:0] free_entry_r;
 
   assign line_now  = t2_line_match & valid_r;
+  assign writer_now = line_now & allocating_r & ~filled_r;
   assign ar_fire   = ar_valid_r && i_ar_ready;
   assign beat_fire = i_fill_valid && i_fill_ready;
   assign last_fire = beat_fire && i_fill.last;
   assign mark_bit  = FENCES'(1) << i_mark.slot;
 
   // The allocation's line is the T2 request's line, so the registered match serves for
-  // closing and superseding.
+  // closing and superseding. A superseded entry is closed as well, because a read
+  // merged into it would miss the array writes that the newer entry now owns.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
+      supersede_hit[i] = i_alloc_valid && i_alloc.supersede && writer_now[i];
       close_hit[i]     = (i_close.valid && valid_r[i]
                           && (i_close.all || scope_r[i] >= i_close.scope))
-                       || (i_alloc_valid && line_now[i] && scope_r[i] == i_alloc.scope);
-      supersede_hit[i] = i_alloc_valid && i_alloc.supersede && line_now[i]
-                       && allocating_r[i] && !filled_r[i];
+                       || (i_alloc_valid && line_now[i] && scope_r[i] == i_alloc.scope)
+                       || supersede_hit[i];
       mark_hit[i]      = i_mark.valid && valid_r[i] && !filled_r[i]
                        && (i_mark.all || scope_r[i] >= i_mark.scope);
       issue_hit[i] = ar_fire && ar_entry_r == ENTRY_W'(i);
@@ -243,6 +247,7 @@ module bzm_mshr
       superseded_r <= '0;
       issued_r     <= '0;
       filled_r     <= '0;
+      started_r    <= '0;
       error_r      <= '0;
       free_count_r <= ENTRY_CNT_W'(ENTRIES);
       for (int i = 0; i < ENTRIES; i++) begin
@@ -276,6 +281,7 @@ module bzm_mshr
           read_halves_r[i] <= i_alloc.target.is_write ? '0 : HALVES'(1) << i_alloc.target.half;
           issued_r[i]      <= 1'b0;
           filled_r[i]      <= 1'b0;
+          started_r[i]     <= 1'b0;
           error_r[i]       <= 1'b0;
           wait_r[i]        <= '0;
           head_r[i]        <= slot_new;
@@ -300,6 +306,9 @@ module bzm_mshr
           end
           if (issue_hit[i]) begin
             issued_r[i] <= 1'b1;
+          end
+          if (beat_hit[i]) begin
+            started_r[i] <= 1'b1;
           end
           if (beat_hit[i] && i_fill.error) begin
             error_r[i] <= 1'b1;
@@ -342,6 +351,7 @@ module bzm_mshr
       .i_superseded   (superseded_r),
       .i_issued       (issued_r),
       .i_filled       (filled_r),
+      .i_started      (started_r),
       .i_fetch        (fetch_now),
       .i_copied       (copied_r),
       .i_wt           (wt_now),
@@ -354,6 +364,8 @@ module bzm_mshr
       .i_close        (i_close),
       .i_issue_valid  (ar_fire),
       .i_issue_entry  (ar_entry_r),
+      .i_beat_valid   (beat_fire),
+      .i_beat_entry   (i_fill.entry),
       .i_fill_done    (last_fire),
       .i_fill_entry   (i_fill.entry),
       .i_free_valid   (walk_fire && walk_last),
@@ -432,18 +444,21 @@ module bzm_mshr
 
   assign fill_entry = i_fill.entry;
 
+  // A supersede in the same cycle counts ahead of the beat, so the beat goes to the
+  // fill buffer and a last beat makes no tag update. Only an entry with no beat
+  // before this cycle can be superseded, so its fill never lands in two places.
+  assign fill_superseded = superseded_r[fill_entry]
+                        || (i_alloc_valid && i_alloc.supersede && writer_now[fill_entry]);
+  assign fill_error      = error_r[fill_entry] || i_fill.error;
+
   always_comb begin
     o_fill_info            = '0;
     o_fill_info.set        = line_set(line_r[fill_entry]);
     o_fill_info.way        = way_r[fill_entry];
     o_fill_info.allocating = allocating_r[fill_entry];
     o_fill_info.in_fetch   = fetch_now[fill_entry][i_fill.sector];
-    o_fill_info.superseded = superseded_r[fill_entry];
+    o_fill_info.superseded = fill_superseded;
   end
-
-  // A supersede in the same cycle counts ahead of the last beat, so no tag update is made.
-  assign fill_superseded = superseded_r[fill_entry] || supersede_hit[fill_entry];
-  assign fill_error      = error_r[fill_entry] || i_fill.error;
 
   always_comb begin
     o_tag_fill_valid = last_fire && allocating_r[fill_entry] && !fill_superseded;
@@ -660,6 +675,13 @@ module bzm_mshr
       free_onehot_r
   ))
   else $error("bzm_mshr: next free entry %0d is not the lowest free one", free_entry_r);
+  a_supersede_unstarted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (supersede_hit & ~superseded_r & started_r) == '0)
+  else $error("bzm_mshr: entry superseded after a beat of its fill arrived");
+  a_supersede_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_valid && i_alloc.allocating && (writer_now & ~superseded_r) != '0 |-> i_alloc.supersede)
+  else $error("bzm_mshr: second allocating entry on a line without superseding the first");
   a_merge_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_merge_valid |-> open_now[i_merge.entry])

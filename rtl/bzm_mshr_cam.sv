@@ -16,6 +16,7 @@ module bzm_mshr_cam
     input logic [ENTRIES-1:0] i_superseded,
     input logic [ENTRIES-1:0] i_issued,
     input logic [ENTRIES-1:0] i_filled,
+    input logic [ENTRIES-1:0] i_started,  // a fill beat has arrived
     input logic [ENTRIES-1:0][SECTORS-1:0] i_fetch,
     input logic [ENTRIES-1:0][SECTORS-1:0] i_copied,
     input logic [ENTRIES-1:0][SECTORS-1:0] i_wt,
@@ -28,6 +29,8 @@ module bzm_mshr_cam
     input fence_mark_t i_close,
     input logic i_issue_valid,
     input logic [ENTRY_W-1:0] i_issue_entry,
+    input logic i_beat_valid,
+    input logic [ENTRY_W-1:0] i_beat_entry,
     input logic i_fill_done,
     input logic [ENTRY_W-1:0] i_fill_entry,
     input logic i_free_valid,
@@ -130,6 +133,7 @@ module bzm_mshr_cam
   logic [ENTRIES-1:0] fill_onehot;
   logic [ENTRIES-1:0] alloc_onehot;
   logic [ENTRIES-1:0] issue_onehot;
+  logic [ENTRIES-1:0] beat_onehot;
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -141,6 +145,7 @@ module bzm_mshr_cam
       fill_onehot[i] = i_fill_entry == ENTRY_W'(i);
       alloc_onehot[i] = i_alloc_entry == ENTRY_W'(i);
       issue_onehot[i] = i_issue_entry == ENTRY_W'(i);
+      beat_onehot[i] = i_beat_valid && i_beat_entry == ENTRY_W'(i);
     end
   end
 
@@ -198,6 +203,35 @@ module bzm_mshr_cam
       open_merged[s] = open_now[s].valid && open_now[s].entry == i_merge.entry;
     end
   end
+
+  // WRITER OF THE LINE
+  // Superseding leaves at most one unfilled allocating entry per line that is not
+  // superseded, so it is gathered with an OR as well. A beat of this cycle counts.
+  logic [  ENTRIES-1:0] writer_match;
+  logic                 writer_found;
+  logic [  ENTRY_W-1:0] writer_index;
+  logic                 writer_started;
+  logic                 writer_filling;
+  logic [  SECTORS-1:0] writer_fetch;
+
+  assign writer_match = match & i_allocating & ~i_superseded & ~i_filled;
+
+  always_comb begin
+    writer_index   = '0;
+    writer_started = 1'b0;
+    writer_filling = 1'b0;
+    writer_fetch   = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (writer_match[i]) begin
+        writer_index   = writer_index | ENTRY_W'(i);
+        writer_started = writer_started | i_started[i] | beat_onehot[i];
+        writer_filling = writer_filling | fill_onehot[i];
+        writer_fetch   = writer_fetch | i_fetch[i];
+      end
+    end
+  end
+
+  assign writer_found = writer_match != '0;
 
   // OTHER PICKS
   // The entry freed by the walk this cycle is left out of each pick, and named only
@@ -296,8 +330,9 @@ module bzm_mshr_cam
             || (alloc_line && i_alloc.scope == scope_e'(s)) || (i_fill_done && open_filling[s])) begin
           open_nxt[s].valid = 1'b0;
         end
+        // superseded entries take no merges
         if (alloc_line && i_alloc.supersede && open_now[s].allocating) begin
-          open_nxt[s].superseded = 1'b1;
+          open_nxt[s].valid = 1'b0;
         end
         if (i_issue_valid && open_issuing[s]) begin
           open_nxt[s].issued = 1'b1;
@@ -337,6 +372,18 @@ module bzm_mshr_cam
           t2_by_command[c].alloc_entry_valid = 1'b1;
           t2_by_command[c].alloc_entry       = open_nxt[s].entry;
         end
+      end
+
+      // the writer of the line
+      if (alloc_line && i_alloc.allocating) begin
+        t2_by_command[c].writer_valid = 1'b1;
+        t2_by_command[c].writer_entry = i_alloc_entry;
+        t2_by_command[c].writer_fetch = i_alloc.fetch;
+      end else begin
+        t2_by_command[c].writer_valid   = writer_found && !(i_fill_done && writer_filling);
+        t2_by_command[c].writer_entry   = writer_index;
+        t2_by_command[c].writer_started = writer_started;
+        t2_by_command[c].writer_fetch   = writer_fetch;
       end
 
       // any entry of the line
@@ -449,6 +496,11 @@ module bzm_mshr_cam
   a_one_open_system :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) open_count(SCOPE_SYSTEM) <= 1)
   else $error("bzm_mshr_cam: two merge-open system entries on the looked-up line");
+  a_one_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      writer_match
+  ))
+  else $error("bzm_mshr_cam: two unfilled allocating entries of the looked-up line not superseded");
   a_alloc_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc_valid |-> t2_valid_r && i_alloc.line == t2_line_r)

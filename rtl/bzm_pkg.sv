@@ -215,6 +215,10 @@ package bzm_pkg;
     logic [WAY_W-1:0]   alloc_way;  // its way
     logic [WAYS-1:0]    pinned_ways;  // ways of the set pinned by pending entries
     logic [ENTRY_W-1:0] pin_entry;  // one pinning entry, for WAKE_NAMED
+    logic               writer_valid;  // an unfilled allocating entry of the line, not superseded
+    logic [ENTRY_W-1:0] writer_entry;
+    logic               writer_started;  // a beat of its fill has arrived
+    logic [SECTORS-1:0] writer_fetch;
   } mshr_lookup_t;
 
   typedef struct packed {

@@ -141,6 +141,12 @@ module bzm_req_decide
   logic       [SECTORS-1:0] conflict;
   logic       [SECTORS-1:0] partial_invalid;
 
+  // SUPERSEDING
+  logic                     supersede;
+  logic                     writer_busy;
+  logic       [SECTORS-1:0] supersede_fetch;
+  logic       [SECTORS-1:0] supersede_copy;
+
   // OUTCOME
   outcome_e                 outcome;
   wake_t                    wake;
@@ -233,6 +239,19 @@ module bzm_req_decide
   assign conflict = need & (i_mshr_t2.fill_sectors | i_mshr_t2.read_sectors | i_mshr_t2.wt_sectors);
   assign partial_invalid = need & ~valid & ~full;
 
+  // SUPERSEDING
+  // A new allocating entry takes over the array writes of the line's unfilled
+  // allocating entry and fetches its sectors too. The older entry keeps its own
+  // sectors in its fill buffer line, and the sectors it does not fetch are copied
+  // there now, so its walk never reads the array. A read waits instead while the
+  // line has write targets, whose bytes only the array holds, or while the older
+  // fill has begun to write the array.
+  assign writer_busy     = i_mshr_t2.wt_sectors != '0
+                        || (i_mshr_t2.writer_valid && i_mshr_t2.writer_started);
+  assign supersede       = allocating && i_mshr_t2.writer_valid;
+  assign supersede_fetch = supersede ? i_mshr_t2.writer_fetch & ~dirty : '0;
+  assign supersede_copy  = supersede ? valid & ~i_mshr_t2.writer_fetch : '0;
+
   // DECISION
   always_comb begin
     outcome        = DO_NONE;
@@ -264,10 +283,10 @@ module bzm_req_decide
           wake.kind      = WAKE_TARGET;
           short_of_entry = 1'b1;
         end
-      end else if (i_mshr_t2.alloc_pending) begin
+      end else if (writer_busy) begin
         outcome    = DO_REQUEUE;
         wake.kind  = WAKE_NAMED;
-        wake.entry = i_mshr_t2.line_entry;
+        wake.entry = i_mshr_t2.writer_valid ? i_mshr_t2.writer_entry : i_mshr_t2.line_entry;
       end else if (allocating && !way_ok) begin
         outcome    = DO_REQUEUE;
         wake.kind  = WAKE_NAMED;
@@ -363,9 +382,10 @@ module bzm_req_decide
     o_mshr_alloc.scope       = allocating ? entry_scope : req.scope;
     o_mshr_alloc.epoch       = i_epoch;
     o_mshr_alloc.closed      = req.policy == POLICY_UC || i_merge_mode == MODE_NO_MERGE;
-    o_mshr_alloc.fetch       = allocating ? alloc_fetch : missing;
+    o_mshr_alloc.fetch       = allocating ? alloc_fetch | supersede_fetch : missing;
     o_mshr_alloc.copied      = allocating ? '0 : need & fresh;
     o_mshr_alloc.group       = id_group(req.id);
+    o_mshr_alloc.supersede   = supersede;
     o_mshr_alloc.target.id   = req.id;
     o_mshr_alloc.target.tag  = req.tag;
     o_mshr_alloc.target.half = req.half;
@@ -429,6 +449,12 @@ module bzm_req_decide
           o_mshr_alloc_valid = 1'b1;
           if (allocating) begin
             o_plru_valid = 1'b1;
+            if (supersede_copy != '0) begin
+              o_dcmd_valid        = 1'b1;
+              o_dcmd.kind         = DCMD_NA_COPY;
+              o_dcmd.entry        = i_mshr_t2.writer_entry;
+              o_dcmd.copy_sectors = supersede_copy;
+            end
             if (install) begin
               o_tag_write.valid           = 1'b1;
               o_tag_write.data.line_valid = 1'b1;
@@ -624,6 +650,14 @@ module bzm_req_decide
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_tag_write.valid && o_tag_write.mask.line_valid |-> !i_mshr_t2.pinned_ways[o_tag_write.way])
   else $error("bzm_req_decide: pinned way %0d chosen as victim", o_tag_write.way);
+  a_supersede_present :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mshr_alloc_valid && o_mshr_alloc.supersede |-> present && !o_dcmd.victim)
+  else $error("bzm_req_decide: superseding allocation on a line that is not present");
+  a_supersede_idle_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mshr_alloc_valid && o_mshr_alloc.supersede |-> !writer_busy)
+  else $error("bzm_req_decide: superseding an entry whose fill has begun");
   a_fetch_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mshr_alloc_valid |-> o_mshr_alloc.fetch != '0)

@@ -95,6 +95,7 @@ module tb;
   logic [1:0] m_ever_halves[ENTRIES];  // halves of every read target added
   bit m_issued[ENTRIES];
   bit m_filled[ENTRIES];
+  bit m_started[ENTRIES];  // a beat has been taken
   bit m_error[ENTRIES];
   logic [FENCES-1:0] m_wait[ENTRIES];
   target_t m_targets[ENTRIES][$];
@@ -144,6 +145,10 @@ module tb;
   int merges;
   int fills;
   int supersedes;
+  int superseded_beats;  // beats of superseded entries sent to the fill buffer
+  int superseded_walks;  // targets of superseded entries answered from the fill buffer
+  int first_beat_supersedes;
+  int table_bypasses;
   int same_cycle_marks;
   int same_cycle_merges;
   int same_cycle_add_fetch;
@@ -207,6 +212,18 @@ module tb;
 
   function automatic bit alloc_ok(input int e);
     return t2_valid && on_line(e, t2_line) && m_open(e) && m_allocating[e] && !m_superseded[e];
+  endfunction
+
+  // the unfilled allocating entry of a line that is not superseded
+  function automatic bit writer_ok(input int e, input logic [LINE_W-1:0] line);
+    return on_line(e, line) && m_allocating[e] && !m_superseded[e] && !m_filled[e];
+  endfunction
+
+  function automatic int writer_of(input logic [LINE_W-1:0] line);
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (writer_ok(e, line)) return e;
+    end
+    return -1;
   endfunction
 
   function automatic bit pin_ok(input int e);
@@ -308,6 +325,16 @@ module tb;
       fail($sformatf("pinned_ways %h, expected %h", t2.pinned_ways, pinned));
     if (any_pin && !pin_ok(int'(t2.pin_entry)))
       fail($sformatf("pin_entry %0d pins nothing in the set", t2.pin_entry));
+    begin
+      int w;
+      w = t2_valid ? writer_of(t2_line) : -1;
+      if (t2.writer_valid != (w >= 0))
+        fail($sformatf("writer_valid %0b, expected %0b", t2.writer_valid, w >= 0));
+      if (t2.writer_valid && w >= 0 && (int'(t2.writer_entry) != w
+          || t2.writer_started != m_started[w] || t2.writer_fetch != m_fetch[w]))
+        fail($sformatf("writer entry %0d started %0b fetch %b, expected %0d %0b %b",
+             t2.writer_entry, t2.writer_started, t2.writer_fetch, w, m_started[w], m_fetch[w]));
+    end
   endfunction
 
   function automatic void check_counts();
@@ -358,10 +385,15 @@ module tb;
     is_write = a.allocating && $urandom_range(0, 99) < 20;
     a.wt_sectors = is_write ? a.fetch & SECTORS'($urandom) : '0;
     a.group = GROUP_W'($urandom);
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (on_line(e, t2_line) && m_allocating[e] && !m_filled[e] && a.allocating)
-        a.supersede = 1'b1;
+    // An entry whose fill has begun is never superseded, so only a no-allocate
+    // entry may join it on the line.
+    if (writer_of(t2_line) >= 0 && m_started[writer_of(t2_line)]) begin
+      a.allocating = 1'b0;
+      a.copied = SECTORS'($urandom) & ~a.fetch;
+      is_write = 0;
+      a.wt_sectors = '0;
     end
+    a.supersede = a.allocating && writer_of(t2_line) >= 0;
     a.target = random_target(is_write);
   endfunction
 
@@ -412,7 +444,10 @@ module tb;
   function automatic void apply_alloc(input int e, input mshr_alloc_t a);
     for (int i = 0; i < ENTRIES; i++) begin
       if (on_line(i, a.line) && m_scope[i] == a.scope) m_closed[i] = 1;
-      if (a.supersede && on_line(i, a.line) && m_allocating[i] && !m_filled[i]) m_superseded[i] = 1;
+      if (a.supersede && on_line(i, a.line) && m_allocating[i] && !m_filled[i]) begin
+        m_superseded[i] = 1;
+        m_closed[i] = 1;
+      end
     end
     m_valid[e] = 1;
     m_line[e] = a.line;
@@ -429,6 +464,7 @@ module tb;
     if (!a.target.is_write) m_ever_halves[e][a.target.half] = 1'b1;
     m_issued[e] = 0;
     m_filled[e] = 0;
+    m_started[e] = 0;
     m_error[e]  = 0;
     m_wait[e]   = '0;
     m_targets[e].delete();
@@ -563,6 +599,7 @@ module tb;
     logic [FENCES-1:0] expect_wait;
     bit superseded_now;
     bit expect_error;
+    logic [SECTORS-1:0] expect_dirty;
 
     // read issue
     cur_ar_fire = ar_valid && ar_ready;
@@ -580,22 +617,28 @@ module tb;
             ));
     end
 
-    // fill beat
+    // fill beat, with a supersede of this cycle counted ahead of it
     cur_beat_fire = fill_valid && fill_ready;
     if (fill_valid) begin
       e = int'(fill.entry);
+      superseded_now = m_superseded[e] || (action == ACT_ALLOC && plan_alloc.supersede &&
+                                           on_line(e, plan_alloc.line) && m_allocating[e]);
       if (fill_info.set != line_set(
               m_line[e]
           ) || fill_info.way != m_way[e] || fill_info.allocating != m_allocating[e] ||
               fill_info.in_fetch != m_fetch[e][fill.sector] ||
-              fill_info.superseded != m_superseded[e])
+              fill_info.superseded != superseded_now)
         fail($sformatf("fill_info for entry %0d sector %0d", e, fill.sector));
+      if (cur_beat_fire && m_allocating[e] && superseded_now) superseded_beats++;
+      if (cur_beat_fire && !m_started[e] && superseded_now && !m_superseded[e])
+        first_beat_supersedes++;
     end
     if (cur_beat_fire && fill.last) begin
       e = int'(fill.entry);
-      superseded_now = m_superseded[e] || (action == ACT_ALLOC && plan_alloc.supersede &&
-                                           on_line(e, plan_alloc.line) && m_allocating[e]);
       expect_error = m_error[e] || fill.error;
+      // a write target merged in this cycle is part of the fill
+      expect_dirty = m_wt[e];
+      if (action == ACT_MERGE && int'(plan_merge.entry) == e) expect_dirty |= plan_merge.wt_sectors;
       expect_wait = m_wait[e];
       if (action == ACT_FENCE && scope_at_least(m_scope[e], plan_fence)) begin
         expect_wait[plan_fence.slot] = 1'b1;
@@ -612,7 +655,7 @@ module tb;
       if (tag_fill_valid && (tag_fill.set != line_set(
               m_line[e]
           ) || tag_fill.way != m_way[e] || tag_fill.valid != m_fetch[e] ||
-              tag_fill.dirty != m_wt[e] || tag_fill.poison != (expect_error ? m_fetch[e] : '0) ||
+              tag_fill.dirty != expect_dirty || tag_fill.poison != (expect_error ? m_fetch[e] : '0) ||
               tag_fill.scope != m_scope[e] || tag_fill.epoch != m_epoch[e]))
         fail($sformatf("tag_fill fields for entry %0d", e));
       if (superseded_now && !m_superseded[e]) supersedes++;
@@ -632,6 +675,8 @@ module tb;
           fail($sformatf("walk last %0b for entry %0d", walk.last, e));
         if (walk.from_array != (m_allocating[e] && !m_superseded[e]))
           fail("walk from_array differs");
+        if (walk_ready && m_allocating[e] && m_superseded[e] && !walk.from_array)
+          superseded_walks++;
         if (walk.set != line_set(m_line[e]) || walk.way != m_way[e] || walk.error != m_error[e])
           fail($sformatf("walk fields for entry %0d", e));
       end else begin
@@ -639,6 +684,7 @@ module tb;
       end
     end
     prev_walk_last = walk_valid && walk.last;
+    if (walk_valid && u_dut.table_bypass_r) table_bypasses++;
     if (freed_valid != (cur_walk_fire && walk.last)) fail("freed pulse without the last target");
     if (freed_valid && freed != walk.entry) fail("freed names another entry");
   endfunction
@@ -659,6 +705,7 @@ module tb;
     end
     if (cur_beat_fire) begin
       e = int'(fill.entry);
+      m_started[e] = 1;
       void'(ax_beats[e].pop_front());
       if (fill.error) m_error[e] = 1;
       if (fill.last) begin
@@ -779,9 +826,7 @@ module tb;
     a.epoch = EPOCH_W'(16'h55);
     a.fetch = fetch;
     a.target = random_target(1'b0);
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (on_line(e, line) && m_allocating[e] && !m_filled[e] && allocating) a.supersede = 1'b1;
-    end
+    a.supersede = allocating && writer_of(line) >= 0;
     return a;
   endfunction
 
@@ -936,10 +981,14 @@ module tb;
     idle(10);
   endtask
 
-  // An allocating entry superseded by a newer one on its line, also in its last-beat cycle.
+  // Superseding: the older entry is marked and closed at T2, its beats go to the fill
+  // buffer, its walk reads the fill buffer, and the newer entry owns the line.
   task automatic test_supersede();
     logic [LINE_W-1:0] line;
     int first;
+    int second;
+    int beats_before;
+    int walks_before;
     quiet_knobs();
     line = pool_line(7);
     t2_lookup(line, SCOPE_DIE);
@@ -948,24 +997,55 @@ module tb;
     plan_alloc = make_alloc(line, 1'b1, SCOPE_DIE, 4'b0111);
     first = int'(free_entry);
     step();
+    if (!t2.merge_valid || int'(t2.merge_entry) != first || !t2.writer_valid
+        || int'(t2.writer_entry) != first)
+      fail("new entry is not the merge candidate and writer of its line");
     plan_action = ACT_ALLOC;
-    plan_alloc  = make_alloc(line, 1'b1, SCOPE_DEVICE, 4'b1111);
+    plan_alloc = make_alloc(line, 1'b1, SCOPE_DEVICE, 4'b1111);
+    if (!plan_alloc.supersede) fail("second allocating entry without supersede");
+    second = int'(free_entry);
+    step();
+    if (!m_superseded[first] || !m_closed[first]) fail("older entry not superseded and closed");
+
+    // a DIE read now finds only the newer entry, and no write target joins the older one
+    plan_action = ACT_NONE;
+    step();
+    if (!t2.merge_valid || int'(t2.merge_entry) != second)
+      fail($sformatf("merge candidate %0d after the supersede, expected %0d", t2.merge_entry,
+                     second));
+    if (!t2.alloc_entry_valid || int'(t2.alloc_entry) != second)
+      fail("write-target entry is not the newer one");
+    if (!t2.writer_valid || int'(t2.writer_entry) != second || t2.writer_fetch != 4'b1111)
+      fail("writer is not the newer entry");
+    plan_action = ACT_MERGE;
+    plan_merge = '0;
+    plan_merge.entry = ENTRY_W'(second);
+    plan_merge.target = random_target(1'b0);
     step();
     plan_action = ACT_NONE;
     plan_lookup = '0;
-    if (!m_superseded[first]) fail("older entry not superseded");
+
+    // the older fill goes to the fill buffer only and its targets are answered from there
+    beats_before = superseded_beats;
+    walks_before = superseded_walks;
     min_latency = 0;
     max_latency = 0;
     fill_pct = 100;
     idle(20);
+    fill_pct = 0;
+    if (superseded_beats - beats_before != 3)
+      fail($sformatf("%0d beats of the superseded entry went to the fill buffer, expected 3",
+                     superseded_beats - beats_before));
+    if (superseded_walks - walks_before != 1)
+      fail("superseded entry not answered from the fill buffer");
+    if (m_valid[first] || m_valid[second]) fail("superseded line not drained");
 
-    // supersede in the cycle of the older entry's last beat
+    // supersede in the cycle of the older entry's only beat
     t2_lookup(line, SCOPE_DIE);
     step();
     plan_action = ACT_ALLOC;
     plan_alloc = make_alloc(line, 1'b1, SCOPE_DIE, 4'b0001);
     first = int'(free_entry);
-    fill_pct = 0;
     step();
     plan_action = ACT_NONE;
     step();
@@ -977,6 +1057,85 @@ module tb;
     plan_action = ACT_NONE;
     plan_lookup = '0;
     idle(20);
+
+    // supersede in the cycle of the first of two beats, which goes to the fill buffer
+    fill_pct = 0;
+    t2_lookup(line, SCOPE_DIE);
+    step();
+    plan_action = ACT_ALLOC;
+    plan_alloc = make_alloc(line, 1'b1, SCOPE_DIE, 4'b0011);
+    first = int'(free_entry);
+    step();
+    plan_action = ACT_NONE;
+    step();
+    step();
+    beats_before = superseded_beats;
+    fill_pct = 100;
+    plan_action = ACT_ALLOC;
+    plan_alloc = make_alloc(line, 1'b1, SCOPE_DEVICE, 4'b1111);
+    step();
+    plan_action = ACT_NONE;
+    plan_lookup = '0;
+    idle(20);
+    if (superseded_beats - beats_before != 2)
+      fail("first beat in the supersede cycle not sent to the fill buffer");
+
+    // once a beat has arrived, the entry reports its fill as started
+    fill_pct = 0;
+    t2_lookup(line, SCOPE_DIE);
+    step();
+    plan_action = ACT_ALLOC;
+    plan_alloc = make_alloc(line, 1'b1, SCOPE_DIE, 4'b1111);
+    first = int'(free_entry);
+    step();
+    plan_action = ACT_NONE;
+    step();
+    step();
+    fill_pct = 100;
+    t2_lookup(line, SCOPE_DEVICE);
+    step();
+    fill_pct = 0;
+    plan_lookup = '0;
+    if (!m_started[first] || !t2.writer_valid || int'(t2.writer_entry) != first
+        || !t2.writer_started)
+      fail("beat in the lookup's T1 cycle not seen as a started fill");
+    fill_pct = 100;
+    idle(20);
+    fill_pct = 0;
+  endtask
+
+  // A merge into a single-target entry in its last-beat cycle, with the walk idle, makes
+  // the walk read the target slot that the registered merge writes in the same cycle.
+  task automatic test_merge_last_beat();
+    logic [LINE_W-1:0] line;
+    int e;
+    int bypasses_before;
+    quiet_knobs();
+    line = pool_line(9);
+    t2_lookup(line, SCOPE_DEVICE);
+    step();
+    plan_action = ACT_ALLOC;
+    plan_alloc = make_alloc(line, 1'b1, SCOPE_DEVICE, 4'b0100);
+    e = int'(free_entry);
+    step();
+    plan_action = ACT_NONE;
+    while (!m_issued[e]) step();
+    step();
+    if (m_walk_queue.size() != 0 || walk_valid) fail("walk not idle before the last beat");
+    bypasses_before = table_bypasses;
+    fill_pct = 100;
+    plan_action = ACT_MERGE;
+    plan_merge = '0;
+    plan_merge.entry = ENTRY_W'(e);
+    plan_merge.target = random_target(1'b0);
+    step();
+    if (!m_filled[e]) fail("last beat not taken in the merge cycle");
+    plan_action = ACT_NONE;
+    plan_lookup = '0;
+    fill_pct = 0;
+    idle(8);
+    if (table_bypasses == bypasses_before) fail("target table read bypass not exercised");
+    if (m_valid[e]) fail("entry with a last-beat merge not freed");
   endtask
 
   // Fill the target table with entries still free, then drain it.
@@ -1048,6 +1207,10 @@ module tb;
     merges = 0;
     fills = 0;
     supersedes = 0;
+    superseded_beats = 0;
+    superseded_walks = 0;
+    first_beat_supersedes = 0;
+    table_bypasses = 0;
     same_cycle_marks = 0;
     same_cycle_merges = 0;
     same_cycle_add_fetch = 0;
@@ -1059,6 +1222,7 @@ module tb;
     test_error_walk();
     test_same_cycle();
     test_supersede();
+    test_merge_last_beat();
     test_table_full();
     test_reset_mid_traffic();
 
@@ -1075,11 +1239,14 @@ module tb;
     $display("supersedes %0d same-cycle marks %0d merges %0d add_fetch %0d table-full cycles %0d",
              supersedes, same_cycle_marks, same_cycle_merges, same_cycle_add_fetch,
              table_full_cycles);
+    $display("superseded beats %0d walks %0d, first-beat supersedes %0d, table bypasses %0d",
+             superseded_beats, superseded_walks, first_beat_supersedes, table_bypasses);
     if (walked_targets != added_targets) fail("targets added and answered differ");
     if (same_cycle_marks == 0) fail("no mark in a last-beat cycle was exercised");
     if (same_cycle_merges == 0) fail("no merge in a last-beat cycle was exercised");
     if (same_cycle_add_fetch == 0) fail("no add_fetch at issue was exercised");
     if (supersedes == 0) fail("no supersede in a last-beat cycle was exercised");
+    if (first_beat_supersedes == 0) fail("no supersede in a first-beat cycle was exercised");
     if (table_full_cycles == 0) fail("the target table never filled");
     if (errors == 0) $display("PASS: 1 passed, 0 failed");
     else $display("FAIL: 0 passed, 1 failed (%0d errors)", errors);
