@@ -137,15 +137,13 @@ module bzm_mshr
   assign mark_bit  = FENCES'(1) << i_mark.slot;
 
   // The allocation's line is the T2 request's line, so the registered match serves for
-  // closing and superseding. A superseded entry is closed as well, because a read
-  // merged into it would miss the array writes that the newer entry now owns.
+  // closing and superseding.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      supersede_hit[i] = i_alloc_valid && i_alloc.supersede && writer_now[i];
       close_hit[i]     = (i_close.valid && valid_r[i]
                           && (i_close.all || scope_r[i] >= i_close.scope))
-                       || (i_alloc_valid && line_now[i] && scope_r[i] == i_alloc.scope)
-                       || supersede_hit[i];
+                       || (i_alloc_valid && line_now[i] && scope_r[i] == i_alloc.scope);
+      supersede_hit[i] = i_alloc_valid && i_alloc.supersede && writer_now[i];
       mark_hit[i]      = i_mark.valid && valid_r[i] && !filled_r[i]
                        && (i_mark.all || scope_r[i] >= i_mark.scope);
       issue_hit[i] = ar_fire && ar_entry_r == ENTRY_W'(i);
@@ -642,7 +640,7 @@ module bzm_mshr
 
   logic [ENTRIES-1:0] open_now;
 
-  assign open_now = valid_r & ~closed_r & ~filled_r;
+  assign open_now = valid_r & ~closed_r & ~superseded_r & ~filled_r;
 
   function automatic int unsigned open_count(input scope_e scope);
     int unsigned count;
@@ -685,7 +683,9 @@ module bzm_mshr
   a_merge_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_merge_valid |-> open_now[i_merge.entry])
-  else $error("bzm_mshr: merge into entry %0d, which is free, filled or closed", i_merge.entry);
+  else
+    $error("bzm_mshr: merge into entry %0d, which is free, filled, closed or superseded",
+           i_merge.entry);
   a_add_fetch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_merge_valid && i_merge.add_fetch != '0

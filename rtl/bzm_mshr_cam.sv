@@ -44,7 +44,6 @@ module bzm_mshr_cam
     logic               valid;
     logic [ENTRY_W-1:0] entry;
     logic               allocating;
-    logic               superseded;
     logic               issued;
     logic [SECTORS-1:0] fetch;
     logic [SECTORS-1:0] copied;
@@ -140,7 +139,9 @@ module bzm_mshr_cam
       line_hit[i] = i_lookup.valid && i_line[i] == i_lookup.line;
       match[i] = line_hit[i] && i_valid[i];
       set_match[i] = i_lookup.valid && i_valid[i] && line_set(i_line[i]) == line_set(i_lookup.line);
-      open_match[i] = match[i] && !i_closed[i] && !i_filled[i];
+      // A superseded entry takes no merges, because a read merged into it would miss
+      // the array writes that the newer entry now owns.
+      open_match[i] = match[i] && !i_closed[i] && !i_superseded[i] && !i_filled[i];
       free_onehot[i] = i_free_entry == ENTRY_W'(i);
       fill_onehot[i] = i_fill_entry == ENTRY_W'(i);
       alloc_onehot[i] = i_alloc_entry == ENTRY_W'(i);
@@ -192,7 +193,6 @@ module bzm_mshr_cam
           open_now[s].valid      = 1'b1;
           open_now[s].entry      = open_now[s].entry | ENTRY_W'(i);
           open_now[s].allocating = open_now[s].allocating | i_allocating[i];
-          open_now[s].superseded = open_now[s].superseded | i_superseded[i];
           open_now[s].issued     = open_now[s].issued | i_issued[i];
           open_now[s].fetch      = open_now[s].fetch | i_fetch[i];
           open_now[s].copied     = open_now[s].copied | i_copied[i];
@@ -330,7 +330,6 @@ module bzm_mshr_cam
             || (alloc_line && i_alloc.scope == scope_e'(s)) || (i_fill_done && open_filling[s])) begin
           open_nxt[s].valid = 1'b0;
         end
-        // superseded entries take no merges
         if (alloc_line && i_alloc.supersede && open_now[s].allocating) begin
           open_nxt[s].valid = 1'b0;
         end
@@ -339,7 +338,7 @@ module bzm_mshr_cam
         end
         if (merge_line && open_merged[s]) begin
           open_nxt[s].fetch = open_now[s].fetch | i_merge.add_fetch;
-          merge_read        = open_now[s].allocating && !open_now[s].superseded;
+          merge_read        = open_now[s].allocating;
         end
         if (alloc_line && i_alloc.scope == scope_e'(s) && !i_alloc.closed) begin
           open_nxt[s]            = '0;
@@ -366,8 +365,7 @@ module bzm_mshr_cam
                                             ? open_nxt[s].fetch
                                             : open_nxt[s].fetch | open_nxt[s].copied;
         end
-        if (!alloc_found && open_nxt[s].valid && open_nxt[s].allocating
-            && !open_nxt[s].superseded) begin
+        if (!alloc_found && open_nxt[s].valid && open_nxt[s].allocating) begin
           alloc_found                        = 1'b1;
           t2_by_command[c].alloc_entry_valid = 1'b1;
           t2_by_command[c].alloc_entry       = open_nxt[s].entry;

@@ -386,6 +386,8 @@ module bzm_req_decide
     o_mshr_alloc.copied      = allocating ? '0 : need & fresh;
     o_mshr_alloc.group       = id_group(req.id);
     o_mshr_alloc.supersede   = supersede;
+    o_mshr_alloc.wt_sectors  = is_write ? need : '0;
+    o_mshr_alloc.target.is_write = is_write;
     o_mshr_alloc.target.id   = req.id;
     o_mshr_alloc.target.tag  = req.tag;
     o_mshr_alloc.target.half = req.half;
@@ -516,8 +518,6 @@ module bzm_req_decide
 
         DO_ALLOC_WRITE: begin
           o_mshr_alloc_valid           = 1'b1;
-          o_mshr_alloc.wt_sectors      = need;
-          o_mshr_alloc.target.is_write = 1'b1;
           o_dcmd_valid                 = 1'b1;
           o_dcmd.kind                  = DCMD_WRITE;
           o_dcmd.way                   = alloc_way;

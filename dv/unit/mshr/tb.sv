@@ -199,7 +199,7 @@ module tb;
   endfunction
 
   function automatic bit m_open(input int e);
-    return m_valid[e] && !m_closed[e] && !m_filled[e];
+    return m_valid[e] && !m_closed[e] && !m_superseded[e] && !m_filled[e];
   endfunction
 
   function automatic bit on_line(input int e, input logic [LINE_W-1:0] line);
@@ -444,10 +444,8 @@ module tb;
   function automatic void apply_alloc(input int e, input mshr_alloc_t a);
     for (int i = 0; i < ENTRIES; i++) begin
       if (on_line(i, a.line) && m_scope[i] == a.scope) m_closed[i] = 1;
-      if (a.supersede && on_line(i, a.line) && m_allocating[i] && !m_filled[i]) begin
+      if (a.supersede && on_line(i, a.line) && m_allocating[i] && !m_filled[i])
         m_superseded[i] = 1;
-        m_closed[i] = 1;
-      end
     end
     m_valid[e] = 1;
     m_line[e] = a.line;
@@ -1005,7 +1003,7 @@ module tb;
     if (!plan_alloc.supersede) fail("second allocating entry without supersede");
     second = int'(free_entry);
     step();
-    if (!m_superseded[first] || !m_closed[first]) fail("older entry not superseded and closed");
+    if (!m_superseded[first]) fail("older entry not superseded");
 
     // a DIE read now finds only the newer entry, and no write target joins the older one
     plan_action = ACT_NONE;
