@@ -14,7 +14,8 @@
 --   * Errors, poison, the failed-write table and mode changes.
 --   * Memory is one store. Memory reads and B are asynchronous to the
 --     clock, which covers every latency; AR issue is in the cycle after
---     allocation unless the write buffer holds a write of the line.
+--     allocation unless the write buffer holds a write of the line. A fill
+--     of both sectors has two beats, the first asynchronous as well.
 --   * Each requester has one request outstanding.
 
 const
@@ -36,6 +37,10 @@ const
   FWD_EPOCH: 1;    -- 0: an epoch advance is not forwarded to lookups in T1 or T2
   FWD_S0: 1;       -- 0: tag changes in a lookup's S0 cycle are not forwarded
   FWD_FILL: 1;     -- 0: a fill completing in a fence's T2 cycle is not forwarded
+
+  -- Superseding switches. 1 is the settled rule.
+  SUP_CLOSE: 1;    -- 0: a superseded entry stays open to merges
+  SUP_STARTED: 1;  -- 0: an entry whose first beat has arrived can be superseded
 
   -- 1: the way may start with a clean valid sector next to an invalid one, a
   -- state that whole-line fills never leave behind
@@ -115,7 +120,9 @@ type
     sup: boolean;
     fetch: mask_t;
     st: est_t;
-    data: vals_t;     -- R data, and the fill buffer of a superseded entry
+    started: boolean; -- the first of two beats has arrived
+    data: vals_t;     -- R data, and the fill buffer line of a superseded entry
+    fbv: mask_t;      -- sectors written into the fill buffer line
     nt: tcnt_t;
     tgt: array [tidx_t] of req_t;
     wait: boolean;    -- bit of the one fence slot
@@ -185,6 +192,12 @@ end;
 function filled(e: ent_t): boolean;
 begin
   return ent[e].st = E_WALK;
+end;
+
+function first_fetched(e: ent_t): sect_t;
+begin
+  if ent[e].fetch[0] then return 0; endif;
+  return 1;
 end;
 
 procedure respond(r: req_t; o: op_t);
@@ -342,7 +355,15 @@ begin
     return;
   endif;
 
-  -- allocate
+  -- allocate, unless the fill of the line's pending entry has begun
+  if SUP_STARTED = 1 then
+    for x: ent_t do
+      if ent[x].v & ent[x].ln = l & !ent[x].sup & !filled(x) & ent[x].started then
+        queue_named(r, x);
+        return;
+      endif;
+    endfor;
+  endif;
   if !free_entry() then
     queue(r, W_ENTRY);
     return;
@@ -397,6 +418,8 @@ begin
   ent[e].closed := false;
   ent[e].sup := false;
   ent[e].st := E_NEW;
+  ent[e].started := false;
+  for s: sect_t do ent[e].fbv[s] := false; endfor;
   ent[e].nt := 0;
   ent[e].wait := false;
   for x: req_t do ent[e].older[x] := false; endfor;
@@ -408,10 +431,20 @@ begin
   add_target(e, r);
   unf[nsc] := unf[nsc] + 1;
 
-  -- supersede older pending entries of the line
+  -- supersede older pending entries of the line; a newly superseded entry
+  -- is closed and takes a copy of the sectors it does not fetch
   for x: ent_t do
     if x != e & ent[x].v & ent[x].ln = l & !filled(x) then
+      if !ent[x].sup then
+        for s: sect_t do
+          if !ent[x].fetch[s] & way.vld[s] then
+            ent[x].data[s] := arr[s];
+            ent[x].fbv[s] := true;
+          endif;
+        endfor;
+      endif;
       ent[x].sup := true;
+      if SUP_CLOSE = 1 then ent[x].closed := true; endif;
       for s: sect_t do
         if ent[x].fetch[s] then ent[e].fetch[s] := true; endif;
       endfor;
@@ -432,8 +465,9 @@ begin
   -- a pending fill or a read target of the sector
   for x: ent_t do
     if ent[x].v & ent[x].ln = l then
-      if (!ent[x].sup & !filled(x) & overlap(ent[x].fetch, rq[r].m)) |
-         exists t: tidx_t do t < ent[x].nt & overlap(rq[ent[x].tgt[t]].m, rq[r].m) endexists then
+      if (!filled(x) & overlap(ent[x].fetch, rq[r].m)) |
+         (!ent[x].sup &
+          exists t: tidx_t do t < ent[x].nt & overlap(rq[ent[x].tgt[t]].m, rq[r].m) endexists) then
         queue_named(r, x);
         return;
       endif;
@@ -553,7 +587,15 @@ begin
     way.sc := ent[e].sc;
     way.ep := ent[e].ep;
     changed := true;
+  else
+    -- the beats after the supersede go to the fill buffer line
+    for s: sect_t do
+      if ent[e].fetch[s] & !(ent[e].started & s = first_fetched(e)) then
+        ent[e].fbv[s] := true;
+      endif;
+    endfor;
   endif;
+  undefine ent[e].started;
   ent[e].st := E_WALK;
   ent[e].closed := true;
   unf[ent[e].sc] := unf[ent[e].sc] - 1;
@@ -581,7 +623,8 @@ begin
   assert rq[t].ph = R_TARGET "walk answers a requester that is not a target";
   for s: sect_t do
     if rq[t].m[s] then
-      if ent[e].sup & ent[e].fetch[s] then
+      if ent[e].sup then
+        assert ent[e].fbv[s] "superseded entry answers from a fill buffer sector never written";
         d[s] := ent[e].data[s];
       else
         assert way.tv & way.tag = l & way.vld[s] "walk reads a way that does not hold its line";
@@ -900,9 +943,28 @@ ruleset e: ent_t do
   ==>
   begin
     for s: sect_t do
-      if ent[e].fetch[s] then ent[e].data[s] := mem[ent[e].ln][s]; else undefine ent[e].data[s]; endif;
+      if ent[e].fetch[s] then ent[e].data[s] := mem[ent[e].ln][s]; endif;
     endfor;
     ent[e].st := E_R;
+  end;
+endruleset;
+
+-- The first of two beats: an entry that is not superseded writes it into the
+-- way, a superseded one into its fill buffer line. The last beat is the fill
+-- completion in the clock rule.
+ruleset e: ent_t do
+  rule "first beat"
+    ent[e].v & ent[e].st = E_R & !ent[e].started &
+    forall s: sect_t do ent[e].fetch[s] endforall
+  ==>
+  begin
+    ent[e].started := true;
+    if ent[e].sup then
+      ent[e].fbv[0] := true;
+    else
+      assert way.tv & way.tag = ent[e].ln "beat into a way that does not hold its line";
+      arr[0] := ent[e].data[0];
+    endif;
   end;
 endruleset;
 
