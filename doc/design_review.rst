@@ -27,10 +27,11 @@ First review
        device read after an acknowledged acquire.
      - high
      - A new allocating entry takes over the array writes of the older pending
-       entries of its line (superseding). Until superseding is built, a read
-       that cannot merge waits for the pending allocating entry of its line, so
-       two allocating entries never coexist on one line.
-     - ``late_fill_after_acquire``; protocol model counterexample M1
+       entries of its line and marks them superseded at T2. A superseded entry
+       writes nothing to the array and answers from its fill buffer line.
+     - ``late_fill_after_acquire``, ``dirty_sector_other_scope``, unit test of
+       the MSHR file (``make unit-mshr``); protocol model counterexamples M1
+       and M7
    * - 2
      - At saturation a held miss keeps T2 for 8 cycles while freed entries are
        reserved for queued waiters that cannot pass it, so entries stay idle and
@@ -152,6 +153,26 @@ Second review
      - The fill buffer has one line per MSHR entry (128 lines), so every R beat
        has a place.
      - ``interleaved_fill_beats``, ``rand_interleave``
+   * - S4
+     - A die read allocates E0 and a device read supersedes it with E1. A
+       write-back write from requester r joins E1 as a write target. A die read
+       from r of the written sector merges into the open E0 and is answered
+       from E0's fill buffer line, without r's earlier write.
+     - high
+     - A superseded entry counts as closed and takes no merges, so the read
+       merges into E1 or allocates.
+     - ``read_merges_past_superseded``, unit test of the MSHR file
+   * - S5
+     - An allocating entry has written its first beats into the array when a
+       newer entry supersedes it. Its remaining beats go to its fill buffer
+       line, and its walk answers the earlier sectors from that line, which
+       never received them.
+     - high
+     - An entry whose first beat has arrived is not superseded, and the read
+       waits for it. A beat in the cycle of the supersede counts after it and
+       goes to the fill buffer.
+     - ``superseded_mid_fill``, unit test of the MSHR file; protocol model
+       counterexample P4
    * - S6
      - A write-back line with one acknowledged dirty sector is evicted, and
        its write waits for B. A read of the line parks behind the write, and
@@ -189,6 +210,7 @@ P1     epoch advance while a lookup is in T1            no test: the freshness c
                                                         so the case cannot arise
 P2     tag write in the lookup's S0 cycle               ``back_to_back_one_free_way``
 P3     fill in the cycle of a fence's T2                ``acquire_at_fill_return``
+P4     entry superseded after its first beat            ``superseded_mid_fill``
 =====  ===============================================  ==================================
 
 In the slice as built, a write-through, streaming or uncached write waits for a

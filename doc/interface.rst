@@ -333,6 +333,25 @@ The outcome of every meeting seen at the ports:
   write.
 * Reads of one line at one scope merge into one pending entry while it is open:
   at most one downstream read per line, scope and acquire epoch.
+* A read that finds no open pending entry of its line at its scope or wider
+  starts a new downstream read of the line, also while an older one is
+  outstanding. The new entry takes over the cache update from every older
+  pending entry of the line and fetches their sectors as well, so the cache
+  ends with the newest data whatever the order of the R responses. An older
+  entry's reads are answered with its own fetched data, and the sectors it did
+  not fetch with the cache contents at the point where the new entry was
+  ordered.
+* A read never merges into an entry that a newer entry of its line has taken
+  over. A read that follows its own requester's write-back write, which joined
+  the newer entry, therefore sees that write.
+* Two exceptions keep a read waiting instead of starting a second downstream
+  read. The read waits while a write-back write that joined a pending entry of
+  the line is not yet answered, because the write's bytes are only in the
+  cache. It also waits while the newest pending entry of a write-back or
+  write-through line has received some R beats but not its last, until that
+  entry has answered its reads. The beats already received are in the cache
+  and not in the entry's own data, so the entry cannot be taken over, and the
+  wait is short because the rest of its burst follows.
 * Evictions and write-through writes to one line reach memory in the order the
   slice issued them. A downstream read waits for the B of every write to its
   line that the slice issued before the read's entry was queued for issue, or is
@@ -457,7 +476,5 @@ write the region only after that. This is not built: today the dirty sectors sta
 in the slice, so a device read after a device acquire can be served from them
 over a remote write, and their eviction overwrites that write.
 
-Superseding of older entries on a line is not built: a read that cannot merge
-while an allocating entry of its line is pending waits for that entry instead of
-allocating a second one. The epoch scrubber and the fairness credits are not
-built either. The README's known-issues list tracks them.
+The epoch scrubber and the fairness credits are not built either. The README's
+known-issues list tracks them.

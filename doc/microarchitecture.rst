@@ -34,7 +34,9 @@ same cycle:
 * an acquire that marks entry E in the cycle E fills still counts E, and E's fill
   decrements the new slot in that cycle;
 * an entry freed in the cycle T2 names it for a wake-up counts as freed for that
-  wake-up.
+  wake-up;
+* a supersede of entry E in the cycle a beat of E is taken counts ahead of the
+  beat, which goes to E's fill buffer line.
 
 Request record and decisions (bzm_req)
 --------------------------------------
@@ -71,9 +73,20 @@ T2 outcomes:
   invalid or clean and not fresh for it. Streaming and uncached regions allocate
   a no-allocate entry: sectors that may be taken from the array (dirty or fresh
   for streaming, dirty for uncached) are copied into the entry's fill buffer
-  slot by ``DCMD_NA_COPY`` and the rest is fetched. While another allocating
-  entry of the line is pending and cannot take the read, the read waits for it
-  (``WAKE_NAMED``).
+  slot by ``DCMD_NA_COPY`` and the rest is fetched.
+* Superseding: while the line has an unfilled allocating entry that is not
+  superseded (``writer_valid``), a read that allocates a way sets ``supersede``.
+  The new entry also fetches the sectors of that entry (``writer_fetch``), dirty
+  ones excepted, and ``DCMD_NA_COPY`` copies the valid sectors the older entry
+  does not fetch into its fill buffer line, so its walk never reads the array.
+  The line is present in this case, so the data command carries no victim
+  capture. A no-allocate read allocates past such an entry and supersedes
+  nothing.
+* A read that cannot merge waits for a named entry (``WAKE_NAMED``) instead of
+  allocating while the line has write targets (``wt_sectors``), because only the
+  array holds their bytes, or while the line's writer has taken a fill beat
+  (``writer_started``), because that beat is already in the array and not in the
+  writer's fill buffer line.
 * Write to sectors that a pending entry will fill or whose read targets will read
   from the array: in a write-back region, when an open allocating entry of the
   line exists and no read target covers the sectors, the write becomes a write
@@ -108,32 +121,77 @@ MSHR file (bzm_mshr)
 
 Each entry holds the line, way and allocating flag, scope, issue epoch,
 merge-closed and superseded bits, fetch and copied sectors, write-target
-sectors, issued and filled flags, error flag, the fence wait mask and the head
-and tail of its target list. Targets live in a 512-slot table as linked lists
-with a free list.
+sectors, issued, started and filled flags, error flag, the fence wait mask and
+the head and tail of its target list. Targets live in a 512-slot table as linked
+lists with a free list.
 
-* ``lookup`` is compared with every entry (line match and set match) and
-  registered. ``o_t2`` is derived from it in T2 as listed in ``mshr_lookup_t``.
-  ``merge_valid`` names an open, unfilled entry of the line whose scope is at
-  least the request's. ``read_sectors`` are the sectors of the halves that read
-  targets will read from the array; ``pinned_ways`` are the ways of pending
-  allocating entries of the set.
-* On allocation every other open entry of the same line and scope is closed, so
-  there is never more than one merge-open entry per line and scope.
+The address CAM compares ``lookup`` with every entry in T1 and makes the picks
+for T2 in the same cycle. It forms one result for each command that T2 can give
+in that cycle (allocation on the looked-up line or on another line, merge,
+close, none), with the fill, beat, issue and free of the cycle applied, and the
+late command valids of T2 only choose among them. The chosen result is
+registered, so ``o_t2`` leaves registers.
+
+======================================  ==================================================
+``mshr_lookup_t`` field                 meaning
+======================================  ==================================================
+``merge_valid``, ``merge_entry``        an open, unfilled entry of the line whose scope is
+                                        at least the request's, the narrowest first
+``merge_allocating``, ``merge_issued``  that entry allocates a way, has its read issued
+``merge_sectors``                       sectors it will hold (fetched, or copied for a
+                                        no-allocate entry)
+``alloc_entry_valid``, ``alloc_entry``  an open allocating entry of the line that is not
+                                        superseded, for write targets
+``line_pending``, ``line_entry``        any valid entry of the line, for ``WAKE_NAMED``
+``fill_sectors``                        sectors some unfilled entry of the line fetches,
+                                        superseded ones included
+``read_sectors``                        sectors of the halves that read targets of
+                                        allocating entries that are not superseded will
+                                        read from the array
+``wt_sectors``                          sectors with write targets on the line
+``alloc_pending``, ``alloc_way``        an allocating entry of the line and its way
+``pinned_ways``, ``pin_entry``          ways of the set pinned by allocating entries, and
+                                        one of them
+``writer_valid``, ``writer_entry``      the unfilled allocating entry of the line that is
+                                        not superseded
+``writer_started``, ``writer_fetch``    it has taken a fill beat, and its fetch sectors
+======================================  ==================================================
+
+* A line has at most one merge-open entry per scope and at most one writer, so
+  these are gathered with an OR. The other picks are trees of two-way selects
+  that leave out the entry the walk frees in that cycle, and name it only when
+  nothing else qualifies.
+* The next free entry is kept in a register, always the lowest free one. It
+  takes the allocation fields in every cycle, and only its valid bit waits for
+  the T2 decision. An allocation closes every other open entry of its line and
+  scope. With ``supersede`` it also marks every unfilled allocating entry of
+  the line superseded. A superseded entry counts as closed, so a read never
+  merges into an entry that no longer writes the array.
+* A merge is registered and written into its entry and the target table one
+  cycle later. The CAM, read issue, tag fill and walk read the entry through
+  views that include the registered merge. When the walk reads the slot that the
+  registered merge writes in the same cycle, which happens after a merge into a
+  single-target entry in its last-beat cycle with the walk idle, the read takes
+  the written record from a bypass register.
 * ``i_close`` closes every entry of the given scope or wider (``all``: every
   entry). ``i_mark`` sets the slot's bit in the wait mask of every valid,
   unfilled entry of the given scope or wider (``all``: every one).
-* New entries enter a read-issue queue; ``o_ar`` presents its head with the line,
-  fetch sectors and scope. The entry is issued on the handshake; sectors added by
-  a merge in the same cycle are included.
+* New entries enter a read-issue queue. ``o_ar`` leaves registers, loaded from
+  the queue head, or from the allocation when the queue is empty, so an entry
+  reaches the handshake in the cycle after its allocation. Only sectors that a
+  merge adds in the handshake cycle are ORed in after the register.
 * ``o_fill_info`` is a combinational look-up of the entry named by ``i_fill``.
-  The last beat accepted (``i_fill_valid`` and ``i_fill_ready`` with ``last``)
-  fills the entry: ``o_tag_fill`` (allocating entries that are not superseded:
-  fetched sectors become valid, write-target sectors dirty, poisoned on error,
-  line scope and epoch from the entry) and ``o_fill_done`` are pulsed and the
-  entry joins the walk queue.
-* The walk issues one target a cycle on ``o_walk``. The entry is freed
-  (``o_freed``) when its last target is accepted, and its way is unpinned then.
+  Its ``superseded`` bit includes a supersede of the same cycle. The first beat
+  taken sets the entry's started flag. The last beat taken fills the entry:
+  ``o_tag_fill`` (allocating entries not superseded, also not in that cycle:
+  fetched sectors become valid, write-target sectors dirty, those of a write
+  target merged in that cycle included, poisoned on error, line scope and epoch
+  from the entry) and ``o_fill_done`` are pulsed and the entry joins the walk
+  queue.
+* The walk issues one target a cycle on ``o_walk``, from the array for
+  allocating entries that are not superseded and from the fill buffer otherwise.
+  The entry is freed (``o_freed``) when its last target is accepted, and its way
+  is unpinned then.
 
 Fence engine (bzm_scope)
 ------------------------

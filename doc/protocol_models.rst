@@ -14,7 +14,10 @@ invariant or deadlock, and on a run longer than five minutes.
   one way, the MSHR table, the per-scope counts of unfilled entries, one fence
   slot with its counter and wait masks, and the replay queue as level wake
   conditions. It has exactly the bypasses stated in the microarchitecture:
-  changes made while a lookup is in T1 or T2 are forwarded to it.
+  changes made while a lookup is in T1 or T2 are forwarded to it. Superseding
+  follows the RTL: a fill of both sectors arrives in two beats, an entry whose
+  first beat has arrived is not superseded, and a superseded entry is closed
+  and takes a copy of the sectors it does not fetch into its fill buffer line.
 
 Each model names, at the top of its file, what it leaves out. Rules that the
 microarchitecture leaves open are switches (constants) in the model. The
@@ -72,7 +75,8 @@ run (``run.sh`` arguments)                   states     rules fired  time (s)  r
 ``scope_msg CONFIG=2`` (routine)             764,893    2,075,323    62        no error
 ``scope_msg CONFIG=3`` (routine)             1,004,379  3,249,780    100       no error
 ``scope_msg CONFIG=4 NREQ=3`` (routine)      969,717    2,917,743    112       no error
-``pipeline`` (routine)                       1,465,720  3,330,527    99        no error
+``pipeline`` (routine)                       1,730,605  4,283,563    287       no error
+``pipeline SUP_CLOSE=0``                     1,730,605  4,283,563    201       no error
 ``scope_msg CONFIG=1 NREQ=3``                1,312,986  4,111,150    168       no error
 ``scope_msg CONFIG=4 NREQ=3 NA_WAIT=1``      1,807,566  5,896,176    227       no error
 ``scope_msg CONFIG=4 NREQ=3 WRITE_FIRST=0``  969,717    2,917,743    121       no error
@@ -82,6 +86,10 @@ run (``run.sh`` arguments)                   states     rules fired  time (s)  r
 ``scope_msg CONFIG=3 OPS=4 SUP_UNION=0``     3,580,000  10,358,807   300       stopped at the time limit
 ``pipeline FWD_EPOCH=0 START_PARTIAL=0``     1,052,045  2,381,920    73        no error
 ===========================================  =========  ===========  ========  =========================
+
+The two ``pipeline`` rows above were measured after the superseding rules
+were added to the model, on a machine shared with other jobs, so their times
+are high against the five-minute limit. The other rows predate that change.
 
 The routine runs use three requests in all (``OPS=3``). The message model has
 three MSHR entries and two write buffer entries, and the pipeline model two
@@ -108,7 +116,11 @@ M7     ``scope_msg CONFIG=3 OPS=4 SUP_ARRAY=0``               target without dat
 P1     ``pipeline FWD_EPOCH=0``                               stale read                        1,076,774
 P2     ``pipeline FWD_S0=0``                                  victim way pinned                 80,463
 P3     ``pipeline FWD_FILL=0``                                fence counter against wait masks  79,693
+P4     ``pipeline SUP_STARTED=0``                             target without data               735,468
 =====  =====================================================  ================================  =========
+
+P1 to P3 were reproduced before the pipeline model gained fill beats and the
+superseding rules, and have not been run again since.
 
 Each trace lists requests at the point where they are ordered. R0 to R2 are
 requesters (one per group), E0 and E1 are MSHR entries, and line 0 is the data
@@ -197,6 +209,14 @@ P3: a fill in the cycle of a fence's T2 (``pipeline FWD_FILL=0``)
   fill has already passed. The counter invariant fails, and the acquire would
   never be answered.
 
+P4: superseded after its first beat (``pipeline SUP_STARTED=0``)
+  The way is empty. R1 reads line 0 sector 0 at DIE and allocates E0, which
+  fetches both sectors. R0 reads sector 1 at DEVICE. E0's first beat (sector 0)
+  arrives and is written into the way. R0 reaches T2, cannot merge into the DIE
+  entry, allocates E1 and supersedes E0. E0's last beat goes to its fill buffer
+  line, and its walk answers R1 for sector 0 from a fill buffer sector that was
+  never written. This is the fifth case of the second design review.
+
 Claims that the models confirm
 ------------------------------
 
@@ -230,8 +250,25 @@ is a rule below.
 * Superseding marks only unfilled entries. An entry that has filled goes on
   answering from the array, and writes keep waiting for its read targets.
 * A superseded entry answers the sectors it fetched from the fill buffer and
-  any other sector its targets need from the array (M7), and a write to such a
-  sector waits for it as for any entry whose targets read the array.
+  any other sector its targets need from the array (M7). The message model
+  reads those sectors from the array at the walk, and a write to such a sector
+  waits for the entry. The RTL copies them into the entry's fill buffer line
+  when it is superseded instead, so its walk never reads the array and writes
+  do not wait for its read targets. The copy is safe only because a superseded
+  entry takes no later targets (next point). The pipeline model checks this
+  form.
+* A superseded entry is closed to merges (the fourth case of the second design
+  review). A read that merged into it would be answered from its fill buffer
+  line, without the bytes of a write target that joined the newer entry or of
+  a write performed after the copy.
+* An entry whose first beat has arrived is not superseded, and a read that
+  would supersede it waits for it (P4). We chose this over writing every beat
+  of an allocating fill into the fill buffer as well, because the wait lasts
+  only for the rest of one burst and the data path keeps one destination per
+  beat. A beat in the cycle of the supersede counts after it and goes to the
+  fill buffer.
+* A read waits instead of allocating while its line has write targets, because
+  only the array holds their bytes.
 * A write-target write joins only the newest unfilled, not superseded,
   allocating entry of its line, whether or not that entry is closed. No new
   allocating entry is made on a line while it has pending write targets.
@@ -271,6 +308,24 @@ Dirty data left by a write-back region (case 2)
   region's tags writing back and cleaning dirty sectors, report the change
   complete after the last B) removes it. The model walks one line.
 
+Read merging into a superseded entry (case 4)
+  With superseding built, a read could merge into the open, superseded DIE
+  entry of its line after its requester's write-back write joined the newer
+  entry as a write target, and be answered from the old entry's fill buffer
+  line without the write. Superseded entries take no merges, so the read merges
+  into the newer entry or allocates. The pipeline model has no write targets,
+  so its switch ``SUP_CLOSE=0`` can show only the form in which a write
+  performed after the copy is missed. That form needs five requests from three
+  requesters (a DEVICE read, a SYSTEM read that supersedes its entry, a write,
+  a SYSTEM acquire that leaves the DEVICE entry open, and a DEVICE read), so at
+  the routine bounds the switch explores the same states as the default and
+  finds nothing. The case is left to the directed test.
+
+Entry superseded during its fill (case 5)
+  An entry whose first beats are already in the array would answer them from a
+  fill buffer line that lacks them (P4). No entry is superseded once a beat has
+  arrived, and the read waits for it.
+
 Interleaved R beats and the fill buffer (case 3)
   Neither model counts fill buffer slots. Both assume that an R beat is never
   held for a slot, which is true with 128 line slots indexed by MSHR entry, the
@@ -305,14 +360,14 @@ specification.
 #. A new allocating entry supersedes only unfilled allocating entries of its
    line and fetches at least every sector they fetch. A superseded entry
    answers fetched sectors from the fill buffer and other sectors from the
-   array. A filled entry keeps answering from the array.
+   array as it was when the entry was superseded. A filled entry keeps
+   answering from the array.
 #. A write-through, streaming or uncached write does not wait for pending
    no-allocate entries. It closes every open no-allocate entry of its line that
    covers one of its sectors, so no later read merges into a fetch issued
    before the write.
-#. A write waits for an allocating entry that will fill one of its sectors, or
-   for any entry (superseded ones included) whose read targets will read one of
-   its sectors from the array. While a write waits for a named entry, any read
+#. A write waits for an entry that will fill one of its sectors, or for any
+   entry whose read targets will read one of its sectors from the array. While a write waits for a named entry, any read
    of the same line that reaches T2 waits behind it in the replay queue,
    whatever the region's policy, and neither merges nor allocates.
 #. A write-back write joins only the newest unfilled, not superseded,
@@ -324,3 +379,5 @@ specification.
    agents may write the region only after that.
 #. No merge into an entry once its last beat is written. The last array read
    of a walk is ordered ahead of any T2 access in the same cycle.
+#. No merge into a superseded entry. No entry whose first beat has arrived is
+   superseded, and no entry is superseded while its line has write targets.
