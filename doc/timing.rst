@@ -149,8 +149,8 @@ MSHR file into the replay queue is charged to ``bzm_fair``.
 unit         worst slack      failing           endpoints           total negative
              (ps)             endpoints                             slack (ps)
 ===========  ===============  ================  ==================  =============
-bzm_req      -102.0           462               14,995              -22,385
-bzm_mshr     +30.5            0                 19,942              0
+bzm_req      -12.0            2                 15,024              -23
+bzm_mshr     +60.5            0                 20,211              0
 bzm_scope    -164.3           437               1,834               -27,620
 bzm_fair     +137.3           0                 4,622               0
 bzm_data     -1.7             2                 63,823              -3
@@ -160,9 +160,10 @@ bzm_csr      +286.3           0                 2,119               0
 outputs      +95.6            0                 976                 0
 ===========  ===============  ================  ==================  =============
 
-The ``bzm_fair``, ``bzm_csr``, ``bzm_mshr`` and ``bzm_axi`` rows are from later
-runs of ``make synth``, after these units were pipelined as described below. The
-other rows are from the first run.
+The ``bzm_fair``, ``bzm_csr`` and ``bzm_axi`` rows are from later runs of
+``make synth``, after these units were pipelined as described below. The
+``bzm_req`` and ``bzm_mshr`` rows are from the run after superseding was built.
+The other rows are from the first run.
 
 The five worst paths are:
 
@@ -259,7 +260,13 @@ and go through design review like the plan.
        free entry is a register, always the lowest free one. The free entry takes the
        allocation fields in every cycle, and a merge is written into its entry and
        the target table one cycle later, with the readers of those fields forwarded.
-       Worst slack +30.5 ps by ``make synth``.
+       Worst slack +30.5 ps by ``make synth``, and +60.5 ps (into
+       ``u_slots.write_ptr_r``) with superseding built. Superseding first put
+       the late allocation valid in front of each entry's close logic (-94 ps
+       into ``closed_r``) and made the write-target fields of an allocation wait
+       for the T2 outcome (-98 ps into ``wt_r``). A superseded entry is now left
+       out of the open set by its own bit, and those fields come from the
+       request alone.
    * - T2 decision, continued: ``bzm_wb`` AGE ORDER, ``ahead_r`` and ``older_r``
      - -76.5
      - 38
@@ -305,7 +312,11 @@ Two paths from the request port are worth a fix in the same change, though one o
 them passes. ``u_req.t1_r`` fails by 27 ps from ``i_req_addr`` through the region
 look-up, and ``o_req_ready`` depends on ``i_req_op`` and ``i_req_mask`` through the
 write-data-slot check (it passes by 96 ps, and by 3 ps in the layout estimate). A
-register stage at the request port, ahead of arbitration, removes both.
+register stage at the request port, ahead of arbitration, removes both. In the
+run after superseding was built, the region look-up path is the only failing
+one in ``bzm_req``: 12.0 ps into ``u_req.t1_r`` and 10.7 ps into
+``u_req.u_front.skid_r``, where the comparator against the region limits was
+built as a chain of 15 cells.
 
 Not covered here
 ----------------
