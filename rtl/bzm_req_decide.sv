@@ -654,6 +654,10 @@ module bzm_req_decide
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mshr_alloc_valid && o_mshr_alloc.supersede |-> present && !o_dcmd.victim)
   else $error("bzm_req_decide: superseding allocation on a line that is not present");
+  a_supersede_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mshr_alloc_valid && o_mshr_alloc.supersede |-> !o_mshr_alloc.target.is_write)
+  else $error("bzm_req_decide: a write allocation supersedes, with no copy for the older entry");
   a_supersede_idle_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mshr_alloc_valid && o_mshr_alloc.supersede |-> !writer_busy)
