@@ -333,14 +333,14 @@ The outcome of every meeting seen at the ports:
   write.
 * Reads of one line at one scope merge into one pending entry while it is open:
   at most one downstream read per line, scope and acquire epoch.
-* A read that finds no open pending entry of its line at its scope or wider
-  starts a new downstream read of the line, also while an older one is
-  outstanding. The new entry takes over the cache update from every older
-  pending entry of the line and fetches their sectors as well, so the cache
-  ends with the newest data whatever the order of the R responses. An older
-  entry's reads are answered with its own fetched data, and the sectors it did
-  not fetch with the cache contents at the point where the new entry was
-  ordered.
+* A read that misses and finds no open pending entry of its line at its scope
+  or wider that holds its sectors starts a new downstream read of the line,
+  also while an older one is outstanding. In a write-back or write-through
+  region the new entry takes over the cache update from every older pending
+  entry of the line and fetches their sectors as well, so the cache ends with
+  the newest data whatever the order of the R responses. An older entry's
+  reads are answered with its own fetched data, and the sectors it did not
+  fetch with the cache contents at the point where the new entry was ordered.
 * A read never merges into an entry that a newer entry of its line has taken
   over. A read that follows its own requester's write-back write, which joined
   the newer entry, therefore sees that write.
