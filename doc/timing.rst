@@ -149,8 +149,8 @@ MSHR file into the replay queue is charged to ``bzm_fair``.
 unit         worst slack      failing           endpoints           total negative
              (ps)             endpoints                             slack (ps)
 ===========  ===============  ================  ==================  =============
-bzm_req      -12.0            2                 15,024              -23
-bzm_mshr     +60.5            0                 20,211              0
+bzm_req      -134.7           81                15,024              -3,011
+bzm_mshr     -35.5            2                 20,211              -68
 bzm_scope    -164.3           437               1,834               -27,620
 bzm_fair     +137.3           0                 4,622               0
 bzm_data     -1.7             2                 63,823              -3
@@ -260,13 +260,17 @@ and go through design review like the plan.
        free entry is a register, always the lowest free one. The free entry takes the
        allocation fields in every cycle, and a merge is written into its entry and
        the target table one cycle later, with the readers of those fields forwarded.
-       Worst slack +30.5 ps by ``make synth``, and +60.5 ps (into
-       ``u_slots.write_ptr_r``) with superseding built. Superseding first put
-       the late allocation valid in front of each entry's close logic (-94 ps
-       into ``closed_r``) and made the write-target fields of an allocation wait
-       for the T2 outcome (-98 ps into ``wt_r``). A superseded entry is now left
-       out of the open set by its own bit, and those fields come from the
-       request alone.
+       Worst slack +30.5 ps by ``make synth``. Superseding first put the late
+       allocation valid in front of each entry's close logic (-94 ps into
+       ``closed_r``) and made the write-target fields of an allocation wait for
+       the T2 outcome (-98 ps into ``wt_r``). A superseded entry is now left out
+       of the open set by its own bit, and those fields come from the request
+       alone, which gave +60.5 ps. After the later write buffer and AXI changes
+       the same RTL gives -35.5 ps, from the T2 decision into
+       ``u_slots.free_count_r``, where synthesis merged the two counts that the
+       RTL forms ahead of the late take signal into an adder behind it. The
+       decision itself fails by up to 134.7 ps into ``u_req.t2_entries_r`` in
+       that run. Not fixed yet.
    * - T2 decision, continued: ``bzm_wb`` AGE ORDER, ``ahead_r`` and ``older_r``
      - -76.5
      - 38
@@ -312,11 +316,11 @@ Two paths from the request port are worth a fix in the same change, though one o
 them passes. ``u_req.t1_r`` fails by 27 ps from ``i_req_addr`` through the region
 look-up, and ``o_req_ready`` depends on ``i_req_op`` and ``i_req_mask`` through the
 write-data-slot check (it passes by 96 ps, and by 3 ps in the layout estimate). A
-register stage at the request port, ahead of arbitration, removes both. In the
-run after superseding was built, the region look-up path is the only failing
-one in ``bzm_req``: 12.0 ps into ``u_req.t1_r`` and 10.7 ps into
-``u_req.u_front.skid_r``, where the comparator against the region limits was
-built as a chain of 15 cells.
+register stage at the request port, ahead of arbitration, removes both. The
+region look-up path moves widely between runs, because synthesis builds the
+comparator against the region limits as a chain of about 15 cells. It failed by
+12.0 ps in one run with superseding, by 115.2 ps in a run of the RTL just before
+superseding, and passed in the latest run.
 
 Not covered here
 ----------------
