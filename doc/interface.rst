@@ -230,13 +230,16 @@ on fair contention resolution for input-buffered ATM switches:
   rotates among the rest.
 
 A group's fair share in a window of cycles is its max-min fair share of the
-entries allocated in that window. Its demand is the entries it allocated in the
-window plus its reads outstanding at the end of the window that have no earlier
-outstanding read of the same line and scope. The allocations of the window are
-divided by water-filling: every group receives the same level, or its demand
-where that is lower, and the level is set so that the shares add up to the
-window's allocations. Use case 4 accepts a window when every group's allocations
-lie within 10% of its share, rounded up to a whole allocation.
+entries allocated in that window. A read waits for an entry from the cycle it is
+offered at the request port until a downstream read of its line at its scope or
+wider is issued, or it is answered. A group is backlogged in a window when it has
+a read waiting for an entry in every cycle of the window. The demand of a
+backlogged group is unbounded, and the demand of any other group is the number of
+entries it allocated in the window. The allocations of the window are divided by
+water-filling: every group receives the same level, or its demand where that is
+lower, and the level is set so that the shares add up to the window's
+allocations. Use case 4 accepts a window when every group's allocations lie
+within 10% of its share, rounded up to a whole allocation.
 
 Leaving write-back
 ~~~~~~~~~~~~~~~~~~
