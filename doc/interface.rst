@@ -211,23 +211,41 @@ after the write; entries already pending keep their closed state.
 Fair admission
 ~~~~~~~~~~~~~~
 
-A requester's group is bits [5:2] of its id, so there are 16 groups. When MSHR
-entries run short, misses wait in the replay queue and entries are handed out by
-a cyclic reservation scheme, adapted from section 3.2 of the reference document
-on fair contention resolution for input-buffered ATM switches:
+A requester's group is bits [5:2] of its id, so there are 16 groups. While any
+request waits in the replay queue for an MSHR entry, new misses join the queue
+behind it, and the admission arbiter promises each entry that frees to one
+waiting request, which then replays and takes it. The arbiter hands out entries
+by a cyclic reservation scheme, adapted from section 3.2 of the reference
+document on fair contention resolution for input-buffered ATM switches:
 
-* Each group counts the entries it allocates in a fairness period of
-  FAIR_PERIOD cycles.
+* Time is divided into fairness periods of FAIR_PERIOD cycles, and each group
+  counts the entries allocated for its requests (the events of CNT_ALLOC). An
+  allocation in the last cycle of a period counts for that period.
 * At the end of a period the threshold is the largest of the 16 counts. A group
   below it receives credits equal to its deficit, capped by its backlog (its
-  requests waiting in the replay queue for an entry), and its count restarts at
-  minus its credits. The other counts restart at zero.
-* A group with credits may allocate while any entry is free, and each allocation
-  uses one credit. A group without credits allocates only while the free entries
-  exceed the sum of all outstanding credits. Unused credits lapse at the next
-  period end.
-* Among waiting requests the admission arbiter serves credited groups first and
-  rotates among the rest.
+  requests waiting in the replay queue for an entry, not yet promised one, in the
+  first cycle after the period), and its count restarts at minus its credits. The
+  other counts restart at zero.
+* A group with credits may allocate while any free entry is not promised to a
+  waiting request, and each allocation uses one credit. For a waiting request
+  the credit is used when the entry is promised, and a request that then does
+  not allocate does not give it back. A group without credits allocates only
+  while the free entries exceed the promised entries plus the sum of all
+  outstanding credits.
+* Among waiting requests the arbiter serves the groups with credits first, and
+  rotates among the groups in each of the two sets.
+* Credits lapse at the end of the period after the one that earned them. They
+  are computed in the five cycles after the period's last cycle and can be used
+  from the sixth, and until then no group holds credits. A period end within those
+  five cycles drops the credits in computation, so a FAIR_PERIOD below 6 gives no
+  credits.
+
+The same rule holds for a new miss while no request waits: it allocates at once
+when its group may allocate, and otherwise waits in the pipeline for up to 8
+cycles or joins the queue. The first period starts after reset. A FAIR_PERIOD
+write applies from the second cycle after its access phase, to the running
+period, which ends once it has lasted the new number of cycles, or at once when
+it has already lasted longer.
 
 A group's fair share in a window of cycles is its max-min fair share of the
 entries allocated in that window. A read waits for an entry from the cycle it is
@@ -428,7 +446,7 @@ offset             name                      access  fields (reset value)
                                                      reset 0), [8] CLEAN_BUSY (read-only, a
                                                      clean walk is running; reset 0)
 0x008              FAIR_PERIOD               RW      [15:0] cycles per fairness period (reset
-                                                     512; 0 acts as 1)
+                                                     512; 0 acts as 1, see Fair admission)
 0x00C              ERR_STATUS                RW1C    [0] RD_ERR, [1] WR_ERR, [2] POISON_DROP,
                                                      [3] FWT_FULL; sticky (reset 0)
 0x010              IRQ_ENABLE                RW      bits as ERR_STATUS (reset 0)
@@ -479,5 +497,5 @@ write the region only after that. This is not built: today the dirty sectors sta
 in the slice, so a device read after a device acquire can be served from them
 over a remote write, and their eviction overwrites that write.
 
-The epoch scrubber and the fairness credits are not built either. The README's
+The epoch scrubber is not built either. The README's
 known-issues list tracks them.

@@ -245,16 +245,64 @@ Replay queue and admission (bzm_fair)
 * ``o_t2_order_block`` is registered from ``lookup``. It is set by a valid slot
   of the same line that is of the same group or a write, and the registered
   update and the update of the same cycle are forwarded into it.
-* Admission: ``o_alloc_grant`` lets a new miss allocate while free entries exceed
-  the outstanding reservations and no queued request waits for an entry. While
-  requests wait for an entry, each free entry beyond the reservations is granted
-  to one waiter (groups in rotation), which then replays holding a reservation;
-  its T2 reports ``alloc`` with ``reserved`` or ``resv_drop``.
+* Admission: ``o_alloc_grant`` lets the miss in T2 allocate an entry directly.
+  It needs no queued request waiting for an entry, and free entries beyond the
+  reservations, and also beyond the outstanding credits when the miss's group
+  holds none. The group is taken from ``lookup`` one cycle earlier, which names
+  the T2 occupant whenever T2 decides. While requests wait for an entry, each
+  free entry that the rule allows is granted to one waiter, which then replays
+  holding a reservation; its T2 reports ``alloc`` with ``reserved`` or
+  ``resv_drop``.
 * A grant takes two cycles. The first registers the next group in rotation that
-  has waiters, and keeps it while no entry is free beyond the reservations. The
-  second grants the oldest waiter of that group, if the room is still there. A
+  has waiters, among the groups with credits when any of them waits, and keeps it
+  while there is no room for it. The second grants the oldest waiter of that
+  group, if the room is still there. A group without credits that was chosen
+  before credits were applied is not granted while a group with credits waits. A
   waiter whose update is still registered already counts for
   ``o_entry_waiters``.
+* Reservation returns come late from T2 and are registered, so the reservation
+  count and ``committed_r`` (reservations plus credits) are corrected by them one
+  cycle later. The two rooms are then one compare each with the free count.
+
+Fairness credits
+~~~~~~~~~~~~~~~~
+
+Each group has a signed allocation count of 17 bits, which holds a full period of
+allocations and the credits below zero. T2 allocations reach the counts through a
+register, so the late allocation valid drives two flops here and no adder. A
+credit held by a group is spent by a grant to one of its waiters (the credit
+becomes a reservation) or by a direct allocation in T2. A direct use is also
+registered and taken off the credits one cycle later. In that cycle the group
+counts as credited only when a credit is left beyond the pending one, and the
+credit sum still holds the spent credit, so the rule for the other groups is
+stricter by one entry for that cycle. A grant and a direct use never meet,
+because T2 allocates directly only while no request waits and a new waiter
+reaches the slots two cycles after its T2. ``credited_r`` mirrors the credits
+that are not zero, so the T2 path reads a few flops per group.
+
+The period end is computed in a pipeline behind the last cycle of the period
+(cycle E):
+
+========  ===================================================================
+cycle     work
+========  ===================================================================
+E         credits lapse; the period counter restarts
+E+1       counts with E's allocation and the backlog of every group (a popcount
+          of its waiters) are captured; counts restart at zero
+E+2       largest count of each group of four
+E+3       threshold, the largest of the four
+E+4       credit of each group: its deficit, capped by its backlog
+E+5       credits and their sum applied; each count lowered by its credits
+E+6       first cycle the new credits can be used
+========  ===================================================================
+
+Each stage is registered, and a valid bit follows the computation down the
+pipeline. A period end in cycles E+1 to E+5 clears the valid bits, so credits
+are never applied over a later capture. Between the period end and E+5 no group
+holds credits. The unit's assertions check the threshold against every
+captured count, every credit against its deficit and backlog, the credit sum
+and the committed count against their parts, and every grant and direct
+allocation against the rule.
 
 Data path (bzm_data)
 --------------------

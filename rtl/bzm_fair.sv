@@ -32,6 +32,14 @@ module bzm_fair
 );
 
   localparam int unsigned REQ_BITS = $bits(req_t);
+  localparam int unsigned CREDIT_W = RQ_CNT_W;  // credits never exceed the queued waiters
+  localparam int unsigned COUNT_W = PERIOD_W + 1;  // allocations in a period, less the credits
+  localparam int unsigned QUADS = GROUPS / 4;
+
+  function automatic logic signed [COUNT_W-1:0] larger(input logic signed [COUNT_W-1:0] a,
+                                                      input logic signed [COUNT_W-1:0] b);
+    return a > b ? a : b;
+  endfunction
 
   // A queued request holds back a lookup of its line from its group, or of any group when
   // it is a write. A queued release holds back its requester's next release. Only these
@@ -117,23 +125,64 @@ module bzm_fair
 
   // ADMISSION
   logic [ENTRY_CNT_W-1:0] reserved_r;  // before the returns of the last cycle
+  logic [ENTRY_CNT_W-1:0] committed_r;  // reservations and credits, before the returns
   logic [1:0] returned_r;  // reservations that T2 returned in the last cycle
   logic [ENTRY_CNT_W-1:0] reserved;
+  logic [ENTRY_CNT_W-1:0] reserved_nxt;
+  logic [ENTRY_CNT_W-1:0] committed;
+  logic [ENTRY_CNT_W-1:0] committed_nxt;
   logic [RQ_ENTRIES-1:0] waiter;
   logic waiter_pending;
   logic [GROUPS-1:0] group_waits;
-  logic room;
+  logic [GROUPS-1:0] credited_waits;
+  logic [GROUPS-1:0] pool;
+  logic room;  // an entry for a group with credits
+  logic room_shared;  // an entry for a group without credits
+  logic [GROUP_W-1:0] t2_group_r;  // group of the request in T2
   logic [GROUP_W-1:0] grant_group_r;  // group whose oldest waiter is granted next
   logic [GROUP_W-1:0] grant_group_nxt;
   logic [GROUP_W-1:0] rotate_group;
   logic [RQ_ENTRIES-1:0] candidates;
   logic [RQ_ENTRIES-1:0] grant_pick;
+  logic grant_credited;
   logic grant;
+  logic grant_use;  // a grant that uses a credit
+  logic direct_use;  // a miss that allocates in T2 and uses a credit
+
+  // CREDITS
+  logic [CREDIT_W-1:0] credits_r[GROUPS];
+  logic [GROUPS-1:0] credited_r;  // credits_r is not zero
+  logic [ENTRY_CNT_W-1:0] credit_sum_r;
+  logic direct_use_r;  // a direct use of the last cycle, not yet in credits_r
+  logic [GROUP_W-1:0] direct_group_r;
+  logic [GROUPS-1:0] direct_pending;
+  logic direct_spent;  // the pending use still finds its credit
+  logic [GROUPS-1:0] credited;  // credits left after the pending use
+  logic [CREDIT_W-1:0] credits_nxt[GROUPS];
+  logic [ENTRY_CNT_W-1:0] credit_total;
 
   // FAIRNESS PERIOD
   logic [PERIOD_W-1:0] elapsed_r;
+  logic [PERIOD_W-1:0] period_last_r;  // FAIR_PERIOD less one, registered
   logic period_end;
-  logic [PERIOD_W-1:0] alloc_count_r[GROUPS];
+  logic alloc_valid_r;  // T2 allocation of the last cycle
+  logic [GROUP_W-1:0] alloc_group_r;
+  logic [GROUPS-1:0] allocated;
+  logic signed [COUNT_W-1:0] alloc_count_r[GROUPS];
+
+  // PERIOD END PIPELINE
+  logic capture_r;  // the cycle after a period end
+  logic snapshot_valid_r;
+  logic quad_valid_r;
+  logic threshold_valid_r;
+  logic credit_valid_r;
+  logic apply;
+  logic signed [COUNT_W-1:0] snapshot_r[GROUPS];
+  logic [CREDIT_W-1:0] backlog[GROUPS];
+  logic [CREDIT_W-1:0] backlog_r[GROUPS];
+  logic signed [COUNT_W-1:0] quad_max_r[QUADS];
+  logic signed [COUNT_W-1:0] threshold_r;
+  logic [CREDIT_W-1:0] credit_new_r[GROUPS];
 
   // UPDATE DECODE
   // The T2 result is registered and applied to the slots in the next cycle, so no slot
@@ -270,13 +319,16 @@ module bzm_fair
   assign o_t2_order_block = order_block_r;
 
   // ADMISSION
-  // Two stages. The first registers the group next in rotation that has waiters, and
-  // keeps it while there is no room. The second grants the oldest waiter of that group
-  // from a one-hot pick. A waiter whose update is still registered counts for
-  // o_entry_waiters, so new misses do not pass it. The returns of reservations come
-  // late from T2, so they are registered and subtracted in the next cycle.
-  assign reserved = reserved_r - ENTRY_CNT_W'(returned_r);
-  assign room = i_mshr_free_count > reserved;
+  // Two stages. The first registers the group next in rotation that has waiters, among
+  // the groups holding credits when any of them waits, and keeps it while there is no
+  // room. The second grants the oldest waiter of that group from a one-hot pick. A
+  // waiter whose update is still registered counts for o_entry_waiters, so new misses do
+  // not pass it. The returns of reservations come late from T2, so they are registered
+  // and subtracted in the next cycle.
+  assign reserved    = reserved_r - ENTRY_CNT_W'(returned_r);
+  assign committed   = committed_r - ENTRY_CNT_W'(returned_r);
+  assign room        = i_mshr_free_count > reserved;
+  assign room_shared = i_mshr_free_count > committed;
 
   always_comb begin
     group_waits = '0;
@@ -286,11 +338,15 @@ module bzm_fair
         group_waits[id_group(id_r[i])] = 1'b1;
       end
     end
+    credited_waits = group_waits & credited;
+    pool = credited_waits != '0 ? credited_waits : group_waits;
   end
 
-  assign waiter_pending  = update_r.valid && update_r.requeue && update_r.wake.kind == WAKE_ENTRY;
+  assign waiter_pending = update_r.valid && update_r.requeue && update_r.wake.kind == WAKE_ENTRY;
   assign o_entry_waiters = |waiter || waiter_pending;
-  assign o_alloc_grant   = room && !o_entry_waiters;
+
+  // The request in T2 is the one the last lookup named whenever T2 decides.
+  assign o_alloc_grant = !o_entry_waiters && (credited[t2_group_r] ? room : room_shared);
 
   // oldest waiter of the selected group
   always_comb begin
@@ -302,36 +358,175 @@ module bzm_fair
     end
   end
 
-  assign grant = room && |candidates;
+  // A group chosen before credits were applied yields to a credited group that waits.
+  assign grant_credited = credited[grant_group_r];
+  assign grant = |candidates && (grant_credited ? room : room_shared && credited_waits == '0);
 
-  // next group with a waiter after the selected one
+  // next group of the pool after the selected one
   always_comb begin
     rotate_group = grant_group_r;
     for (int k = GROUPS; k >= 1; k--) begin
-      if (group_waits[GROUP_W'(grant_group_r+GROUP_W'(k))]) begin
+      if (pool[GROUP_W'(grant_group_r+GROUP_W'(k))]) begin
         rotate_group = grant_group_r + GROUP_W'(k);
       end
     end
-    grant_group_nxt = !grant && group_waits[grant_group_r] ? grant_group_r : rotate_group;
+    grant_group_nxt = !grant && pool[grant_group_r] ? grant_group_r : rotate_group;
+  end
+
+  // CREDIT USE
+  // A grant turns a credit into a reservation, and a miss allocating in T2 spends one
+  // directly. The T2 allocation comes late, so a direct use is registered and taken
+  // off the credits one cycle later. Until then the group counts as credited only when
+  // a credit is left beyond it, and the credit sum still holds it, which makes the
+  // rule for the other groups stricter for that cycle and never looser. A grant and a
+  // direct use never meet, because T2 allocates directly only while no request waits,
+  // and a new waiter reaches the slots two cycles after its T2.
+  assign grant_use  = grant && grant_credited;
+  assign direct_use = i_alloc_valid && !i_alloc_reserved && credited[i_alloc_group];
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      direct_pending[g] = direct_use_r && direct_group_r == GROUP_W'(g);
+      credited[g]       = credited_r[g] && !(direct_pending[g] && credits_r[g] == CREDIT_W'(1));
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      credits_nxt[g] = credits_r[g] - CREDIT_W'(grant_use && grant_group_r == GROUP_W'(g))
+                     - CREDIT_W'(direct_pending[g] && credited_r[g]);
+    end
+  end
+
+  assign direct_spent = direct_use_r && credited_r[direct_group_r];
+
+  always_comb begin
+    credit_total = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      credit_total = credit_total + ENTRY_CNT_W'(credit_new_r[g]);
+    end
+  end
+
+  assign reserved_nxt = reserved + ENTRY_CNT_W'(grant);
+
+  always_comb begin
+    if (period_end) begin
+      committed_nxt = reserved_nxt;
+    end else if (apply) begin
+      committed_nxt = reserved_nxt + credit_total;
+    end else begin
+      committed_nxt = committed + ENTRY_CNT_W'(grant && !grant_credited)
+                    - ENTRY_CNT_W'(direct_spent);
+    end
   end
 
   // FAIRNESS PERIOD
-  assign period_end = 32'(elapsed_r) + 1 >= 32'(i_fair_period);
+  // The period ends in the cycle that completes FAIR_PERIOD cycles, and every credit
+  // lapses there. The period length is taken one cycle after a FAIR_PERIOD write. T2 allocations are counted one cycle late, so the counts, with the
+  // allocation of the period's last cycle, and the waiters per group are captured in
+  // the cycle after, where the counts restart at zero. The credits are computed over
+  // the next four cycles and, when no later period end cut the computation short,
+  // applied in the fourth, where each count is lowered by the credits of its group.
+  assign period_end = elapsed_r >= period_last_r;
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      allocated[g] = alloc_valid_r && alloc_group_r == GROUP_W'(g);
+      backlog[g]   = '0;
+      for (int i = 0; i < RQ_ENTRIES; i++) begin
+        backlog[g] = backlog[g] + CREDIT_W'(waiter[i] && id_group(id_r[i]) == GROUP_W'(g));
+      end
+    end
+  end
+
+  assign apply = credit_valid_r && !period_end;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      elapsed_r <= '0;
+      elapsed_r         <= '0;
+      period_last_r     <= PERIOD_W'(FAIR_PERIOD_RESET - 1);
+      alloc_valid_r     <= 1'b0;
+      alloc_group_r     <= '0;
+      direct_use_r      <= 1'b0;
+      direct_group_r    <= '0;
+      capture_r         <= 1'b0;
+      snapshot_valid_r  <= 1'b0;
+      quad_valid_r      <= 1'b0;
+      threshold_valid_r <= 1'b0;
+      credit_valid_r    <= 1'b0;
+      threshold_r       <= '0;
+      credited_r        <= '0;
+      credit_sum_r      <= '0;
       for (int g = 0; g < GROUPS; g++) begin
         alloc_count_r[g] <= '0;
+        snapshot_r[g]    <= '0;
+        backlog_r[g]     <= '0;
+        credit_new_r[g]  <= '0;
+        credits_r[g]     <= '0;
+      end
+      for (int q = 0; q < QUADS; q++) begin
+        quad_max_r[q] <= '0;
       end
     end else begin
-      elapsed_r <= period_end ? '0 : elapsed_r + 1'b1;
+      elapsed_r         <= period_end ? '0 : elapsed_r + 1'b1;
+      period_last_r     <= i_fair_period - 1'b1;
+      alloc_valid_r     <= i_alloc_valid;
+      alloc_group_r     <= i_alloc_group;
+      direct_use_r      <= direct_use;
+      direct_group_r    <= i_alloc_group;
+      capture_r         <= period_end;
+      snapshot_valid_r  <= capture_r && !period_end;
+      quad_valid_r      <= snapshot_valid_r && !period_end;
+      threshold_valid_r <= quad_valid_r && !period_end;
+      credit_valid_r    <= threshold_valid_r && !period_end;
+
+      // counts and captures
+      for (int g = 0; g < GROUPS; g++) begin
+        if (capture_r) begin
+          snapshot_r[g]    <= alloc_count_r[g] + COUNT_W'(allocated[g]);
+          backlog_r[g]     <= backlog[g];
+          alloc_count_r[g] <= '0;
+        end else if (apply) begin
+          alloc_count_r[g] <= alloc_count_r[g] + COUNT_W'(allocated[g]) - COUNT_W'(credit_new_r[g]);
+        end else begin
+          alloc_count_r[g] <= alloc_count_r[g] + COUNT_W'(allocated[g]);
+        end
+      end
+
+      // threshold in two stages of two compares, then the deficit capped by the backlog
+      for (int q = 0; q < QUADS; q++) begin
+        quad_max_r[q] <= larger(larger(snapshot_r[4*q], snapshot_r[4*q+1]),
+                                larger(snapshot_r[4*q+2], snapshot_r[4*q+3]));
+      end
+      threshold_r <= larger(larger(quad_max_r[0], quad_max_r[1]),
+                            larger(quad_max_r[2], quad_max_r[3]));
+      for (int g = 0; g < GROUPS; g++) begin
+        if (threshold_r - snapshot_r[g] > COUNT_W'(backlog_r[g])) begin
+          credit_new_r[g] <= backlog_r[g];
+        end else begin
+          credit_new_r[g] <= CREDIT_W'(threshold_r - snapshot_r[g]);
+        end
+      end
+
+      // credits
       for (int g = 0; g < GROUPS; g++) begin
         if (period_end) begin
-          alloc_count_r[g] <= '0;
-        end else if (i_alloc_valid && i_alloc_group == GROUP_W'(g)) begin
-          alloc_count_r[g] <= alloc_count_r[g] + 1'b1;
+          credits_r[g]  <= '0;
+          credited_r[g] <= 1'b0;
+        end else if (apply) begin
+          credits_r[g]  <= credit_new_r[g];
+          credited_r[g] <= credit_new_r[g] != '0;
+        end else begin
+          credits_r[g]  <= credits_nxt[g];
+          credited_r[g] <= credits_nxt[g] != '0;
         end
+      end
+      if (period_end) begin
+        credit_sum_r <= '0;
+      end else if (apply) begin
+        credit_sum_r <= credit_total;
+      end else begin
+        credit_sum_r <= credit_sum_r - ENTRY_CNT_W'(grant_use) - ENTRY_CNT_W'(direct_spent);
       end
     end
   end
@@ -354,7 +549,9 @@ module bzm_fair
       offer_reserved_r <= 1'b0;
       order_block_r    <= 1'b0;
       reserved_r       <= '0;
+      committed_r      <= '0;
       returned_r       <= '0;
+      t2_group_r       <= '0;
       grant_group_r    <= '0;
       for (int i = 0; i < RQ_ENTRIES; i++) begin
         wake_r[i]  <= WAKE_ORDER;
@@ -365,7 +562,13 @@ module bzm_fair
         ahead_r[i] <= '0;
       end
     end else begin
-      update_r       <= i_update;
+      // Loaded only with a valid update, so it never merges with the free-running copies
+      // of the T2 request in other units and keeps its fan-out to itself.
+      if (i_update.valid) begin
+        update_r <= i_update;
+      end else begin
+        update_r.valid <= 1'b0;
+      end
       update_fired_r <= update_named_fired;
 
       // named entry freed
@@ -427,7 +630,9 @@ module bzm_fair
       offer_slot_r     <= offer_slot_nxt;
       offer_reserved_r <= offer_reserved_nxt;
       order_block_r    <= order_block_nxt;
-      reserved_r       <= reserved + ENTRY_CNT_W'(grant);
+      reserved_r       <= reserved_nxt;
+      committed_r      <= committed_nxt;
+      t2_group_r       <= i_lookup.group;
       returned_r       <= 2'(i_alloc_valid && i_alloc_reserved) + 2'(i_resv_drop);
     end
   end
@@ -513,14 +718,114 @@ module bzm_fair
 
   // A waiter leaves only by a grant, so a group chosen in one cycle still waits in the next.
   a_grant_progress :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |waiter && !grant |=> !room || grant)
-  else $error("bzm_fair: room and waiters but no grant");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |waiter && !grant |=> |candidates)
+  else $error("bzm_fair: waiters but the selected group has none");
 
-  for (genvar g = 0; g < GROUPS; g++) begin : g_period_check
-    a_alloc_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_count_r[g] <= elapsed_r)
-    else $error("bzm_fair: group %0d allocation count passes the period", g);
+  a_credited_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grant && !grant_credited |-> (group_waits & credited) == '0)
+  else $error("bzm_fair: group %0d granted ahead of a waiting group with credits", grant_group_r);
+
+  // ADMISSION RULE
+  logic [ENTRY_CNT_W:0] credit_sum_check;
+  logic [ENTRY_CNT_W:0] committed_check;
+  always_comb begin
+    credit_sum_check = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      credit_sum_check = credit_sum_check + (ENTRY_CNT_W + 1)'(credits_r[g]);
+    end
+    committed_check = (ENTRY_CNT_W + 1)'(reserved) + (ENTRY_CNT_W + 1)'(credit_sum_r);
   end
+
+  a_credit_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      credit_sum_check == (ENTRY_CNT_W + 1)'(credit_sum_r)
+      && (ENTRY_CNT_W + 1)'(committed) == committed_check)
+  else $error("bzm_fair: credit sum %0d, credits %0d, committed %0d", credit_sum_r,
+              credit_sum_check, committed);
+
+  a_direct_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc_valid && !i_alloc_reserved |-> i_alloc_group == t2_group_r && !o_entry_waiters
+      && (credited[i_alloc_group] ? i_mshr_free_count > reserved
+          : (ENTRY_CNT_W + 1)'(i_mshr_free_count) > committed_check))
+  else $error("bzm_fair: group %0d allocated beyond the admission rule", i_alloc_group);
+
+  a_grant_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grant |-> (grant_credited ? i_mshr_free_count > reserved
+                 : (ENTRY_CNT_W + 1)'(i_mshr_free_count) > committed_check))
+  else $error("bzm_fair: grant to group %0d beyond the admission rule", grant_group_r);
+
+  a_one_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(grant && direct_use) && !(grant && direct_use_r))
+  else $error("bzm_fair: a grant meets a direct allocation that uses a credit");
+
+  a_credit_lapse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      period_end |=> credit_sum_r == '0 && credited_r == '0)
+  else $error("bzm_fair: credits outlive their period");
+
+  // CREDIT BOUNDS
+  // credit_limit_r holds the credits each group received at the last application.
+  logic [CREDIT_W-1:0] credit_limit_r[GROUPS];
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < GROUPS; g++) begin
+      if (!i_rst_n || period_end) begin
+        credit_limit_r[g] <= '0;
+      end else if (apply) begin
+        credit_limit_r[g] <= credit_new_r[g];
+      end
+    end
+  end
+
+  a_apply_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) apply |-> credit_sum_r == '0)
+  else $error("bzm_fair: credits applied over unspent ones");
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_credit_check
+    logic [COUNT_W-1:0] deficit;
+    assign deficit = threshold_r - snapshot_r[g];
+
+    a_threshold_max :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        credit_valid_r |-> threshold_r >= snapshot_r[g])
+    else $error("bzm_fair: threshold %0d below the count %0d of group %0d", threshold_r,
+                snapshot_r[g], g);
+
+    a_credit_cap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        credit_valid_r |-> COUNT_W'(credit_new_r[g]) <= deficit
+        && credit_new_r[g] <= backlog_r[g]
+        && (COUNT_W'(credit_new_r[g]) == deficit || credit_new_r[g] == backlog_r[g]))
+    else $error("bzm_fair: group %0d receives %0d credits for deficit %0d and backlog %0d", g,
+                credit_new_r[g], deficit, backlog_r[g]);
+
+    a_credit_spent :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        credits_r[g] <= credit_limit_r[g] && credited_r[g] == (credits_r[g] != '0))
+    else $error("bzm_fair: group %0d holds %0d credits of %0d", g, credits_r[g],
+                credit_limit_r[g]);
+  end
+
+  logic threshold_found;
+  always_comb begin
+    threshold_found = 1'b0;
+    for (int g = 0; g < GROUPS; g++) begin
+      threshold_found |= threshold_r == snapshot_r[g];
+    end
+  end
+
+  a_threshold_reached :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_valid_r |-> threshold_found)
+  else $error("bzm_fair: threshold %0d is no group's count", threshold_r);
+
+  c_credit_grant :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) grant_use);
+
+  c_credit_direct :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) direct_use);
 `endif
 
 endmodule
