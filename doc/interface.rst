@@ -454,17 +454,19 @@ offset             name                      access  fields (reset value)
                                                      table; reads [4:0] lines in the table
 0x018              CNT_CTRL                  WO      write 1 to [0] clears every counter;
                                                      reads 0
-0x020              CNT_MERGE                 RO      reads merged into a pending entry
-0x024              CNT_ACQ_STALL             RO      cycles acquires waited, summed over acquires
+0x020              CNT_MERGE                 RO      requests merged into a pending entry
+0x024              CNT_ACQ_STALL             RO      cycles from acceptance to acknowledgment,
+                                                     summed over acquires
 0x028              CNT_RD_BYTES_LO           RO      downstream read bytes [31:0] (32 per R
                                                      beat); a read snapshots the high half
 0x02C              CNT_RD_BYTES_HI           RO      [63:32] as snapshotted
 0x030              CNT_WR_BYTES_LO           RO      downstream write bytes [31:0] (32 per W
                                                      beat); a read snapshots the high half
 0x034              CNT_WR_BYTES_HI           RO      [63:32] as snapshotted
-0x038              CNT_RD_ERR                RO      fills that ended in error
-0x03C              CNT_WR_ERR                RO      writes that ended with a BRESP error
-0x040              CNT_POISON_DROP           RO      poisoned dirty sectors dropped
+0x038              CNT_RD_ERR                RO      read bursts that ended in error
+0x03C              CNT_WR_ERR                RO      B responses with an error
+0x040              CNT_POISON_DROP           RO      evictions that dropped poisoned dirty
+                                                     sectors
 0x080 + 4g         CNT_ALLOC(g), g 0..15     RO      MSHR entries allocated by group g
 0x100 + 0x20r      REGION_BASE_LO(r), 0..7   RW      [31:12] base address bits 31:12 (staged)
 0x104 + 0x20r      REGION_BASE_HI(r)         RW      [15:0] base address bits 47:32 (staged)
@@ -479,7 +481,36 @@ offset             name                      access  fields (reset value)
 Counters are 32 bits and wrap, except the byte counters, which have 64 bits.
 A counter takes an event one cycle after it happens, so a read returns the events
 up to the second cycle before its setup phase. A CNT_CTRL clear drops every event
-before its access phase and counts the events from that cycle on.
+before its access phase and counts the events from that cycle on. The events are:
+
+===================  ==============================================================
+counter              event
+===================  ==============================================================
+CNT_MERGE            a request joins a pending MSHR entry as a target instead of
+                     allocating one: a read merging into an open entry of its line
+                     at its scope or wider (also when it adds sectors to a
+                     no-allocate entry not yet issued), or a write-back write
+                     joining an open allocating entry as a write target. A request
+                     counts once, in the cycle it joins, however often it waited
+                     before.
+CNT_ACQ_STALL        an ACQUIRE (of any scope, reserved included) is open: it adds
+                     one in every cycle after the cycle of its acceptance up to and
+                     including the cycle its ACQUIRE_ACK is taken, so an acquire
+                     accepted in cycle a and answered in cycle r adds r - a.
+CNT_RD_BYTES         an R beat is transferred (RVALID and RREADY), whatever its
+                     RRESP: 32 bytes. Fills served from the write buffer have no R
+                     beats and add nothing.
+CNT_WR_BYTES         a W beat is transferred, whatever its strobes: 32 bytes.
+CNT_RD_ERR           the last beat of a read burst is transferred and the burst had
+                     SLVERR or DECERR on any beat.
+CNT_WR_ERR           a B response with SLVERR or DECERR is transferred.
+CNT_POISON_DROP      an eviction drops one or more poisoned dirty sectors of its
+                     line (one event per eviction).
+CNT_ALLOC(g)         an MSHR entry is allocated for a request of group g: a read
+                     miss under any policy, or a write-back write that must fetch
+                     the rest of a partly written sector. Merges, write targets,
+                     hits and full-sector writes allocate none.
+===================  ==============================================================
 Reads of staged registers return the staged value. A region write takes effect
 for requests accepted from the cycle after the write's access phase; requests
 already accepted keep their policy.

@@ -391,3 +391,37 @@ Reads behind a failed write:
   when the eviction's B fails afterwards.
 * When the failed-write table is full, a read allocated before the failure that
   reaches the AXI master after the B is issued as usual.
+
+Registers and counters (bzm_csr)
+--------------------------------
+
+* APB reads and writes are decoded in the setup phase and registered. A write
+  takes effect at the end of its access phase, so the region table, the merge
+  mode and the fairness period seen by the other units change in the cycle
+  after it. REGION_CTRL copies the staged base and limit with its own fields in
+  that one cycle.
+* ``bzm_top`` gathers the counter events into one ``events_t`` record, and the
+  register file registers it before every counter, so each counter adds its
+  event one cycle late and no counter adder sits behind a unit's late logic.
+
+==================  =========================================================
+field               source
+==================  =========================================================
+``merge``           T2 merge of a read or write target (``bzm_req``)
+``alloc``           T2 MSHR allocation with the request's group (``bzm_req``)
+``acq_accept``      request port handshake of an ACQUIRE (``bzm_top``)
+``acq_answer``      response port handshake of an ACQUIRE_ACK (``bzm_top``)
+``rd_beat``         R handshake (``bzm_axi``)
+``wr_beat``         W handshake (``bzm_axi``)
+``rd_error``        ``fill_done`` with error, not from a failed write (``bzm_mshr``)
+``wr_error``        B with error (``bzm_wb``)
+``poison_drop``     T2 eviction of a line with poisoned dirty sectors (``bzm_req``)
+``fwt_full``        failed write with the failed-write table full (``bzm_wb``)
+==================  =========================================================
+
+* The acquire stall counter adds, in every cycle, the number of acquires that
+  were open one cycle earlier. That number is kept in ``acq_open_r`` from the two
+  handshake events and is not cleared by CNT_CTRL.
+* The byte counters count beats. The low 32 bits of the beat count and the rest
+  are added in separate cycles with a registered carry, and a read adds a carry
+  still pending.

@@ -63,6 +63,7 @@ module bzm_csr
   localparam int unsigned PAGE_LO_W = APB_DATA_W - REGION_GRAIN_W;
   localparam int unsigned PAGE_HI_W = PAGE_W - PAGE_LO_W;
   localparam int unsigned ERR_BITS = 4;
+  localparam int unsigned ACQ_OPEN_W = 8;  // acquires held anywhere in the slice
 
   // ERR_STATUS bits
   localparam int unsigned ERR_RD = 0;
@@ -79,6 +80,7 @@ module bzm_csr
   logic fwt_clear_r;
   logic [COUNT_W-1:0] merge_count_r;
   logic [COUNT_W-1:0] acq_stall_count_r;
+  logic [ACQ_OPEN_W-1:0] acq_open_r;  // acquires open in the cycle before
   logic [BEAT_COUNT_W-1:0] rd_beat_count_r;
   logic [BEAT_COUNT_W-1:0] wr_beat_count_r;
   logic rd_beat_carry_r;
@@ -267,7 +269,7 @@ module bzm_csr
 
   assign merge_count_nxt = count_next(merge_count_r, count_clear_r, COUNT_W'(events_r.merge));
   assign acq_stall_count_nxt = count_next(
-    acq_stall_count_r, count_clear_r, COUNT_W'(events_r.acq_waiting)
+    acq_stall_count_r, count_clear_r, COUNT_W'(acq_open_r)
   );
   assign rd_err_count_nxt = count_next(rd_err_count_r, count_clear_r, COUNT_W'(events_r.rd_error));
   assign wr_err_count_nxt = count_next(wr_err_count_r, count_clear_r, COUNT_W'(events_r.wr_error));
@@ -284,6 +286,13 @@ module bzm_csr
   // FWT_FULL only sets its error bit, which takes the event unregistered.
   logic unused_event;
   assign unused_event = events_r.fwt_full;
+
+  // OPEN ACQUIRES
+  // Acquires are counted from acceptance until their acknowledgment is taken. The count is
+  // state, not a counter, so CNT_CTRL leaves it alone.
+  logic [ACQ_OPEN_W-1:0] acq_open_nxt;
+  assign acq_open_nxt = acq_open_r + ACQ_OPEN_W'(events_r.acq_accept)
+                      - ACQ_OPEN_W'(events_r.acq_answer);
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_alloc
     logic allocated;
@@ -316,6 +325,7 @@ module bzm_csr
       fwt_clear_r          <= 1'b0;
       merge_count_r        <= '0;
       acq_stall_count_r    <= '0;
+      acq_open_r           <= '0;
       rd_beat_count_r      <= '0;
       wr_beat_count_r      <= '0;
       rd_beat_carry_r      <= 1'b0;
@@ -359,6 +369,7 @@ module bzm_csr
       // counters
       merge_count_r       <= merge_count_nxt;
       acq_stall_count_r   <= acq_stall_count_nxt;
+      acq_open_r          <= acq_open_nxt;
       rd_beat_count_r     <= rd_beat_count_nxt;
       wr_beat_count_r     <= wr_beat_count_nxt;
       rd_beat_carry_r     <= rd_beat_carry_nxt;
@@ -468,6 +479,12 @@ module bzm_csr
     (write_ctrl_r || write_fair_period_r || write_err_status_r || write_irq_enable_r
      || write_fwt_ctrl_r || count_clear_r || write_region_r) |-> access && i_pwrite)
   else $error("bzm_csr: write select without its access phase");
+
+  a_acq_open_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(events_r.acq_answer && !events_r.acq_accept && acq_open_r == '0)
+    && !(events_r.acq_accept && !events_r.acq_answer && acq_open_r == '1))
+  else $error("bzm_csr: open acquire count leaves its range");
 
   a_fwt_clear_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fwt_clear |=> !o_fwt_clear)

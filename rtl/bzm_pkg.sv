@@ -398,13 +398,14 @@ package bzm_pkg;
     logic               merge;
     logic               alloc;
     logic [GROUP_W-1:0] alloc_group;
-    logic [FENCE_W:0]   acq_waiting;  // acquires waiting this cycle
     logic               rd_beat;
     logic               wr_beat;
     logic               rd_error;  // a fill ended in error
     logic               wr_error;  // a write ended with a BRESP error
-    logic               poison_drop;  // a poisoned dirty sector dropped at eviction
+    logic               poison_drop;  // an eviction dropped poisoned dirty sectors
     logic               fwt_full;  // a failed write found the failed-write table full
+    logic               acq_accept;  // an acquire accepted at the request port
+    logic               acq_answer;  // an ACQUIRE_ACK taken at the response port
   } events_t;
 
   // HELPERS

@@ -223,7 +223,6 @@ module bzm_top
   // EVENT BITS
   logic                    evt_merge;
   logic                    evt_poison_drop;
-  logic [FENCE_W:0]        evt_acq_waiting;
   logic                    evt_rd_beat;
   logic                    evt_wr_beat;
   logic                    evt_wr_error;
@@ -380,7 +379,10 @@ module bzm_top
     .o_rsp_valid         (fence_rsp_valid),
     .o_rsp               (fence_rsp),
     .i_rsp_ready         (fence_rsp_ready),
-    .o_acq_waiting       (evt_acq_waiting)
+    // The stall counter takes acquires at the ports, so the engine's own count is left open.
+    /* verilator lint_off PINCONNECTEMPTY */
+    .o_acq_waiting       ()
+    /* verilator lint_on PINCONNECTEMPTY */
   );
 
   bzm_fair u_fair (
@@ -579,7 +581,8 @@ module bzm_top
     events.merge       = evt_merge;
     events.alloc       = alloc_evt_valid;
     events.alloc_group = alloc_evt_group;
-    events.acq_waiting = evt_acq_waiting;
+    events.acq_accept  = i_req_valid && o_req_ready && i_req_op == OP_ACQUIRE;
+    events.acq_answer  = o_rsp_valid && i_rsp_ready && o_rsp_op == RSP_ACQUIRE_ACK;
     events.rd_beat     = evt_rd_beat;
     events.wr_beat     = evt_wr_beat;
     // A fill failed by a write is counted once, as that write's error.

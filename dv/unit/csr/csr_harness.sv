@@ -24,7 +24,8 @@ module csr_harness
   input  logic                             i_merge,
   input  logic                             i_alloc,
   input  logic [              GROUP_W-1:0] i_alloc_group,
-  input  logic [                FENCE_W:0] i_acq_waiting,
+  input  logic                             i_acq_accept,
+  input  logic                             i_acq_answer,
   input  logic                             i_rd_beat,
   input  logic                             i_wr_beat,
   input  logic                             i_rd_error,
@@ -53,7 +54,8 @@ module csr_harness
     events.merge       = i_merge;
     events.alloc       = i_alloc;
     events.alloc_group = i_alloc_group;
-    events.acq_waiting = i_acq_waiting;
+    events.acq_accept  = i_acq_accept;
+    events.acq_answer  = i_acq_answer;
     events.rd_beat     = i_rd_beat;
     events.wr_beat     = i_wr_beat;
     events.rd_error    = i_rd_error;

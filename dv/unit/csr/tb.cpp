@@ -25,7 +25,8 @@ struct Events {
   bool merge = false;
   bool alloc = false;
   unsigned alloc_group = 0;
-  unsigned acq_waiting = 0;
+  bool acq_accept = false;
+  bool acq_answer = false;
   bool rd_beat = false;
   bool wr_beat = false;
   bool rd_error = false;
@@ -41,6 +42,7 @@ enum class Access { UNMAPPED, RO, RW, W1C, WO };
 struct Model {
   unsigned merge_mode, policy, fair_period, err_status, irq_enable;
   uint32_t merge, acq_stall, rd_err, wr_err, poison, alloc[GROUPS];
+  unsigned acq_open;  // acquires open in the cycle before the last counted one
   uint64_t rd_bytes, wr_bytes;
   uint32_t rd_bytes_hi, wr_bytes_hi;
   uint64_t base_stage[REGIONS], limit_stage[REGIONS];
@@ -58,6 +60,7 @@ struct Model {
     err_status = 0;
     irq_enable = 0;
     merge = acq_stall = rd_err = wr_err = poison = 0;
+    acq_open = 0;
     for (auto& a : alloc) a = 0;
     rd_bytes = wr_bytes = 0;
     rd_bytes_hi = wr_bytes_hi = 0;
@@ -198,7 +201,7 @@ struct Model {
       rd_bytes = wr_bytes = 0;
     } else {
       merge += c.merge;
-      acq_stall += c.acq_waiting;
+      acq_stall += acq_open;
       rd_bytes += c.rd_beat ? BZM_CNT_BYTES_PER_BEAT : 0;
       wr_bytes += c.wr_beat ? BZM_CNT_BYTES_PER_BEAT : 0;
       rd_err += c.rd_error;
@@ -206,6 +209,9 @@ struct Model {
       poison += c.poison_drop;
       if (c.alloc) alloc[c.alloc_group]++;
     }
+    // An acquire is open from the cycle after its acceptance to the cycle its acknowledgment
+    // is taken, and a clear does not touch that count.
+    acq_open = acq_open + c.acq_accept - c.acq_answer;
     counted = ev;
     fwt_clear = fwt_next;
   }
@@ -238,7 +244,8 @@ class Bench {
       ev.merge = hit();
       ev.alloc = hit();
       ev.alloc_group = unsigned(rng_() % GROUPS);
-      ev.acq_waiting = hit() ? unsigned(rng_() % 17) : 0;
+      ev.acq_accept = hit() && open_ < 200;
+      ev.acq_answer = hit() && open_ > 0;
       ev.rd_beat = hit();
       ev.wr_beat = hit();
       ev.rd_error = unsigned(rng_() % 100) < percent / 8;
@@ -253,12 +260,21 @@ class Bench {
     events_ = [fixed](Events& ev) { ev = fixed; };
   }
 
+  // answers every open acquire, then waits until the counters have taken the answers
+  void close_acquires() {
+    events_ = [this](Events& ev) { ev.acq_answer = open_ > 0; };
+    while (open_ > 0) idle();
+    quiet();
+    idle(2);
+  }
+
   // CYCLES
   // Drives one cycle, checks every output against the model, then clocks both.
   void cycle(bool psel, bool penable, bool pwrite, uint32_t paddr, uint32_t pwdata,
              bool reset = false) {
     Events ev;
     if (!reset) events_(ev);
+    open_ = reset ? 0 : open_ + ev.acq_accept - ev.acq_answer;
     top_->i_rst_n = !reset;
     top_->i_psel = psel;
     top_->i_penable = penable;
@@ -268,7 +284,8 @@ class Bench {
     top_->i_merge = ev.merge;
     top_->i_alloc = ev.alloc;
     top_->i_alloc_group = ev.alloc_group;
-    top_->i_acq_waiting = ev.acq_waiting;
+    top_->i_acq_accept = ev.acq_accept;
+    top_->i_acq_answer = ev.acq_answer;
     top_->i_rd_beat = ev.rd_beat;
     top_->i_wr_beat = ev.wr_beat;
     top_->i_rd_error = ev.rd_error;
@@ -398,6 +415,7 @@ class Bench {
   Model model_;
   std::mt19937_64 rng_;
   std::function<void(Events&)> events_ = [](Events&) {};
+  unsigned open_ = 0;  // acquires accepted and not answered in the events driven so far
   bool out_of_reset_ = false;  // state before the first reset edge is not defined
   bool expect_err_ = false;
   uint32_t expect_rdata_ = 0;
@@ -604,23 +622,27 @@ void test_counters(Bench& b, const std::vector<uint32_t>& mapped) {
   uint32_t merges = b.read(BZM_CNT_MERGE_OFFSET);
   b.expect(merges >= 100, "merge counter counted a saturated stream", merges, 100);
 
-  // clear with events in the same cycle: each counter keeps only that cycle's increment
+  // clear with events in the same cycle: each counter keeps only that cycle's increment, and
+  // the acquire accepted in the setup phase is open in the access phase
+  b.close_acquires();
   Events all;
   all.merge = all.alloc = all.rd_beat = all.wr_beat = true;
   all.rd_error = all.wr_error = all.poison_drop = all.fwt_full = true;
   all.alloc_group = 5;
-  all.acq_waiting = 16;
+  all.acq_accept = true;
   b.fixed_events(all);
   b.cycle(true, false, true, BZM_CNT_CTRL_OFFSET, 1);
   b.cycle(true, true, true, BZM_CNT_CTRL_OFFSET, 1);
   b.quiet();
   b.idle();  // the access phase's events reach the counters one cycle later
+  uint32_t stall = b.read(BZM_CNT_ACQ_STALL_OFFSET);
+  b.expect(stall == 1, "clear then count in one cycle: stall", stall, 1);
   b.expect(b.read(BZM_CNT_MERGE_OFFSET) == 1, "clear then count in one cycle: merge");
-  b.expect(b.read(BZM_CNT_ACQ_STALL_OFFSET) == 16, "clear then count in one cycle: stall");
   b.expect(b.read(BZM_CNT_RD_BYTES_LO_OFFSET) == BZM_CNT_BYTES_PER_BEAT, "clear then count: read bytes");
   b.expect(b.read(BZM_CNT_ALLOC_OFFSET(5)) == 1, "clear then count: group 5");
   b.expect(b.read(BZM_CNT_ALLOC_OFFSET(4)) == 0, "clear: group 4");
 
+  b.close_acquires();
   b.write(BZM_CNT_CTRL_OFFSET, 1);
   for (uint32_t a : mapped) {
     if (Model::kind(a) == Access::RO && a != BZM_ID_OFFSET) {
