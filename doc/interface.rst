@@ -114,7 +114,10 @@ uncached       served from the cache only where   as write-through, never alloca
 =============  =================================  ===================================
 
 The cache is looked up whatever the policy, so lines left behind by an earlier
-policy stay coherent with later requests in the same slice.
+policy stay coherent with later requests in the same slice. Dirty sectors left by
+write-back are served and updated under every policy and written back at
+eviction, and a pending entry allocated under an earlier policy still takes
+merges of reads at its scope, except uncached reads, which never merge.
 
 Reads
 ~~~~~
@@ -206,7 +209,11 @@ Merge modes
   Acquires wait as in scoped mode.
 
 A mode write takes effect for acquires and allocations ordered from the cycle
-after the write; entries already pending keep their closed state.
+after its access phase. Entries already pending keep their closed state, so an
+entry opened before a change to no merging still takes reads at its scope until
+it fills or an acquire closes it, and an entry born closed stays closed after a
+change back. An acquire waits for the fills it counted when it was ordered, and
+a later mode write does not change that set.
 
 Fair admission
 ~~~~~~~~~~~~~~
@@ -511,9 +518,12 @@ CNT_ALLOC(g)         an MSHR entry is allocated for a request of group g: a read
                      the rest of a partly written sector. Merges, write targets,
                      hits and full-sector writes allocate none.
 ===================  ==============================================================
-Reads of staged registers return the staged value. A region write takes effect
-for requests accepted from the cycle after the write's access phase; requests
-already accepted keep their policy.
+Reads of staged registers return the staged value, and writes to them change
+nothing that requests see. A REGION_CTRL write replaces the region's base,
+limit, enable bit and policy in one cycle, so no request sees a mix of old and
+new fields. It takes effect for requests accepted from the cycle after its access
+phase, and requests already accepted keep their policy until they are answered.
+A CTRL write changes DEFAULT_POLICY with the same timing.
 
 The register header ``include/bzm_regs.h`` gives these offsets, fields and
 encodings to software and to the testbench.
