@@ -508,8 +508,9 @@ CNT_RD_BYTES         an R beat is transferred (RVALID and RREADY), whatever its
                      RRESP: 32 bytes. Fills served from the write buffer have no R
                      beats and add nothing.
 CNT_WR_BYTES         a W beat is transferred, whatever its strobes: 32 bytes.
-CNT_RD_ERR           the last beat of a read burst is transferred and the burst had
-                     SLVERR or DECERR on any beat.
+CNT_RD_ERR           the slice completes the fill of a read burst that had SLVERR
+                     or DECERR on any beat (one event per burst, a few cycles after
+                     its last R beat).
 CNT_WR_ERR           a B response with SLVERR or DECERR is transferred.
 CNT_POISON_DROP      an eviction drops one or more poisoned dirty sectors of its
                      line (one event per eviction).
