@@ -472,8 +472,8 @@ offset             name                      access  fields (reset value)
 0x034              CNT_WR_BYTES_HI           RO      [63:32] as snapshotted
 0x038              CNT_RD_ERR                RO      read bursts that ended in error
 0x03C              CNT_WR_ERR                RO      B responses with an error
-0x040              CNT_POISON_DROP           RO      evictions that dropped poisoned dirty
-                                                     sectors
+0x040              CNT_POISON_DROP           RO      lines whose poisoned dirty sectors were
+                                                     dropped
 0x080 + 4g         CNT_ALLOC(g), g 0..15     RO      MSHR entries allocated by group g
 0x100 + 0x20r      REGION_BASE_LO(r), 0..7   RW      [31:12] base address bits 31:12 (staged)
 0x104 + 0x20r      REGION_BASE_HI(r)         RW      [15:0] base address bits 47:32 (staged)
@@ -512,13 +512,14 @@ CNT_RD_ERR           the slice completes the fill of a read burst that had SLVER
                      or DECERR on any beat (one event per burst, a few cycles after
                      its last R beat).
 CNT_WR_ERR           a B response with SLVERR or DECERR is transferred.
-CNT_POISON_DROP      an eviction drops one or more poisoned dirty sectors of its
-                     line (one event per eviction).
+CNT_POISON_DROP      an eviction or a clean-walk visit drops one or more poisoned
+                     dirty sectors of its line (one event per line).
 CNT_ALLOC(g)         an MSHR entry is allocated for a request of group g: a read
                      miss under any policy, or a write-back write that must fetch
                      the rest of a partly written sector. Merges, write targets,
                      hits and full-sector writes allocate none.
 ===================  ==============================================================
+
 Reads of staged registers return the staged value, and writes to them change
 nothing that requests see. A REGION_CTRL write replaces the region's base,
 limit, enable bit and policy in one cycle, so no request sees a mix of old and

@@ -20,17 +20,34 @@ unit       worst (ps)   failing endpoints  worst endpoint
 bzm_req    +40.9        0                  T2 tag entries
 bzm_mshr   +30.5        0                  CAM result for T2
 bzm_scope  -188.7       192                per-requester write counters
-bzm_fair   +109.4       0                  admission group select
+bzm_fair   +129.4       0                  replay offer slot
 bzm_data   +239.0       0                  fill stage
 bzm_wb     +191.2       0                  write buffer read register
 bzm_axi    +103.6       0                  AR length
-bzm_csr    +379.9       0                  APB read data
+bzm_csr    +513.3       0                  region table
 ports      +50.5        0                  ``o_req_ready``
-=========  ===========  =================  ===========================
+=========  ===========  =================  ==================================
+
+The ``bzm_mshr`` row comes from a later ``make synth``, after the changes to that
+unit described below, and the ``bzm_wb`` and ``bzm_axi`` rows from a later one
+still, after the write buffer's order matrices were taken off the allocation path
+and ``bzm_axi`` was split into its read and write sides. The write counters of the
+fence engine now hold four colours per requester and are reached from
+``i_req_id`` through the colour select, which is the worst path.
+
+The figures of one unit move when only another unit changes, because the netlist
+is flat and optimized whole. Two runs of ``make synth`` whose RTL differed only in
+``bzm_wb`` gave ``bzm_scope`` -261.5 and -53.1 ps, ``bzm_mshr`` -87.0 and +3.2 ps
+and ``bzm_req`` -81.3 and -115.2 ps. A unit's own change is therefore judged by
+the paths into it, and a slack within about 200 ps of zero is not settled by one
+run.
 
 The ``bzm_fair`` and ``bzm_csr`` rows come from ``make synth SYNTH_THREADS=3``
 after the fairness credits and the port-level acquire stall count were added
-(313,103 cells, 64,812 registers, layout estimate met with 3 ps to spare).
+(313,617 cells, 64,818 registers, layout estimate met with 1 ps to spare). No
+failing path of that run starts or ends in either unit. The T2 allocation
+reaches the credit logic only through registers, so the admission adds no
+adder behind the T2 decision.
 
 The sections below record the first run and the fixes made since.
 
