@@ -203,6 +203,12 @@ Fence engine (bzm_scope)
   ``req.colour``. ``wr_done_t2`` (write-back writes, performed at T2) and
   ``wr_done_b`` (write-through, streaming and uncached writes, on B) count down
   the colour the write carries, and a B error sets that colour's error flag.
+* The three write events (``wr_accept`` with the current colour, ``wr_done_t2``
+  and ``wr_done_b``) are registered and reach the counters one cycle later, so
+  no request port or T2 path ends in a counter adder. A count is zero for the
+  release tests when it is zero with the registered events applied, which is
+  the count the counter will hold next. Releases therefore see every write
+  event from the cycle before, as without the register.
 * A release takes its colour when it is accepted (``rel_accept``). S0 records
   the current colour in ``req.colour``, the current colour advances by one
   (modulo 4) and the outstanding count goes up. Writes accepted after the release

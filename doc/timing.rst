@@ -19,9 +19,9 @@ unit       worst (ps)   failing endpoints  worst endpoint
 =========  ===========  =================  ==================================
 bzm_req    +40.9        0                  T2 tag entries
 bzm_mshr   +30.5        0                  CAM result for T2
-bzm_scope  -188.7       192                per-requester write counters
+bzm_scope  -45.8        23                 fence slot state from T2
 bzm_fair   +129.4       0                  replay offer slot
-bzm_data   +239.0       0                  fill stage
+bzm_data   +230.3       0                  command queue
 bzm_wb     +191.2       0                  write buffer read register
 bzm_axi    +103.6       0                  AR length
 bzm_csr    +513.3       0                  region table
@@ -32,8 +32,9 @@ The ``bzm_mshr`` row comes from a later ``make synth``, after the changes to tha
 unit described below, and the ``bzm_wb`` and ``bzm_axi`` rows from a later one
 still, after the write buffer's order matrices were taken off the allocation path
 and ``bzm_axi`` was split into its read and write sides. The write counters of the
-fence engine now hold four colours per requester and are reached from
-``i_req_id`` through the colour select, which is the worst path.
+fence engine no longer fail. The ``bzm_scope`` and ``bzm_data`` rows come from
+``make synth SYNTH_THREADS=3`` after the fence engine change below and the split of
+the data unit into ``bzm_data``, ``bzm_data_fill`` and ``bzm_data_out``.
 
 The figures of one unit move when only another unit changes, because the netlist
 is flat and optimized whole. Two runs of ``make synth`` whose RTL differed only in
@@ -318,6 +319,21 @@ and go through design review like the plan.
      - Done. The queues keep their pointers with a lap bit and no count, and the slot
        list takes its new count from values formed ahead of the T2 decision. None of
        these endpoints fails in ``make synth``.
+
+The fence engine was changed after the table above was first written:
+
+* ``bzm_scope`` write counters (-188.7 ps, 192 bits). The path ran from
+  ``i_req_id`` through the colour select and the three event decoders into the
+  adder of every counter. The accept and both completion events are now
+  registered with their requester and colour and reach the counters a cycle
+  later. The release tests compare each count with the net decrement of its
+  registered events, so they see the same counts as before (microarchitecture
+  notes, section "Fence engine"). ``make synth SYNTH_THREADS=3`` then gives
+  -45.8 ps at 23 bits of ``slot_r``, from ``u_req.t1_r`` through the T2 release
+  decision (``rel_pending``, the zero test selected by requester and colour) and
+  the free slot into the slot state. The counters no longer fail. A first
+  version that formed the zero test from the counter sum left -149.4 ps on the
+  same slot path. The remaining path belongs to the T2 decision and is not fixed.
 
 Two paths from the request port are worth a fix in the same change, though one of
 them passes. ``u_req.t1_r`` fails by 27 ps from ``i_req_addr`` through the region

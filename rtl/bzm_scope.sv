@@ -1,40 +1,42 @@
 // Fence engine: release colours, acquire slots and the acquire epoch.
 module bzm_scope
   import bzm_pkg::*;
-(
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  merge_mode_e                    i_merge_mode,
-    input  logic                           i_wr_accept_valid,
-    input  logic          [  REQ_ID_W-1:0] i_wr_accept_id,
-    input  logic                           i_rel_accept_valid,
-    input  logic          [  REQ_ID_W-1:0] i_rel_accept_id,
-    output colour_t       [REQUESTERS-1:0] o_colours,
-    output logic          [REQUESTERS-1:0] o_rel_room,
-    input  logic                           i_wr_done_t2_valid,
-    input  write_done_t                    i_wr_done_t2,
-    input  logic                           i_wr_done_b_valid,
-    input  write_done_t                    i_wr_done_b,
-    input  logic                           i_t2_fence_valid,
-    input  fence_req_t                     i_t2_fence,
-    output fence_result_t                  o_t2_fence_result,
-    input  logic                           i_alloc_valid,
-    input  scope_e                         i_alloc_scope,
-    input  logic                           i_fill_done_valid,
-    // The fill's entry and error are not needed here.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  fill_done_t                     i_fill_done,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output fence_mark_t                    o_close,
-    output fence_mark_t                    o_mark,
-    output logic          [   EPOCH_W-1:0] o_epoch,
-    input  logic                           i_scrub_ok,
-    output logic          [REQUESTERS-1:0] o_rel_pending,
-    output logic                           o_slot_free,
-    output logic                           o_rsp_valid,
-    output rsp_head_t                      o_rsp,
-    input  logic                           i_rsp_ready,
-    output logic          [     FENCE_W:0] o_acq_waiting
+#(
+  parameter int unsigned REQUESTER_COUNT = REQUESTERS  // fewer only in proofs
+) (
+  input  logic                                i_clk,
+  input  logic                                i_rst_n,
+  input  merge_mode_e                         i_merge_mode,
+  input  logic                                i_wr_accept_valid,
+  input  logic          [       REQ_ID_W-1:0] i_wr_accept_id,
+  input  logic                                i_rel_accept_valid,
+  input  logic          [       REQ_ID_W-1:0] i_rel_accept_id,
+  output colour_t       [REQUESTER_COUNT-1:0] o_colours,
+  output logic          [REQUESTER_COUNT-1:0] o_rel_room,
+  input  logic                                i_wr_done_t2_valid,
+  input  write_done_t                         i_wr_done_t2,
+  input  logic                                i_wr_done_b_valid,
+  input  write_done_t                         i_wr_done_b,
+  input  logic                                i_t2_fence_valid,
+  input  fence_req_t                          i_t2_fence,
+  output fence_result_t                       o_t2_fence_result,
+  input  logic                                i_alloc_valid,
+  input  scope_e                              i_alloc_scope,
+  input  logic                                i_fill_done_valid,
+  // The fill's entry and error are not needed here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  fill_done_t                          i_fill_done,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output fence_mark_t                         o_close,
+  output fence_mark_t                         o_mark,
+  output logic          [        EPOCH_W-1:0] o_epoch,
+  input  logic                                i_scrub_ok,
+  output logic          [REQUESTER_COUNT-1:0] o_rel_pending,
+  output logic                                o_slot_free,
+  output logic                                o_rsp_valid,
+  output rsp_head_t                           o_rsp,
+  input  logic                                i_rsp_ready,
+  output logic          [          FENCE_W:0] o_acq_waiting
 );
 
   localparam int unsigned SCOPES = 3;
@@ -58,19 +60,31 @@ module bzm_scope
     logic [ENTRY_CNT_W-1:0] count;    // acquire: unfilled entries it waits on
   } slot_t;
 
+  typedef struct packed {
+    logic                valid;
+    logic [REQ_ID_W-1:0] id;
+    colour_t             colour;
+  } write_event_t;
+
   // RELEASE COLOURS AND WRITE COUNTS
-  colour_t colour_r[REQUESTERS];
-  colour_t colour_nxt[REQUESTERS];
-  logic [REL_CNT_W-1:0] rel_out_r[REQUESTERS];  // accepted and not yet answered
-  logic [REL_CNT_W-1:0] rel_out_nxt[REQUESTERS];
-  logic [REQUESTERS-1:0] rel_pending_r;  // passed T2 and not yet answered
-  logic [REQUESTERS-1:0] rel_pending_nxt;
+  colour_t colour_r[REQUESTER_COUNT];
+  colour_t colour_nxt[REQUESTER_COUNT];
+  logic [REL_CNT_W-1:0] rel_out_r[REQUESTER_COUNT];  // accepted and not yet answered
+  logic [REL_CNT_W-1:0] rel_out_nxt[REQUESTER_COUNT];
+  logic [REQUESTER_COUNT-1:0] rel_pending_r;  // passed T2 and not yet answered
+  logic [REQUESTER_COUNT-1:0] rel_pending_nxt;
   logic rel_sent;
-  logic [WCOUNT_W-1:0] wcount_r[REQUESTERS][COLOURS];
-  logic [WCOUNT_W-1:0] wcount_nxt[REQUESTERS][COLOURS];
-  logic [COLOURS-1:0] werror_r[REQUESTERS];
-  logic [COLOURS-1:0] wzero[REQUESTERS];
-  logic [COLOURS-1:0] werror_nxt[REQUESTERS];
+  write_event_t accept_r;  // counted in the cycle after the event
+  write_event_t done_t2_r;
+  write_event_t done_b_r;
+  logic [WCOUNT_W-1:0] wcount_r[REQUESTER_COUNT][COLOURS];
+  logic [WCOUNT_W-1:0] wcount_nxt[REQUESTER_COUNT][COLOURS];
+  logic [COLOURS-1:0] werror_r[REQUESTER_COUNT];
+  logic [COLOURS-1:0] wzero[REQUESTER_COUNT];
+  logic [COLOURS-1:0] accept_hit[REQUESTER_COUNT];
+  logic [COLOURS-1:0] done_t2_hit[REQUESTER_COUNT];
+  logic [COLOURS-1:0] done_b_hit[REQUESTER_COUNT];
+  logic [COLOURS-1:0] werror_nxt[REQUESTER_COUNT];
 
   // UNFILLED ENTRY COUNTS
   // pending_r[s] counts the unfilled entries of scope s or wider.
@@ -158,10 +172,18 @@ module bzm_scope
   assign rel_colour   = i_t2_fence.colour;
   assign rel_zero     = wzero[i_t2_fence.id][rel_colour];
 
+  // The counts lag their events by a cycle, so a count is zero for the release
+  // tests when it equals the net decrement of its registered events. That is
+  // the next count being zero, without the adder in front of the slots.
   always_comb begin
-    for (int r = 0; r < REQUESTERS; r++) begin
+    for (int r = 0; r < REQUESTER_COUNT; r++) begin
       for (int c = 0; c < COLOURS; c++) begin
-        wzero[r][c] = wcount_r[r][c] == '0;
+        case ({accept_hit[r][c], done_t2_hit[r][c], done_b_hit[r][c]})
+          3'b100:                 wzero[r][c] = wcount_r[r][c] == '1;
+          3'b010, 3'b001, 3'b111: wzero[r][c] = wcount_r[r][c] == WCOUNT_W'(1);
+          3'b011:                 wzero[r][c] = wcount_r[r][c] == WCOUNT_W'(2);
+          default:                wzero[r][c] = wcount_r[r][c] == '0;
+        endcase
       end
     end
   end
@@ -237,6 +259,43 @@ module bzm_scope
     end
   end
 
+  // WRITE EVENTS
+  // Accepts and completions reach the counters one cycle late, which keeps the
+  // request port and the T2 decision off the counter adders.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accept_r.valid  <= 1'b0;
+      done_t2_r.valid <= 1'b0;
+      done_b_r.valid  <= 1'b0;
+    end else begin
+      accept_r.valid  <= i_wr_accept_valid;
+      done_t2_r.valid <= i_wr_done_t2_valid;
+      done_b_r.valid  <= i_wr_done_b_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    accept_r.id      <= i_wr_accept_id;
+    accept_r.colour  <= colour_r[i_wr_accept_id];
+    done_t2_r.id     <= i_wr_done_t2.id;
+    done_t2_r.colour <= i_wr_done_t2.colour;
+    done_b_r.id      <= i_wr_done_b.id;
+    done_b_r.colour  <= i_wr_done_b.colour;
+  end
+
+  always_comb begin
+    for (int r = 0; r < REQUESTER_COUNT; r++) begin
+      for (int c = 0; c < COLOURS; c++) begin
+        accept_hit[r][c]  = accept_r.valid && accept_r.id == REQ_ID_W'(r)
+                         && accept_r.colour == COLOUR_W'(c);
+        done_t2_hit[r][c] = done_t2_r.valid && done_t2_r.id == REQ_ID_W'(r)
+                         && done_t2_r.colour == COLOUR_W'(c);
+        done_b_hit[r][c]  = done_b_r.valid && done_b_r.id == REQ_ID_W'(r)
+                         && done_b_r.colour == COLOUR_W'(c);
+      end
+    end
+  end
+
   // COLOURS, WRITE COUNTS AND RELEASES
   assign rel_sent = rsp_fire && o_rsp.op == RSP_RELEASE_ACK;
 
@@ -244,15 +303,10 @@ module bzm_scope
     colour_nxt      = colour_r;
     rel_pending_nxt = rel_pending_r;
     werror_nxt      = werror_r;
-    for (int r = 0; r < REQUESTERS; r++) begin
+    for (int r = 0; r < REQUESTER_COUNT; r++) begin
       for (int c = 0; c < COLOURS; c++) begin
-        wcount_nxt[r][c] = wcount_r[r][c]
-            + WCOUNT_W'(i_wr_accept_valid && i_wr_accept_id == REQ_ID_W'(r)
-                        && colour_r[r] == COLOUR_W'(c))
-            - WCOUNT_W'(i_wr_done_t2_valid && i_wr_done_t2.id == REQ_ID_W'(r)
-                        && i_wr_done_t2.colour == COLOUR_W'(c))
-            - WCOUNT_W'(i_wr_done_b_valid && i_wr_done_b.id == REQ_ID_W'(r)
-                        && i_wr_done_b.colour == COLOUR_W'(c));
+        wcount_nxt[r][c] = wcount_r[r][c] + WCOUNT_W'(accept_hit[r][c])
+                         - WCOUNT_W'(done_t2_hit[r][c]) - WCOUNT_W'(done_b_hit[r][c]);
       end
       rel_out_nxt[r] = rel_out_r[r]
           + REL_CNT_W'(i_rel_accept_valid && i_rel_accept_id == REQ_ID_W'(r))
@@ -382,7 +436,7 @@ module bzm_scope
       lock_slot_r   <= '0;
       prefer_slot_r <= 1'b0;
       rr_ptr_r      <= '0;
-      for (int r = 0; r < REQUESTERS; r++) begin
+      for (int r = 0; r < REQUESTER_COUNT; r++) begin
         colour_r[r]  <= '0;
         rel_out_r[r] <= '0;
         werror_r[r]  <= '0;
@@ -434,7 +488,7 @@ module bzm_scope
   end
 
   always_comb begin
-    for (int r = 0; r < REQUESTERS; r++) begin
+    for (int r = 0; r < REQUESTER_COUNT; r++) begin
       o_colours[r]  = colour_r[r];
       o_rel_room[r] = rel_out_r[r] != REL_CNT_W'(COLOURS - 1);
     end
@@ -452,21 +506,17 @@ module bzm_scope
     end
   end
 
-  for (genvar r = 0; r < REQUESTERS; r++) begin : g_wcount_check
+  for (genvar r = 0; r < REQUESTER_COUNT; r++) begin : g_wcount_check
     for (genvar c = 0; c < COLOURS; c++) begin : g_colour
       a_no_underflow :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          (32'(i_wr_done_t2_valid && i_wr_done_t2.id == REQ_ID_W'(r)
-               && i_wr_done_t2.colour == COLOUR_W'(c))
-           + 32'(i_wr_done_b_valid && i_wr_done_b.id == REQ_ID_W'(r)
-                 && i_wr_done_b.colour == COLOUR_W'(c)))
+          32'(done_t2_hit[r][c]) + 32'(done_b_hit[r][c])
           <= 32'(wcount_r[r][c]))
       else $error("bzm_scope: write count of requester %0d colour %0d underflows", r, c);
 
       a_no_overflow :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          !(i_wr_accept_valid && i_wr_accept_id == REQ_ID_W'(r) && colour_r[r] == COLOUR_W'(c)
-            && wcount_r[r][c] == '1))
+          !(accept_hit[r][c] && wcount_r[r][c] == '1))
       else $error("bzm_scope: write count of requester %0d colour %0d overflows", r, c);
     end
 

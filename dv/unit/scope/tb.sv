@@ -936,6 +936,32 @@ module tb;
     expect_true(colours[12] == start && !rel_room[12], "room: colour did not wrap");
   endtask
 
+  // Write events reach the counters a cycle late. A release at T2 must still see
+  // a write accepted two cycles before it, and must not wait for a write that
+  // finished in the cycle before.
+  task automatic case_release_event_timing();
+    bit [TXN_TAG_W-1:0] first;
+    bit [TXN_TAG_W-1:0] second;
+    accept_write(17);
+    accept_release(17, first);
+    release_t2(17);
+    expect_true(last_accept && rel_pending[17], "event timing: release not taken");
+    run_cycle();
+    expect_true(!answered[first], "event timing: release answered before its write");
+    write_b(oldest_write(17), 0);
+    run_cycle();
+    run_cycle();
+    expect_true(answered[first], "event timing: release not answered two cycles after its write");
+    accept_write(18);
+    accept_release(18, second);
+    write_b(oldest_write(18), 1);
+    release_t2(18);
+    expect_true(last_accept, "event timing: release after its last write not taken");
+    run_cycle();
+    expect_true(answered[second] && answer_error[second],
+                "event timing: release after its last write not answered at T2 with the error");
+  endtask
+
   task automatic case_slots_full();
     merge_mode = MODE_SCOPED;
     allocate(SCOPE_SYSTEM);
@@ -1043,6 +1069,8 @@ module tb;
     drain("release error attribution");
     case_release_room();
     drain("release room");
+    case_release_event_timing();
+    drain("release event timing");
     case_slots_full();
     drain("slots full");
     case_queue_full();
