@@ -11,7 +11,7 @@ RTL_SIM_F   := rtl/bzm_sim.f
 MACRO_MODELS := $(addprefix rtl/,$(shell cat rtl/bzm_macros.f))
 TOP         := bzm_top
 
-.PHONY: all lint lint-verilator lint-slang elab test unit-test tb-test model mutants clean
+.PHONY: all lint lint-verilator lint-slang elab test unit-test tb-test model mutants formal clean
 
 all: lint elab test
 
@@ -43,6 +43,23 @@ MUTANT_UNITS ?= mshr scope fair wb csr
 
 mutants:
 	SIM="$(SIM)" SIM_VERILATE="$(SIM_VERILATE)" SIM_ELAB="$(SIM_ELAB)" bash dv/mutants/run.sh $(BUILD)/mutants $(MUTANT_UNITS)
+
+# FORMAL PROOFS
+# Each proof reads a copy of the slice package with the sizes below reduced.
+SBY           ?= sby
+FORMAL_DIR    := build/formal
+FORMAL_PROOFS := mshr_fifo mshr_slots scope_fence
+FORMAL_SIZES_mshr_slots  := TARGETS=4 TARGET_W=2 TARGET_CNT_W=3
+FORMAL_SIZES_scope_fence := FENCES=2 FENCE_W=1 ENTRIES=4 ENTRY_W=2 ENTRY_CNT_W=3 WCOUNT_W=3
+
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal-%:
+	@mkdir -p $(FORMAL_DIR)/pkg/$*
+	python3 dv/formal/reduce_pkg.py rtl/bzm_pkg.sv $(FORMAL_DIR)/pkg/$*/bzm_pkg.sv $(FORMAL_SIZES_$*)
+	TMPDIR=/tmp $(SBY) -f --prefix $(FORMAL_DIR)/$* dv/formal/$*.sby > $(FORMAL_DIR)/$*.log 2>&1 \
+	  || (tail -30 $(FORMAL_DIR)/$*.log; exit 1)
+	@grep -E "summary: (Elapsed clock|engine)|DONE" $(FORMAL_DIR)/$*.log
 
 # PROTOCOL MODELS
 model:

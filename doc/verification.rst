@@ -146,8 +146,62 @@ Each survivor needs a new test or an equivalence proof before its unit's share
 joins CI. CI runs the shares of the MSHR file, fence engine, replay queue, write
 buffer and register block (``make mutants``), whose mutants were all killed.
 
-Not done yet
-------------
+Formal
+------
 
-Formal proofs (SymbiYosys) of ordering and of the free lists at reduced sizes are
-not written.
+``make formal`` runs three proofs with SymbiYosys, each on one unit at a reduced
+size. Each proof reads the unit with a copy of the slice package in which some
+sizes are set smaller (``dv/formal/reduce_pkg.py``, sizes in the Makefile), and
+``dv/formal`` holds one ``.sby`` file and one harness per proof. The harness
+drives the unit's inputs as the rest of the slice may, and a reference check
+beside the unit holds the properties. The same check modules are bound into the
+units in the unit testbenches (``dv/formal/mshr_bind.sv``,
+``dv/formal/scope_bind.sv``), where their properties run as concurrent
+assertions in Verilator and in the simulator at full size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 36 22 28
+
+   * - proof
+     - property
+     - size
+     - result
+   * - ``mshr_fifo``
+     - Every word pushed into an MSHR queue leaves once and in push order:
+       ``o_valid`` is set exactly while a reference queue holds words, and
+       ``o_data`` is its oldest word.
+     - 4 words of 3 bits
+     - unbounded (abc pdr), proved
+   * - ``mshr_slots``
+     - No target slot is handed out while it is owned, and ``o_free_count`` plus
+       the owned slots is always the slot count.
+     - 4 slots
+     - unbounded (abc pdr), proved
+   * - ``scope_fence``, early
+     - No acquire is acknowledged while an entry it counted is unfilled, and no
+       release while a write it counted is outstanding, whether from a slot or
+       at T2.
+     - 2 fence slots, 2 requesters, 3 MSHR entries, 3-bit write counts
+     - bounded, depth 10 (abc bmc3), no failure
+   * - ``scope_fence``, late
+     - A fence slot whose counted fills or writes are all done is acknowledged
+       within 2 × FENCES + 2 cycles in which ``i_rsp_ready`` is high (6 in the
+       proof, 34 at full size in the unit testbench).
+     - as above
+     - bounded, depth 18 (abc bmc3), no failure
+
+A third run of ``scope_fence`` covers an acquire and a release that waited in a
+slot and were then acknowledged. They are reached in 3 and 5 cycles, so the
+assumptions leave these cases reachable within the bounds. A depth of N covers the
+first N cycles after reset. A full ``make formal`` took 65 s on this machine, with
+the three ``scope_fence`` runs in parallel.
+
+The fence engine proofs are bounded because abc pdr left them open after several
+minutes, at full size and at the reduced size. K-induction was not tried, because
+it needs invariants tying the slot counts to the entry masks. The harness gives the engine its rules of
+use as assumptions: requester ids below 2, one acceptance a cycle, completions
+only of accepted writes, releases at T2 in acceptance order with their colour,
+allocations into free entries and fills of valid entries, and marks and wait
+masks as the MSHR file sets them. Fills are otherwise free, and
+``i_rsp_ready`` may stay low.

@@ -36,30 +36,24 @@ module bzm_scope_check
   localparam int unsigned WAIT_W = $clog2(ACK_BOUND + 2);
 
   // UNFILLED ENTRIES BY SCOPE
-  logic [ENTRY_CNT_W-1:0] unfilled_r     [SCOPES];
+  // wider_r[s] counts the unfilled entries of scope s or wider.
+  logic [ENTRY_CNT_W-1:0] wider_r[SCOPES];
   logic [ENTRY_CNT_W-1:0] covered;  // unfilled entries the fence at T2 counts
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int s = 0; s < SCOPES; s++) begin
-        unfilled_r[s] <= '0;
+        wider_r[s] <= '0;
       end
     end else begin
       for (int s = 0; s < SCOPES; s++) begin
-        unfilled_r[s] <= unfilled_r[s] + ENTRY_CNT_W'(i_alloc_valid && i_alloc_scope == scope_e'(s))
-                       - ENTRY_CNT_W'(i_fill_done_valid && i_fill_done.scope == scope_e'(s));
+        wider_r[s] <= wider_r[s] + ENTRY_CNT_W'(i_alloc_valid && i_alloc_scope >= scope_e'(s))
+                    - ENTRY_CNT_W'(i_fill_done_valid && i_fill_done.scope >= scope_e'(s));
       end
     end
   end
 
-  always_comb begin
-    covered = '0;
-    for (int s = 0; s < SCOPES; s++) begin
-      if (o_mark.all || scope_e'(s) >= i_t2_fence.scope) begin
-        covered = covered + unfilled_r[s];
-      end
-    end
-  end
+  assign covered = o_mark.all ? wider_r[SCOPE_DIE] : wider_r[i_t2_fence.scope];
 
   // OUTSTANDING WRITES BY REQUESTER AND COLOUR
   logic [WCOUNT_W-1:0] writes_r[MODEL_REQUESTERS][COLOURS];
@@ -166,11 +160,17 @@ module bzm_scope_check
   end
 
 `ifdef FORMAL
+  // The proof checks the early and the late properties in separate runs, to
+  // different depths (SCOPE_CHECK_EARLY or SCOPE_CHECK_LATE).
   always_comb begin
     if (i_rst_n) begin
+`ifdef SCOPE_CHECK_EARLY
       p_queue_not_early : assert (!early_queue);
       p_slot_not_early : assert (early_slot == '0);
+`endif
+`ifdef SCOPE_CHECK_LATE
       p_slot_not_late : assert (late_slot == '0);
+`endif
     end
   end
 `else

@@ -8,3 +8,6 @@ rtl/bzm_mshr_fifo.sv
 rtl/bzm_mshr_slots.sv
 rtl/bzm_mshr_cam.sv
 rtl/bzm_mshr.sv
+dv/formal/mshr_fifo_check.sv
+dv/formal/mshr_slots_check.sv
+dv/formal/mshr_bind.sv

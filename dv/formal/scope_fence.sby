@@ -1,0 +1,30 @@
+[tasks]
+early
+late
+reach
+
+[options]
+early: mode bmc
+early: depth 10
+late: mode bmc
+late: depth 18
+reach: mode cover
+reach: depth 10
+
+[engines]
+early: abc bmc3
+late: abc bmc3
+reach: smtbmc yices
+
+[script]
+early: read_slang --no-implicit-memories -DSYNTHESIS -DFORMAL -DSCOPE_CHECK_EARLY bzm_pkg.sv bzm_scope.sv scope_check.sv scope_bind.sv scope_fence_harness.sv --top scope_fence_harness
+late: read_slang --no-implicit-memories -DSYNTHESIS -DFORMAL -DSCOPE_CHECK_LATE bzm_pkg.sv bzm_scope.sv scope_check.sv scope_bind.sv scope_fence_harness.sv --top scope_fence_harness
+reach: read_slang --no-implicit-memories -DSYNTHESIS -DFORMAL bzm_pkg.sv bzm_scope.sv scope_check.sv scope_bind.sv scope_fence_harness.sv --top scope_fence_harness
+prep -top scope_fence_harness
+
+[files]
+build/formal/pkg/scope_fence/bzm_pkg.sv
+rtl/bzm_scope.sv
+dv/formal/scope_check.sv
+dv/formal/scope_bind.sv
+dv/formal/scope_fence_harness.sv
