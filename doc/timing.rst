@@ -19,9 +19,9 @@ unit       worst (ps)   failing endpoints  worst endpoint
 =========  ===========  =================  ==================================
 bzm_req    +40.9        0                  T2 tag entries
 bzm_mshr   +30.5        0                  CAM result for T2
-bzm_scope  -45.8        23                 fence slot state from T2
+bzm_scope  -85.8        4                  acquire epoch from T2
 bzm_fair   +129.4       0                  replay offer slot
-bzm_data   +230.3       0                  command queue
+bzm_data   +233.0       0                  command queue
 bzm_wb     +191.2       0                  write buffer read register
 bzm_axi    +103.6       0                  AR length
 bzm_csr    +513.3       0                  region table
@@ -328,12 +328,32 @@ The fence engine was changed after the table above was first written:
   registered with their requester and colour and reach the counters a cycle
   later. The release tests compare each count with the net decrement of its
   registered events, so they see the same counts as before (microarchitecture
-  notes, section "Fence engine"). ``make synth SYNTH_THREADS=3`` then gives
-  -45.8 ps at 23 bits of ``slot_r``, from ``u_req.t1_r`` through the T2 release
-  decision (``rel_pending``, the zero test selected by requester and colour) and
-  the free slot into the slot state. The counters no longer fail. A first
-  version that formed the zero test from the counter sum left -149.4 ps on the
-  same slot path. The remaining path belongs to the T2 decision and is not fixed.
+  notes, section "Fence engine"). A first version that formed the zero test from
+  the counter sum left -149.4 ps on the release slot path. With the compare, the
+  counters no longer fail.
+
+The last ``make synth SYNTH_THREADS=3``, on the RTL with both changes, gives 311,422
+cells (63,825 registers) and these worst slacks: ``bzm_req`` +59.7, ``bzm_mshr``
++93.1, ``bzm_scope`` -85.8, ``bzm_fair`` +104.9, ``bzm_data`` +233.0, ``bzm_wb``
++167.4, ``bzm_axi`` +183.8, ``bzm_csr`` +427.1 and the ports +32.8 ps. Only the
+fence engine fails, at 4 endpoints. All five worst paths start at the T2 fence
+request in ``u_req.t1_r[97]`` and take about 1 ns to reach the fence engine:
+
+=====  ============================  ==========  ======================================
+#      end                           slack (ps)  logic
+=====  ============================  ==========  ======================================
+1      ``u_scope.epoch_r[15]``       -85.8       acquire accept, then the 16-bit epoch
+                                                 increment, 42 cells
+2      ``u_scope.epoch_r[14]``       -61.4       as path 1
+3      ``u_scope.slot_r[7][7]``      -16.4       release decision and free slot into
+                                                 the slot fields, 45 cells
+4      ``u_scope.epoch_r[12]``       -6.0        as path 1
+5      ``u_scope.epoch_r[13]``       +0.9        as path 1
+=====  ============================  ==========  ======================================
+
+These paths belong to the T2 decision and are not fixed. The epoch could add the
+increment from a registered close one cycle later, which moves ``o_epoch`` and needs
+a check against the acquire rules first.
 
 Two paths from the request port are worth a fix in the same change, though one of
 them passes. ``u_req.t1_r`` fails by 27 ps from ``i_req_addr`` through the region
