@@ -52,6 +52,8 @@ void AxiMem::reset() {
   ar_stall_ = aw_stall_ = w_stall_ = false;
   ar_ready_ = aw_ready_ = w_ready_ = false;
   held_ids_.clear();
+  stopped_ids_.clear();
+  held_b_lines_.clear();
   last_beat_serial_ = -1;
 }
 
@@ -100,10 +102,16 @@ void AxiMem::observe(const Vbzm_top& top, uint64_t cycle) {
     }
     for (auto& r : reads_)
       if (r.id == ar.id) TB_ERROR("AXI ARID %d issued while its earlier burst is in flight", ar.id);
-    for (auto& w : writes_)
-      if (line_of(w.addr) == line_of(ar.addr))
-        TB_ERROR("AXI AR of line %llx while write id %d to it awaits B",
-                 (unsigned long long)line_of(ar.addr), w.id);
+    // A read queued before a write was issued may pass it, on sectors the write does not touch.
+    for (auto& w : writes_) {
+      if (line_of(w.addr) != line_of(ar.addr)) continue;
+      int ar_sector = int((ar.addr >> 5) & 3), w_sector = int((w.addr >> 5) & 3);
+      bool overlap = ar_sector < w_sector + w.beats && w_sector < ar_sector + beats;
+      if (overlap || !listener_.read_waiting(line_of(ar.addr), w.aw_cycle))
+        TB_ERROR("AXI AR of line %llx sectors %d-%d while write id %d to sectors %d-%d, issued @%llu, awaits B",
+                 (unsigned long long)line_of(ar.addr), ar_sector, ar_sector + beats - 1, w.id, w_sector,
+                 w_sector + w.beats - 1, (unsigned long long)w.aw_cycle);
+    }
     ReadBurst burst{ar.id, ar.addr & ~31ull, beats};
     burst.ar_cycle = cycle;
     burst.ready = cycle + uint64_t(latency());
@@ -147,6 +155,7 @@ void AxiMem::observe(const Vbzm_top& top, uint64_t cycle) {
       listener_.on_r_beat(cycle, burst.id, burst.addr + uint64_t(burst.sent) * 32, resp, last);
       ++burst.sent;
       if (last) {
+        last_rlast_cycle = cycle;
         reads_.erase(reads_.begin() + long(i));
         current_read_ = -1;
       }
@@ -266,15 +275,25 @@ void AxiMem::drive(Vbzm_top& top, uint64_t cycle) {
   // next R beat
   if (!r_valid_ && !(config.r_gap > 0 && rng_.chance(config.r_gap))) {
     int pick = -1;
+    bool channel_stopped = false;
+    auto stopped = [&](const ReadBurst& burst) {
+      auto it = stopped_ids_.find(burst.id);
+      return it != stopped_ids_.end() && burst.sent >= it->second;
+    };
     if (current_read_ >= 0 && !config.interleave) {
       for (size_t i = 0; i < reads_.size(); ++i)
         if (int64_t(reads_[i].serial) == current_read_) pick = int(i);
+      if (pick >= 0 && stopped(reads_[size_t(pick)])) {
+        pick = -1;
+        channel_stopped = true;
+      }
     }
-    if (pick < 0) {
+    if (pick < 0 && !channel_stopped) {
       std::vector<int> ready;
       for (size_t i = 0; i < reads_.size(); ++i) {
         const ReadBurst& burst = reads_[i];
         if (burst.ready > cycle || held_lines_.count(line_of(burst.addr)) || held_ids_.count(burst.id)) continue;
+        if (stopped(burst)) continue;
         bool older_same_id = false;
         for (size_t j = 0; j < i; ++j)
           if (reads_[j].id == burst.id) older_same_id = true;
@@ -320,7 +339,8 @@ void AxiMem::drive(Vbzm_top& top, uint64_t cycle) {
   if (!b_valid_) {
     std::vector<int> ready;
     for (size_t i = 0; i < writes_.size(); ++i)
-      if (writes_[i].data_done && writes_[i].ready <= cycle) ready.push_back(int(i));
+      if (writes_[i].data_done && writes_[i].ready <= cycle && !held_b_lines_.count(line_of(writes_[i].addr)))
+        ready.push_back(int(i));
     if (!ready.empty()) {
       WriteBurst& burst = writes_[size_t(config.fixed_latency ? ready[0] : rng_.pick(ready))];
       uint64_t line = line_of(burst.addr);

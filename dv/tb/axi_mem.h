@@ -22,6 +22,12 @@ class AxiListener {
   virtual void on_b(uint64_t cycle, int id, uint64_t line, uint64_t aw_cycle, const bool* written,
                     int resp) = 0;
   virtual void on_remote_write(uint64_t cycle, uint64_t addr, uint8_t value, int scope) = 0;
+  // a read of the line accepted before `cycle` is still unanswered
+  virtual bool read_waiting(uint64_t line, uint64_t cycle) const {
+    (void)line;
+    (void)cycle;
+    return false;
+  }
 };
 
 struct AxiConfig {
@@ -66,6 +72,11 @@ class AxiMem {
   void release_line(uint64_t line) { held_lines_.erase(line); }
   void hold_read_id(int id) { held_ids_.insert(id); }
   void release_read_id(int id) { held_ids_.erase(id); }
+  // Without interleaving, a burst stopped part way also stops every other burst behind it.
+  void stop_read_after(int id, int beats) { stopped_ids_[id] = beats; }
+  void resume_read(int id) { stopped_ids_.erase(id); }
+  void hold_b(uint64_t line) { held_b_lines_.insert(line); }
+  void release_b(uint64_t line) { held_b_lines_.erase(line); }
 
   // statistics
   uint64_t r_beats = 0;
@@ -75,6 +86,7 @@ class AxiMem {
   int last_ar_id = -1;
   uint64_t last_ar_addr = 0;
   int last_ar_beats = 0;
+  uint64_t last_rlast_cycle = kNever;
   int max_reads_in_flight = 0;
   uint64_t interleaved_beats = 0;  // R beats sent while another burst was part way through
   uint64_t aw_count = 0;
@@ -160,6 +172,8 @@ class AxiMem {
   std::map<uint64_t, int> forced_write_error_;
   std::set<uint64_t> held_lines_;
   std::set<int> held_ids_;
+  std::map<int, int> stopped_ids_;  // beats a burst of this id may send
+  std::set<uint64_t> held_b_lines_;
   int64_t last_beat_serial_ = -1;
   bool attribute_reported_ = false;
 };

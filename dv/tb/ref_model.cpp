@@ -447,6 +447,14 @@ void RefModel::on_remote_write(uint64_t cycle, uint64_t addr, uint8_t value, int
   if (versions.size() > 64) versions.erase(versions.begin() + 1);
 }
 
+bool RefModel::read_waiting(uint64_t line, uint64_t cycle) const {
+  for (const auto& entry : pending_) {
+    const Pending& p = entry.second;
+    if (!p.bad && p.req.op == kOpRead && line_of(p.req.addr) == line && p.accept < cycle) return true;
+  }
+  return false;
+}
+
 // TABLE CLEARS, RESET AND PRUNING
 void RefModel::fwt_cleared(uint64_t cycle) {
   for (auto& entry : lines_)

@@ -99,6 +99,7 @@ class RefModel : public AxiListener {
   void on_b(uint64_t cycle, int id, uint64_t line, uint64_t aw_cycle, const bool* written,
             int resp) override;
   void on_remote_write(uint64_t cycle, uint64_t addr, uint8_t value, int scope) override;
+  bool read_waiting(uint64_t line, uint64_t cycle) const override;
 
   // expected counter values since the last counter clear
   uint64_t fill_error_bursts = 0;

@@ -604,7 +604,9 @@ BZM_TEST(acquire_scope_modes) {
 // WRITES IN FLIGHT DOWNSTREAM
 // A write of sector 1 is on its way to memory with a slow B. A read of the line's other sectors
 // must not reach AR before that B (the memory model flags it), and returns memory. In the second
-// pass the read is accepted first and its AR is held back by ARREADY until the write's AW is out.
+// pass the read is accepted first and its AR is held back by ARREADY. A streaming or uncached
+// read fetches only its own sectors, so the write may go first and the AR may pass its B. A
+// write-through read fetches the whole line, so the write waits for the read's entry.
 BZM_TEST(read_after_write_in_flight) {
   standard_setup(h);
   h.mem->config.latency_min = 300;

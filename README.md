@@ -97,7 +97,6 @@ protocol models), `doc/` (specification and notes), `syn/` (constraints),
 | The epoch scrubber is not built | after 65,536 device or system acquires a line left untouched since can compare fresh again and serve a stale read |
 | The fairness credits are not built | admission only rotates, so under the hot-spot load of use case 4 the spreading groups stray up to 17.9% from their fair share (test `uc4_fairness`, known failure) |
 | A region that leaves write-back keeps its dirty sectors | a device read after a device acquire can return a dirty sector over a remote write, and its eviction overwrites that write (tests `wb_to_wt_remote_write` and `uc6_wb_exit_remote`, known failures) |
-| Test `read_after_write_in_flight` disagrees with the specification | it orders a queued AR behind a later write to other sectors of the line, which the specification leaves free; the test is to follow the specification |
 | Timing at 2.5 ns is not met | `make synth` leaves negative slack in the fence engine (-188.7 ps) and the MSHR file (-14.7 ps), see `doc/timing.rst` |
 | Six mutants survive | in the tag pipeline, AXI master and data path, so those units' mutant shares are not in CI yet |
 | Formal proofs are not written | the ordering and free-list properties are checked only in simulation |
