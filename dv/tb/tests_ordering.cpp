@@ -260,6 +260,13 @@ BZM_TEST(late_fill_after_acquire) {
     expect_error(rsp, false, what);
     expect_bytes(rsp, round.mask, remote, what);
     result(h, 4, early);
+
+    // the older fill has returned by now and must not have replaced the newer data
+    h.run(20);
+    std::snprintf(what, sizeof what, "%s read once the older fill returned", scope_name(round.read));
+    Response again = transact(h, kOpRead, round.read, addr, round.mask, 0);
+    expect_error(again, false, what);
+    expect_bytes(again, round.mask, remote, what);
     h.drain();
   }
 }
