@@ -29,9 +29,10 @@ First review
      - A new allocating entry takes over the array writes of the older pending
        entries of its line and marks them superseded at T2. A superseded entry
        writes nothing to the array and answers from its fill buffer line.
-     - ``late_fill_after_acquire``, ``dirty_sector_other_scope``, unit test of
-       the MSHR file (``make unit-mshr``); protocol model counterexamples M1
-       and M7
+     - ``late_fill_after_acquire``, which also reads the line again after the
+       older fill has returned; ``dirty_sector_other_scope``,
+       ``superseded_mid_fill``, unit test of the MSHR file
+       (``make unit-mshr``); protocol model counterexamples M1 and M7
    * - 2
      - At saturation a held miss keeps T2 for 8 cycles while freed entries are
        reserved for queued waiters that cannot pass it, so entries stay idle and
@@ -48,15 +49,16 @@ First review
      - An allocating entry fetches every invalid or stale clean sector and
        takes the wider scope of a fresh line, so every fill leaves the line
        uniformly fresh.
-     - ``uc3_hot_merge``, ``rand_mixed``
+     - ``line_freshness_sectors``, ``uc3_hot_merge``, ``rand_mixed``
    * - 4
      - Epoch buckets alias: a long die fill blocks a device acquire from
        advancing, or a filtered alias check loses an older entry.
      - high
      - Per-fence counters with a 16-bit wait mask in each entry, set at the
        fence's T2 and cleared by the fill.
-     - ``uc2_acquire_latency``, ``acquire_at_fill_return``, unit test of the
-       fence engine (``make unit-scope``)
+     - ``acquire_stream_long_fill``, ``uc2_acquire_latency``,
+       ``acquire_at_fill_return``, ``acquire_around_fill_return``, unit test of
+       the fence engine (``make unit-scope``)
    * - 5
      - The epoch scrubber's sweep equals the compare range with no slack and
        lowest priority, so one late visit lets an old line compare fresh.
@@ -64,7 +66,8 @@ First review
      - Freshness is an equality compare with the epoch; the scrubber demotes
        every line whose epoch differs once per 2^15 acquires and takes S0
        first when due.
-     - not built yet (known issue)
+     - ``scrub_under_full_rate``, ``epoch_wrap_stale`` (known failures until
+       the scrubber is built)
    * - 6
      - A fill of one sector returns SLVERR on a line with acknowledged dirty
        sectors; the poisoned line is dropped at eviction and a later read
@@ -96,7 +99,7 @@ First review
      - An acquire with an empty wait is answered at T2 without a slot, fences
        at the head of the port enter S0 ahead of replays, and the hold gives
        way to anything but the same kind of miss.
-     - ``uc2_acquire_latency``
+     - ``uc2_acquire_latency``, ``acquire_stream_long_fill``
    * - 10
      - Device reads of the two halves of a line allocate two entries for the
        same line, scope and epoch.
@@ -209,7 +212,8 @@ P1     epoch advance while a lookup is in T1            no test: the freshness c
                                                         made in T2 with the current epoch,
                                                         so the case cannot arise
 P2     tag write in the lookup's S0 cycle               ``back_to_back_one_free_way``
-P3     fill in the cycle of a fence's T2                ``acquire_at_fill_return``
+P3     fill in the cycle of a fence's T2                ``acquire_at_fill_return``,
+                                                        ``acquire_around_fill_return``
 P4     entry superseded after its first beat            ``superseded_mid_fill``
 =====  ===============================================  ==================================
 

@@ -106,6 +106,65 @@ CNT_RD_ERR, CNT_WR_ERR      error bursts seen at the AXI port, in the random and
                             error tests
 CNT_POISON_DROP             ``err_poison_drop``, ``poison_dirty_sectors``
 ==========================  ======================================================
+Scopes and epochs
+-----------------
+
+Directed tests hold fills in the AXI memory model and count its reads per line,
+scope and epoch. The memory model can hold the R beats of a line or an id, stop
+a burst after a given number of beats, and hold the B of a line. It also flags
+an AR of a line while a write to that line awaits B, unless the AR's sectors lie
+outside the write's burst and a read of the line accepted before the write's AW
+is still unanswered. That is the interface specification's rule for evictions
+and write-through writes seen from the ports.
+
+================================  ==================================================  =============
+test                              checks                                              status
+================================  ==================================================  =============
+``line_freshness_sectors``        Dirty sectors make a DIE fill partial, then DEVICE  passes
+                                  and SYSTEM reads take the rest of the line. At
+                                  most one AR per line, scope and epoch, and none
+                                  once a scope has filled.
+``acquire_stream_long_fill``      48 acquires pass a DIE fill held over 400 cycles,   passes
+                                  then every entry is held with misses queued.
+                                  DEVICE and SYSTEM acquires are answered within 8
+                                  cycles and DIE acquires wait.
+``acquire_around_fill_return``    An acquire is accepted from 7 cycles before to 7    passes
+                                  cycles after the last R beat of the fill it
+                                  orders, and a later read returns the released
+                                  remote value.
+``read_waits_on_failed_write``    Reads parked behind a write-back that ends in       known failure
+                                  SLVERR get errors and no AR, and the line keeps
+                                  the failed-write table's error until the table is
+                                  cleared.
+``read_merges_past_superseded``   A writer's DIE read next to a superseded entry      known failure
+                                  returns its write, and the DEVICE read allocates a
+                                  second entry at once.
+``superseded_mid_fill``           An entry superseded after 1 to 3 of its 4 beats     known failure
+                                  answers its targets with its whole fill, and the
+                                  newer data stays in the array.
+``scrub_under_full_rate``         65,536 DEVICE acquires under all-hit traffic. Each  known failure
+                                  acquire is answered within 8 cycles, no hit line
+                                  is fetched, and lines left alone over the epoch
+                                  wrap miss.
+``epoch_wrap_stale``              Lines filled in five consecutive epochs and read    known failure
+                                  at DEVICE once the epoch has wrapped to the middle
+                                  one return the remote value.
+================================  ==================================================  =============
+
+The known failures wait for superseding, the epoch scrubber and the rule for
+reads behind a failed write, none of which is built yet.
+
+The first review's literal case 3, a DIE fill of sectors 0 and 1 followed by a
+DEVICE fill of sectors 2 and 3, cannot be made on the slice, because an
+allocating entry fetches the whole stale part of its line. The test reaches
+partial fills through dirty sectors instead.
+
+The order of two events within one cycle cannot be seen at the ports.
+``acquire_around_fill_return`` moves the acquire's acceptance over 15 cycles
+around the last R beat and fails unless offsets -2 to +2 were all reached. The
+acquire's T2 then meets the fill's completion in the same cycle, and in the
+cycles on either side, for any difference of up to five cycles between the two
+paths.
 
 Coverage
 --------
