@@ -128,8 +128,8 @@ test                              checks                                        
                                   then every entry is held with misses queued.
                                   DEVICE and SYSTEM acquires are answered within 8
                                   cycles and DIE acquires wait.
-``acquire_around_fill_return``    An acquire is accepted from 7 cycles before to 7    passes
-                                  cycles after the last R beat of the fill it
+``acquire_around_fill_return``    An acquire is accepted from about 7 cycles before   passes
+                                  to 7 cycles after the last R beat of the fill it
                                   orders, and a later read returns the released
                                   remote value.
 ``read_waits_on_failed_write``    Reads parked behind a write-back that ends in       known failure
@@ -160,8 +160,8 @@ allocating entry fetches the whole stale part of its line. The test reaches
 partial fills through dirty sectors instead.
 
 The order of two events within one cycle cannot be seen at the ports.
-``acquire_around_fill_return`` moves the acquire's acceptance over 15 cycles
-around the last R beat and fails unless offsets -2 to +2 were all reached. The
+``acquire_around_fill_return`` moves the acquire's acceptance over about 15
+cycles around the last R beat and fails unless offsets -2 to +2 were all reached. The
 acquire's T2 then meets the fill's completion in the same cycle, and in the
 cycles on either side, for any difference of up to five cycles between the two
 paths.

@@ -434,6 +434,8 @@ BZM_TEST(acquire_stream_long_fill) {
   }
   while (h.queued() > 0 && !h.stop()) h.tick();
   h.run(50);
+  if (h.mem->reads_in_flight() != kEntries)
+    TB_ERROR("%d reads in flight downstream, the test expects every one of the %d entries taken", h.mem->reads_in_flight(), kEntries);
   die_acquires.clear();
   for (int k = 0; k < 20; ++k) die_acquires.push_back({32 + k, post(h, kOpAcquire, kScopeDie, 0, 0, 32 + k)});
   h.run(40);
@@ -466,8 +468,8 @@ BZM_TEST(acquire_stream_long_fill) {
 
 // ACQUIRE AROUND A FILL RETURN
 // A fill is held, a remote write is released, and the acquire that must order it is accepted
-// from 7 cycles before to 7 cycles after the last R beat of the fill. A read after the acquire
-// must return the remote value. Offsets -2 to +2 must all be reached.
+// from about 7 cycles before to 7 cycles after the last R beat of the fill. A read after the
+// acquire must return the remote value. Offsets -2 to +2 must all be reached.
 BZM_TEST(acquire_around_fill_return) {
   standard_setup(h);
   h.response_stall = 0.0;
@@ -476,18 +478,19 @@ BZM_TEST(acquire_around_fill_return) {
   h.mem->config.fixed_latency = true;
   h.mem->config.fixed_cycles = 60;
   struct Combo {
-    int fill, release, acquire, read;
+    int policy, fill, release, acquire, read;
   };
-  const Combo combos[] = {{kScopeDevice, kScopeDevice, kScopeDevice, kScopeDevice},
-                          {kScopeSystem, kScopeSystem, kScopeSystem, kScopeSystem},
-                          {kScopeDevice, kScopeDevice, kScopeSystem, kScopeSystem},
-                          {kScopeDie, kScopeDevice, kScopeDevice, kScopeDevice},
-                          {kScopeDie, kScopeDevice, kScopeDie, kScopeDie}};
+  const Combo combos[] = {{kPolicyWt, kScopeDevice, kScopeDevice, kScopeDevice, kScopeDevice},
+                          {kPolicyWt, kScopeSystem, kScopeSystem, kScopeSystem, kScopeSystem},
+                          {kPolicyWt, kScopeDevice, kScopeDevice, kScopeSystem, kScopeSystem},
+                          {kPolicyWt, kScopeDie, kScopeDevice, kScopeDevice, kScopeDevice},
+                          {kPolicyWt, kScopeDie, kScopeDevice, kScopeDie, kScopeDie},
+                          {kPolicyStream, kScopeDevice, kScopeDevice, kScopeDevice, kScopeDevice}};
   std::set<int64_t> reached;
   int index = 0;
   for (const Combo& combo : combos) {
     for (int delay = -4; delay <= 10 && !h.stop(); ++delay) {
-      uint64_t line = line_of(kWtBase) + 256 + uint64_t(index++);
+      uint64_t line = line_of(policy_base(combo.policy)) + 256 + uint64_t(index++);
       h.model.track_line(line, true);
       uint64_t addr = line_addr(line);
       int fill = post(h, kOpRead, combo.fill, addr, ~0ull, 4);
@@ -514,8 +517,9 @@ BZM_TEST(acquire_around_fill_return) {
       reached.insert(offset);
 
       char what[112];
-      std::snprintf(what, sizeof what, "%s read after a %s acquire accepted %lld cycles from the %s fill's last beat",
-                    scope_name(combo.read), scope_name(combo.acquire), (long long)offset, scope_name(combo.fill));
+      std::snprintf(what, sizeof what, "%s %s read after a %s acquire accepted %lld cycles from the %s fill's last beat",
+                    policy_name(combo.policy), scope_name(combo.read), scope_name(combo.acquire), (long long)offset,
+                    scope_name(combo.fill));
       for (uint64_t half : {uint64_t(0), uint64_t(64)}) {
         Response rsp = transact(h, kOpRead, combo.read, addr + half, ~0ull, 0);
         expect_error(rsp, false, what);
