@@ -356,6 +356,8 @@ BZM_TEST(line_freshness_sectors) {
       transact(h, kOpRead, kScopeSystem, addr + c.device_half, ~0ull, 2);
       int all_done = h.mem->ar_per_line[line];
       for (int k = 0; k < 6; ++k) transact(h, kOpRead, k % 3, addr + uint64_t(k & 1) * 64, ~0ull, 2);
+      h.run(500);
+      for (int k = 0; k < 4; ++k) transact(h, kOpRead, 1 + k / 2, addr + uint64_t(k & 1) * 64, ~0ull, 2);
       if (h.mem->ar_per_line[line] != all_done)
         TB_ERROR("case %d epoch %d: reads fetched again after the line's SYSTEM fill", index - 1, epoch);
 
