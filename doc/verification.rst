@@ -141,7 +141,9 @@ test                              checks                                        
                                   second entry at once.
 ``superseded_mid_fill``           An entry superseded after 1 to 3 of its 4 beats     known failure
                                   answers its targets with its whole fill, and the
-                                  newer data stays in the array.
+                                  newer data stays in the array. The DEVICE read
+                                  is then swept from 6 cycles before to 8 cycles
+                                  after the first beat, with data checks alone.
 ``scrub_under_full_rate``         65,536 DEVICE acquires under all-hit traffic. Each  known failure
                                   acquire is answered within 8 cycles, no hit line
                                   is fetched, and lines left alone over the epoch

@@ -233,7 +233,8 @@ BZM_TEST(read_merges_past_superseded) {
 // A DIE read allocates E1 with merged targets on both halves, and its 4-beat fill stops after 1
 // to 3 beats. A remote write, a DEVICE acquire and a DEVICE read follow, which allocates E2 and
 // supersedes E1 mid-fill. E2 fills, then E1's remaining beats arrive. E1's targets get every byte
-// of E1's own fill, and E1's beats never reach the array.
+// of E1's own fill, and E1's beats never reach the array. A second part accepts the DEVICE read
+// from 6 cycles before to 8 cycles after E1's first beat and checks the data alone.
 BZM_TEST(superseded_mid_fill) {
   standard_setup(h);
   h.response_stall = 0.0;
@@ -303,6 +304,73 @@ BZM_TEST(superseded_mid_fill) {
       TB_ERROR("round %d: the superseding fill did not leave the line fresh for its scope and epoch", round);
     h.drain();
   }
+
+  // DEVICE read accepted around E1's first beat, E1 stopped after that beat
+  std::set<int64_t> reached, superseded;
+  for (int delay = -6; delay <= 8 && !h.stop(); ++delay) {
+    uint64_t line = line_of(kWtBase) + 170 + uint64_t(delay + 6);
+    h.model.track_line(line, true);
+    uint64_t addr = line_addr(line);
+    uint8_t before[kLineBytes];
+    memory_line(h, line, before);
+    int lower = post(h, kOpRead, kScopeDie, addr, ~0ull, 0);
+    int first = wait_line_ar(h, line);
+    if (first < 0) {
+      TB_ERROR("no AR for the DIE read");
+      break;
+    }
+    h.mem->hold_read_id(first);
+    h.mem->stop_read_after(first, 1);
+    int upper = post(h, kOpRead, kScopeDie, addr + 64, ~0ull, 4);
+    uint8_t remote[kLineBytes];
+    remote_line(h, line, kScopeDevice, remote);
+    h.tick();
+    transact(h, kOpAcquire, kScopeDevice, 0, 0, acquirer);
+    h.run(90);
+
+    int device = -1;
+    uint64_t beat_cycle = kNever, r_beats = h.mem->r_beats;
+    for (int step = 0; (device < 0 || beat_cycle == kNever) && step < 40 && !h.stop(); ++step) {
+      if (step == std::max(0, -delay)) h.mem->release_read_id(first);
+      if (step == std::max(0, delay)) device = post(h, kOpRead, kScopeDevice, addr + 64, ~0ull, acquirer);
+      uint64_t now = h.cycle;
+      h.tick();
+      if (beat_cycle == kNever && h.mem->r_beats != r_beats) beat_cycle = now;
+    }
+    if (beat_cycle == kNever) {
+      TB_ERROR("E1's first beat did not arrive");
+      break;
+    }
+    h.run(150);
+    bool early = answered(h, acquirer, device);
+    h.mem->resume_read(first);
+    while (!h.accept_cycle.count(Harness::key(acquirer, device)) && !h.stop()) h.tick();
+    int64_t offset = int64_t(h.accept_cycle[Harness::key(acquirer, device)]) - int64_t(beat_cycle);
+    reached.insert(offset);
+    if (early) superseded.insert(offset);
+    char what[96];
+    std::snprintf(what, sizeof what, "DEVICE read accepted %lld cycles from E1's first beat", (long long)offset);
+    Response rsp = result(h, acquirer, device);
+    expect_error(rsp, false, what);
+    expect_bytes(rsp, ~0ull, remote + 64, what);
+    std::snprintf(what, sizeof what, "target of E1 with a DEVICE read %lld cycles from its first beat", (long long)offset);
+    expect_bytes(result(h, 0, lower), ~0ull, before, what);
+    expect_bytes(result(h, 4, upper), ~0ull, before + 64, what);
+    h.run(50);
+    for (uint64_t half : {uint64_t(0), uint64_t(64)}) {
+      std::snprintf(what, sizeof what, "later DEVICE read, the first one %lld cycles from E1's first beat", (long long)offset);
+      Response again = transact(h, kOpRead, kScopeDevice, addr + half, ~0ull, acquirer);
+      expect_bytes(again, ~0ull, remote + half, what);
+    }
+    h.drain();
+  }
+  for (int64_t offset = -2; offset <= 2; ++offset)
+    if (!reached.count(offset)) TB_ERROR("no DEVICE read was accepted %lld cycles from E1's first beat", (long long)offset);
+  std::string list, answered_early;
+  for (int64_t offset : reached) list += " " + std::to_string(offset);
+  for (int64_t offset : superseded) answered_early += " " + std::to_string(offset);
+  TB_INFO("DEVICE read offsets from E1's first beat:%s; answered while E1 was stopped at:%s", list.c_str(),
+          answered_early.empty() ? " none" : answered_early.c_str());
 }
 
 // LINE FRESHNESS ACROSS SECTORS
