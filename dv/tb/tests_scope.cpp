@@ -95,36 +95,49 @@ class AcquireStream {
 // A write-back line with one acknowledged dirty sector is evicted and its write held at B. Reads
 // of the line park behind it, then the B returns SLVERR. Every parked target gets an error, no AR
 // is issued for the line, nothing is installed, and later reads keep the failed-write table's
-// error until software clears the table.
+// error until software clears the table. The last round does the same behind a write-through
+// write of one sector.
 BZM_TEST(read_waits_on_failed_write) {
   standard_setup(h);
   h.response_stall = 0.0;
   h.mem->config.aw_ready = 1.0;
   h.mem->config.w_ready = 1.0;
   struct Round {
+    int policy;
     int scope;
     uint64_t half;
     bool second_target;
   };
-  const Round rounds[] = {{kScopeDie, 0, true}, {kScopeDevice, 64, true}, {kScopeDie, 64, false}, {kScopeSystem, 0, false}};
+  const Round rounds[] = {{kPolicyWb, kScopeDie, 0, true},
+                          {kPolicyWb, kScopeDevice, 64, true},
+                          {kPolicyWb, kScopeDie, 64, false},
+                          {kPolicyWb, kScopeSystem, 0, false},
+                          {kPolicyWt, kScopeDevice, 0, true}};
   int index = 0;
   for (const Round& round : rounds) {
     if (h.stop()) break;
-    uint64_t line = line_of(kWbBase) + 60 + uint64_t(index++);
+    uint64_t line = line_of(policy_base(round.policy)) + 60 + uint64_t(index++);
     h.model.track_line(line, false);
     uint64_t addr = line_addr(line);
-    transact(h, kOpRead, kScopeDie, addr, ~0ull, 1);
     uint8_t data[kChunkBytes];
     random_chunk(h, data);
-    expect_error(transact(h, kOpWrite, kScopeDie, addr, kHighSector, 1, data), false, "write of one sector");
-    h.drain();
     uint8_t before[kLineBytes];
     memory_line(h, line, before);
+    uint64_t aws = h.mem->aw_count;
+    if (round.policy == kPolicyWt) {
+      h.mem->force_write_error(line, kRespSlvErr);
+      h.mem->hold_b(line);
+      expect_error(transact(h, kOpWrite, kScopeDevice, addr, kHighSector, 1, data), false, "write-through write");
+    } else {
+      transact(h, kOpRead, kScopeDie, addr, ~0ull, 1);
+      expect_error(transact(h, kOpWrite, kScopeDie, addr, kHighSector, 1, data), false, "write of one sector");
+      h.drain();
+      h.mem->force_write_error(line, kRespSlvErr);
+      h.mem->hold_b(line);
+      aws = h.mem->aw_count;
+    }
 
     // evict through the set, B held
-    h.mem->force_write_error(line, kRespSlvErr);
-    h.mem->hold_b(line);
-    uint64_t aws = h.mem->aw_count;
     for (int k = 1; k <= 24 && h.mem->aw_count == aws && !h.stop(); ++k) {
       uint64_t other = line + uint64_t(k) * kSets;
       h.model.track_line(other, false);
@@ -132,7 +145,7 @@ BZM_TEST(read_waits_on_failed_write) {
     }
     for (int i = 0; i < 200 && h.mem->aw_count == aws && !h.stop(); ++i) h.tick();
     if (h.mem->aw_count == aws) {
-      TB_ERROR("the dirty line left its set without a write-back");
+      TB_ERROR("no write of the line reached AW");
       h.mem->release_b(line);
       break;
     }
@@ -142,13 +155,13 @@ BZM_TEST(read_waits_on_failed_write) {
     int first = post(h, kOpRead, round.scope, addr + round.half, ~0ull, 4);
     int second = round.second_target ? post(h, kOpRead, kScopeDie, addr + 64 - round.half, ~0ull, 8) : -1;
     h.run(300);
-    if (answered(h, 4, first)) TB_ERROR("read answered while the write-back of its line awaited B");
-    if (h.mem->ar_per_line[line] != ars) TB_ERROR("AR of the line issued while its write-back awaited B");
+    if (answered(h, 4, first)) TB_ERROR("read answered while a write of its line awaited B");
+    if (h.mem->ar_per_line[line] != ars) TB_ERROR("AR of the line issued while a write of it awaited B");
     h.mem->release_b(line);
-    expect_error(result(h, 4, first), true, "read parked behind a failed write-back");
-    if (second >= 0) expect_error(result(h, 8, second), true, "second target parked behind a failed write-back");
+    expect_error(result(h, 4, first), true, "read parked behind a failed write");
+    if (second >= 0) expect_error(result(h, 8, second), true, "second target parked behind a failed write");
     h.run(100);
-    if (h.mem->ar_per_line[line] != ars) TB_ERROR("AR issued for reads parked behind a failed write-back");
+    if (h.mem->ar_per_line[line] != ars) TB_ERROR("AR issued for reads parked behind a failed write");
 
     // the table's error holds until software clears it
     for (int scope = kScopeDie; scope <= kScopeSystem && !h.stop(); ++scope) {
