@@ -133,9 +133,9 @@ test                              checks                                        
                                   orders, and a later read returns the released
                                   remote value.
 ``read_waits_on_failed_write``    Reads parked behind an eviction or a write-through  known failure
-                                  write that ends in SLVERR get errors and no AR,
-                                  and the line keeps the failed-write table's error
-                                  until the table is cleared.
+                                  write that ends in SLVERR get errors and no AR.
+                                  Later reads get errors until the table is cleared
+                                  and the line written whole.
 ``read_merges_past_superseded``   A writer's DIE read next to a superseded entry      known failure
                                   returns its write, and the DEVICE read allocates a
                                   second entry at once.

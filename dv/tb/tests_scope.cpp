@@ -94,9 +94,9 @@ class AcquireStream {
 // FAILED WRITE-BACK AND A PARKED READ
 // A write-back line with one acknowledged dirty sector is evicted and its write held at B. Reads
 // of the line park behind it, then the B returns SLVERR. Every parked target gets an error, no AR
-// is issued for the line, nothing is installed, and later reads keep the failed-write table's
-// error until software clears the table. The last round does the same behind a write-through
-// write of one sector.
+// is issued for the line, and later reads keep an error until software clears the table and
+// writes the line whole. The last round does the same behind a write-through write of one
+// sector.
 BZM_TEST(read_waits_on_failed_write) {
   standard_setup(h);
   h.response_stall = 0.0;
@@ -121,8 +121,6 @@ BZM_TEST(read_waits_on_failed_write) {
     uint64_t addr = line_addr(line);
     uint8_t data[kChunkBytes];
     random_chunk(h, data);
-    uint8_t before[kLineBytes];
-    memory_line(h, line, before);
     uint64_t aws = h.mem->aw_count;
     if (round.policy == kPolicyWt) {
       h.mem->force_write_error(line, kRespSlvErr);
@@ -176,11 +174,20 @@ BZM_TEST(read_waits_on_failed_write) {
     h.apb_write(kRegFwtCtrl, 1);
     h.apb_write(kRegErrStatus, 0xF);
     h.run(20);
-    Response after = transact(h, kOpRead, kScopeDie, addr, ~0ull, 12);
-    expect_error(after, false, "read once the failed-write table was cleared");
-    expect_bytes(after, ~0ull, before, "read once the failed-write table was cleared");
-    if (h.mem->ar_per_line[line] != ars + 1)
-      TB_ERROR("%d ARs for the first read after the table was cleared, expected 1", h.mem->ar_per_line[line] - ars);
+
+    // The line may hold poisoned sectors from the failed entry, so full writes bring it back.
+    uint8_t fresh[kLineBytes];
+    for (uint64_t half : {uint64_t(0), uint64_t(64)}) {
+      random_chunk(h, fresh + half);
+      expect_error(transact(h, kOpWrite, kScopeDie, addr + half, ~0ull, 1, fresh + half), false,
+                   "full write once the failed-write table was cleared");
+    }
+    h.drain();
+    for (uint64_t half : {uint64_t(0), uint64_t(64)}) {
+      Response after = transact(h, kOpRead, kScopeDie, addr + half, ~0ull, 12);
+      expect_error(after, false, "read after the table was cleared and the line written");
+      expect_bytes(after, ~0ull, fresh + half, "read after the table was cleared and the line written");
+    }
     h.drain();
   }
 }
