@@ -139,11 +139,12 @@ test                              checks                                        
 ``read_merges_past_superseded``   A writer's DIE read next to a superseded entry      known failure
                                   returns its write, and the DEVICE read allocates a
                                   second entry at once.
-``superseded_mid_fill``           An entry superseded after 1 to 3 of its 4 beats     known failure
-                                  answers its targets with its whole fill, and the
-                                  newer data stays in the array. The DEVICE read
-                                  is then swept from 6 cycles before to 8 cycles
-                                  after the first beat, with data checks alone.
+``superseded_mid_fill``           A read waits for an entry stopped after 1 to 3 of   known failure
+                                  its 4 beats. Swept around the first beat, a read
+                                  supersedes the entry when accepted 4 or more
+                                  cycles before it and waits from 3 cycles after
+                                  it. The older entry's targets get its whole fill,
+                                  and the newer data stays in the array.
 ``scrub_under_full_rate``         65,536 DEVICE acquires under all-hit traffic. Each  known failure
                                   acquire is answered within 8 cycles, no hit line
                                   is fetched, and lines left alone over the epoch

@@ -251,10 +251,12 @@ BZM_TEST(read_merges_past_superseded) {
 }
 
 // A DIE read allocates E1 with merged targets on both halves, and its 4-beat fill stops after 1
-// to 3 beats. A remote write, a DEVICE acquire and a DEVICE read follow, which allocates E2 and
-// supersedes E1 mid-fill. E2 fills, then E1's remaining beats arrive. E1's targets get every byte
-// of E1's own fill, and E1's beats never reach the array. A second part accepts the DEVICE read
-// from 6 cycles before to 8 cycles after E1's first beat and checks the data alone.
+// to 3 beats. A remote write, an acquire and a read at DEVICE or SYSTEM follow. E1 has received
+// some of its beats, so the read waits for E1 and then returns the remote value, and E1's targets
+// get E1's own fill. A second part stops E1 after its first beat and accepts the DEVICE read from
+// 6 cycles before to 8 cycles after that beat. A read accepted 4 or more cycles before the beat
+// supersedes E1 at once, and one accepted 3 or more cycles after it waits. Either way E1's targets
+// get every byte of E1's fill and the newer data stays in the array.
 BZM_TEST(superseded_mid_fill) {
   standard_setup(h);
   h.response_stall = 0.0;
@@ -293,16 +295,14 @@ BZM_TEST(superseded_mid_fill) {
     int scope = round & 1 ? kScopeSystem : kScopeDevice;
     transact(h, kOpAcquire, scope, 0, 0, acquirer);
     int device = post(h, kOpRead, scope, addr + 64, ~0ull, acquirer);
-    int second = wait_line_ar(h, line, 300);
-    if (second < 0) TB_ERROR("round %d: no second entry allocated while E1 was part way through its fill", round);
-    if (second >= 0) {
-      Response fresh = result(h, acquirer, device);
-      expect_bytes(fresh, ~0ull, remote + 64, "read of the superseding entry");
-    }
-    h.run(20);
+
+    // E1 has received some of its beats, so the read waits for it
+    if (wait_line_ar(h, line, 300) >= 0)
+      TB_ERROR("round %d: a second entry was allocated while E1 had %d of its 4 beats", round, beats);
+    if (answered(h, acquirer, device)) TB_ERROR("round %d: read answered while E1 had %d of its 4 beats", round, beats);
     h.mem->resume_read(first);
     char what[96];
-    std::snprintf(what, sizeof what, "round %d: target of an entry superseded after %d beats", round, beats);
+    std::snprintf(what, sizeof what, "round %d: target of an entry stopped after %d beats", round, beats);
     Response rsp = result(h, 0, lower);
     expect_error(rsp, false, what);
     expect_bytes(rsp, ~0ull, before, what);
@@ -310,18 +310,20 @@ BZM_TEST(superseded_mid_fill) {
     expect_bytes(rsp, ~0ull, before + 64, what);
     rsp = result(h, 12, again);
     expect_bytes(rsp, ~0ull, before, what);
-    if (second < 0) result(h, acquirer, device);
+    rsp = result(h, acquirer, device);
+    expect_error(rsp, false, "read that waited for a part-filled entry");
+    expect_bytes(rsp, ~0ull, remote + 64, "read that waited for a part-filled entry");
 
-    // E1's late beats must not have reached the array
+    // the newer fill stays in the array
     h.run(50);
     int ars = h.mem->ar_per_line[line];
     for (uint64_t half : {uint64_t(0), uint64_t(64)}) {
       Response hit = transact(h, kOpRead, scope, addr + half, ~0ull, acquirer);
-      expect_error(hit, false, "read after the superseded fill ended");
-      expect_bytes(hit, ~0ull, remote + half, "read after the superseded fill ended");
+      expect_error(hit, false, "read after both fills ended");
+      expect_bytes(hit, ~0ull, remote + half, "read after both fills ended");
     }
-    if (second >= 0 && h.mem->ar_per_line[line] != ars)
-      TB_ERROR("round %d: the superseding fill did not leave the line fresh for its scope and epoch", round);
+    if (h.mem->ar_per_line[line] != ars)
+      TB_ERROR("round %d: the newer fill did not leave the line fresh for its scope and epoch", round);
     h.drain();
   }
 
@@ -368,6 +370,11 @@ BZM_TEST(superseded_mid_fill) {
     int64_t offset = int64_t(h.accept_cycle[Harness::key(acquirer, device)]) - int64_t(beat_cycle);
     reached.insert(offset);
     if (early) superseded.insert(offset);
+    if (offset <= -4 && !early)
+      TB_ERROR("DEVICE read accepted %lld cycles before E1's first beat waited for E1 instead of superseding it",
+               (long long)offset);
+    if (offset >= 3 && early)
+      TB_ERROR("DEVICE read accepted %lld cycles after E1's first beat superseded the part-filled E1", (long long)offset);
     char what[96];
     std::snprintf(what, sizeof what, "DEVICE read accepted %lld cycles from E1's first beat", (long long)offset);
     Response rsp = result(h, acquirer, device);
