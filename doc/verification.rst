@@ -132,7 +132,7 @@ test                              checks                                        
                                   to 7 cycles after the last R beat of the fill it
                                   orders, and a later read returns the released
                                   remote value.
-``read_waits_on_failed_write``    Reads parked behind an eviction or a write-through  known failure
+``read_waits_on_failed_write``    Reads parked behind an eviction or a write-through  passes
                                   write that ends in SLVERR get errors and no AR.
                                   Later reads get errors until the table is cleared
                                   and the line written whole.
@@ -154,8 +154,8 @@ test                              checks                                        
                                   one return the remote value.
 ================================  ==================================================  =============
 
-The known failures wait for superseding, the epoch scrubber and the rule for
-reads behind a failed write, none of which is built yet.
+The known failures wait for superseding and the epoch scrubber, neither of
+which is built yet.
 
 The first review's literal case 3, a DIE fill of sectors 0 and 1 followed by a
 DEVICE fill of sectors 2 and 3, cannot be made on the slice, because an
