@@ -106,6 +106,7 @@ CNT_RD_ERR, CNT_WR_ERR      error bursts seen at the AXI port, in the random and
                             error tests
 CNT_POISON_DROP             ``err_poison_drop``, ``poison_dirty_sectors``
 ==========================  ======================================================
+
 Scopes and epochs
 -----------------
 
@@ -136,10 +137,10 @@ test                              checks                                        
                                   write that ends in SLVERR get errors and no AR.
                                   Later reads get errors until the table is cleared
                                   and the line written whole.
-``read_merges_past_superseded``   A writer's DIE read next to a superseded entry      known failure
+``read_merges_past_superseded``   A writer's DIE read next to a superseded entry      passes
                                   returns its write, and the DEVICE read allocates a
                                   second entry at once.
-``superseded_mid_fill``           A read waits for an entry stopped after 1 to 3 of   known failure
+``superseded_mid_fill``           A read waits for an entry stopped after 1 to 3 of   passes
                                   its 4 beats. Swept around the first beat, a read
                                   supersedes the entry when accepted 4 or more
                                   cycles before it and waits from 3 cycles after
@@ -154,8 +155,7 @@ test                              checks                                        
                                   one return the remote value.
 ================================  ==================================================  =============
 
-The known failures wait for superseding and the epoch scrubber, neither of
-which is built yet.
+The known failures wait for the epoch scrubber, which is not built yet.
 
 The first review's literal case 3, a DIE fill of sectors 0 and 1 followed by a
 DEVICE fill of sectors 2 and 3, cannot be made on the slice, because an

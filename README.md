@@ -93,7 +93,6 @@ protocol models), `doc/` (specification and notes), `syn/` (constraints),
 
 | issue | reason |
 |---|---|
-| Superseding of older entries on a line is not built | a read that cannot merge while an allocating entry of its line is pending waits for that entry instead of allocating a second one (tests `read_merges_past_superseded` and `superseded_mid_fill`, known failures) |
 | The epoch scrubber is not built | after 65,536 device or system acquires a line left untouched since can compare fresh again and serve a stale read (tests `epoch_wrap_stale` and `scrub_under_full_rate`, known failures) |
 | The fairness credits are not built | admission only rotates, so under the hot-spot load of use case 4 the spreading groups stray up to 17.9% from their fair share (test `uc4_fairness`, known failure) |
 | A region that leaves write-back keeps its dirty sectors | a device read after a device acquire can return a dirty sector over a remote write, and its eviction overwrites that write (tests `wb_to_wt_remote_write` and `uc6_wb_exit_remote`, known failures) |
