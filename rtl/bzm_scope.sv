@@ -94,6 +94,9 @@ module bzm_scope
   logic [SCOPES-1:0] fill_in_scope;
   logic [EPOCH_W-1:0] epoch_r;
   logic [EPOCH_W-1:0] epoch_nxt;
+  logic [EPOCH_W-1:0] epoch_inc_r;  // epoch_r + 1
+  logic [EPOCH_W-1:0] epoch_inc_nxt;
+  logic               epoch_advance;
 
   // FENCE SLOTS
   slot_t slot_r[FENCES];
@@ -238,7 +241,11 @@ module bzm_scope
     o_mark.valid  = i_t2_fence_valid && is_acquire && take_slot;
   end
 
-  assign epoch_nxt = epoch_r + EPOCH_W'(o_close.valid && wide_acquire);
+  // The incremented epoch is kept in a register, so the late acquire decision
+  // only selects between two registers.
+  assign epoch_advance = o_close.valid && wide_acquire;
+  assign epoch_nxt     = epoch_advance ? epoch_inc_r : epoch_r;
+  assign epoch_inc_nxt = epoch_advance ? epoch_inc_r + 1'b1 : epoch_inc_r;
 
   // T2 ACKNOWLEDGMENT
   always_comb begin
@@ -428,6 +435,7 @@ module bzm_scope
     if (!i_rst_n) begin
       rel_pending_r <= '0;
       epoch_r       <= '0;
+      epoch_inc_r   <= EPOCH_W'(1);
       ack_head_r    <= '0;
       ack_tail_r    <= '0;
       ack_count_r   <= '0;
@@ -455,6 +463,7 @@ module bzm_scope
       rel_out_r     <= rel_out_nxt;
       rel_pending_r <= rel_pending_nxt;
       epoch_r       <= epoch_nxt;
+      epoch_inc_r   <= epoch_inc_nxt;
       werror_r      <= werror_nxt;
       wcount_r      <= wcount_nxt;
       pending_r     <= pending_nxt;
@@ -604,6 +613,10 @@ module bzm_scope
   a_alloc_scope :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> i_alloc_scope != 2'd3)
   else $error("bzm_scope: allocation with a reserved scope");
+
+  a_epoch_inc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) epoch_inc_r == epoch_r + 1'b1)
+  else $error("bzm_scope: incremented epoch out of step");
 `endif
 
 endmodule
