@@ -225,27 +225,14 @@ BZM_TEST(reset_mid_traffic) {
     add_lines(h, pool, kWbBase, 8, 4, false);
     add_lines(h, pool, kWtBase, 8, 4, false, 4);
     add_lines(h, pool, kUcBase, 4, 2, true, 8);
-    RandomTraffic traffic(h, pool, TrafficMix());
-    traffic.attach();
-    h.generate = true;
-    uint64_t stop = h.cycle + uint64_t(h.rng.range(300, 3000));
-    while (h.cycle < stop && !h.stop()) {
-      if (h.rng.chance(0.01)) remote_write(h, pool);
-      h.tick();
-    }
-    h.generate = false;
-    if (h.stop()) return;
 
     // reset with requests, fills and writes in flight, and a read waiting for the first ready cycle
     uint64_t line = pool.local[0];
     Request first = make_request(kOpRead, kScopeSystem, line_addr(line), ~0ull, 9, 17);
-    h.reset_slice(h.rng.range(1, 20), {first});
-    uint64_t ready = h.first_ready_cycle;
+    if (!reset_under_traffic(h, pool, 300, 3000, {first})) return;
     h.model.track_line(line, false);
     h.wait_response(9, 17);
-    if (h.accept_cycle[Harness::key(9, 17)] != ready)
-      TB_ERROR("request waiting at reset end accepted @%llu, first ready cycle @%llu",
-               (unsigned long long)h.accept_cycle[Harness::key(9, 17)], (unsigned long long)ready);
+    check_first_accept(h, first);
     h.drain();
   }
 }

@@ -356,25 +356,12 @@ BZM_TEST(reset_errors_traffic) {
     for (size_t i = 0; i < pool.local.size(); i += 2) h.mem->config.error_lines.insert(pool.local[i]);
     h.mem->config.read_error = 0.3;
     h.mem->config.write_error = 0.3;
-    RandomTraffic traffic(h, pool, TrafficMix());
-    traffic.attach();
-    h.generate = true;
-    uint64_t stop = h.cycle + uint64_t(h.rng.range(500, 2500));
-    while (h.cycle < stop && !h.stop()) {
-      if (h.rng.chance(0.01)) remote_write(h, pool);
-      h.tick();
-    }
-    h.generate = false;
-    if (h.stop()) return;
     uint64_t line = pool.local[1];
     Request first = make_request(kOpWrite, kScopeDie, line_addr(line), ~0ull, 5, 33);
     fill_random(h, first);
-    h.reset_slice(h.rng.range(1, 20), {first});
-    uint64_t ready = h.first_ready_cycle;
+    if (!reset_under_traffic(h, pool, 500, 2500, {first})) return;
     h.wait_response(5, 33);
-    if (h.accept_cycle[Harness::key(5, 33)] != ready)
-      TB_ERROR("write waiting at reset end accepted @%llu, first ready cycle @%llu",
-               (unsigned long long)h.accept_cycle[Harness::key(5, 33)], (unsigned long long)ready);
+    check_first_accept(h, first);
     if (h.apb_read(kRegErrStatus) != 0) TB_ERROR("ERR_STATUS not cleared by reset");
     if (h.apb_read(kRegFwtCtrl) & 0x1F) TB_ERROR("failed-write table not cleared by reset");
     h.drain();

@@ -134,6 +134,34 @@ void run_traffic(Harness& h, const Pool& pool, uint64_t cycles, double remote_ra
   h.drain();
 }
 
+bool reset_under_traffic(Harness& h, const Pool& pool, int min_cycles, int max_cycles,
+                         const std::vector<Request>& first, const TrafficMix& mix) {
+  RandomTraffic traffic(h, pool, mix);
+  traffic.attach();
+  h.generate = true;
+  uint64_t stop = h.cycle + uint64_t(h.rng.range(min_cycles, max_cycles));
+  while (h.cycle < stop && !h.stop()) {
+    if (h.rng.chance(0.01)) remote_write(h, pool);
+    h.tick();
+  }
+  h.generate = false;
+  h.generator = nullptr;
+  if (h.stop()) return false;
+  h.reset_slice(h.rng.range(1, 20), first);
+  return !h.stop();
+}
+
+void check_first_accept(Harness& h, const Request& req) {
+  auto accepted = h.accept_cycle.find(Harness::key(req.id, req.tag));
+  if (accepted == h.accept_cycle.end()) {
+    TB_ERROR("request waiting at reset end (id %d tag %d) never accepted", req.id, req.tag);
+    return;
+  }
+  if (accepted->second != h.first_ready_cycle)
+    TB_ERROR("request waiting at reset end (id %d op %d) accepted @%llu, first ready cycle @%llu", req.id,
+             req.op, (unsigned long long)accepted->second, (unsigned long long)h.first_ready_cycle);
+}
+
 // Counters against the harness's own count since the last counter clear.
 void check_counters(Harness& h, uint64_t r_beats_base, uint64_t w_beats_base) {
   uint64_t rd_bytes = h.read_counter64(kRegCntRdBytesLo);

@@ -61,6 +61,13 @@ void fill_random(Harness& h, Request& req);
 void run_traffic(Harness& h, const Pool& pool, uint64_t cycles, double remote_rate);
 void check_counters(Harness& h, uint64_t r_beats_base, uint64_t w_beats_base);
 
+// Generated traffic for a random stretch of cycles, then a reset of 1 to 20 cycles with `first`
+// waiting at the request port. Returns false when the run has stopped.
+bool reset_under_traffic(Harness& h, const Pool& pool, int min_cycles, int max_cycles,
+                         const std::vector<Request>& first, const TrafficMix& mix = TrafficMix());
+// The request waiting at reset end must be accepted in the first ready cycle.
+void check_first_accept(Harness& h, const Request& req);
+
 // Queues one request ahead of generated traffic and returns its tag.
 int post(Harness& h, int op, int scope, uint64_t addr, uint64_t mask, int id, const uint8_t* data = nullptr);
 void memory_chunk(Harness& h, uint64_t addr, uint8_t* out);  // the 64 B chunk in memory now
