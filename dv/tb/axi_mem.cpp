@@ -136,6 +136,7 @@ void AxiMem::observe(const Vbzm_top& top, uint64_t cycle) {
     ++ar_count;
     last_ar_id = ar.id;
     last_ar_addr = burst.addr;
+    last_ar_cycle = cycle;
     last_ar_beats = beats;
     ++ar_per_line[line];
     ++ar_per_line_scope[{line, ar.user}];
@@ -152,6 +153,7 @@ void AxiMem::observe(const Vbzm_top& top, uint64_t cycle) {
       bool last = burst.sent == burst.beats - 1;
       int resp = r_resp_;
       ++r_beats;
+      last_r_beat_cycle = cycle;
       listener_.on_r_beat(cycle, burst.id, burst.addr + uint64_t(burst.sent) * 32, resp, last);
       ++burst.sent;
       if (last) {
@@ -189,6 +191,7 @@ void AxiMem::observe(const Vbzm_top& top, uint64_t cycle) {
     WriteBurst burst{aw.id, aw.addr & ~31ull, (aw.len & 3) + 1, aw.user, cycle};
     writes_.push_back(burst);
     ++aw_count;
+    last_aw_addr = burst.addr;
     listener_.on_aw(cycle, aw.id, burst.addr, burst.beats, aw.user);
   }
   aw_stall_ = top.o_awvalid && !aw_ready_;

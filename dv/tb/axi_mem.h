@@ -71,6 +71,8 @@ class AxiMem {
   void hold_line(uint64_t line) { held_lines_.insert(line); }
   void release_line(uint64_t line) { held_lines_.erase(line); }
   void hold_read_id(int id) { held_ids_.insert(id); }
+  void hold_write_line(uint64_t line) { hold_b(line); }  // no B until released
+  void release_write_line(uint64_t line) { release_b(line); }
   void release_read_id(int id) { held_ids_.erase(id); }
   // Without interleaving, a burst stopped part way also stops every other burst behind it.
   void stop_read_after(int id, int beats) { stopped_ids_[id] = beats; }
@@ -85,11 +87,14 @@ class AxiMem {
   uint64_t ar_count = 0;
   int last_ar_id = -1;
   uint64_t last_ar_addr = 0;
+  uint64_t last_ar_cycle = 0;
   int last_ar_beats = 0;
   uint64_t last_rlast_cycle = kNever;
   int max_reads_in_flight = 0;
   uint64_t interleaved_beats = 0;  // R beats sent while another burst was part way through
   uint64_t aw_count = 0;
+  uint64_t last_aw_addr = 0;
+  uint64_t last_r_beat_cycle = 0;
   uint64_t read_errors_injected = 0;  // bursts
   uint64_t write_errors_injected = 0;
   std::map<uint64_t, int> ar_per_line;
