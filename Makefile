@@ -38,11 +38,13 @@ include dv/unit/unit.mk
 test: unit-test tb-test
 
 # MUTANTS
-# Units whose share of the mutant table runs; a unit joins once its tests pass.
-MUTANT_UNITS ?= mshr scope fair wb csr
+# Units whose share of the mutant table runs, and rows run at once.
+MUTANT_UNITS ?= req mshr scope fair data wb axi csr
+MUTANT_JOBS  ?= $(JOBS)
 
 mutants:
-	SIM="$(SIM)" SIM_VERILATE="$(SIM_VERILATE)" SIM_ELAB="$(SIM_ELAB)" bash dv/mutants/run.sh $(BUILD)/mutants $(MUTANT_UNITS)
+	SIM="$(SIM)" SIM_VERILATE="$(SIM_VERILATE)" SIM_ELAB="$(SIM_ELAB)" MUTANT_JOBS="$(MUTANT_JOBS)" \
+	  bash dv/mutants/run.sh $(BUILD)/mutants $(MUTANT_UNITS)
 
 # FORMAL PROOFS
 # Each proof reads a copy of the slice package with the sizes below reduced.

@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
 # Applies each mutant of the table to a copy of the RTL and runs its catching test.
 # Usage: run.sh OUT_DIR [UNIT...]   (no units: every row)
-# MUTANT_JOBS rows run at once (default: every core), each in its own copy and build folder;
-# MUTANT_IDS="M01 M20" limits the run to those rows.
+# MUTANT_JOBS rows run at once (default: every core), each in its own copy and build folder,
+# with MUTANT_BUILD_JOBS compile jobs each; MUTANT_IDS="M01 M20" limits the run to those rows.
 set -u
 cd "$(dirname "$0")/../.."
 root=$(pwd)
@@ -21,8 +21,8 @@ cores=$(nproc)
 jobs="${MUTANT_JOBS:-$cores}"
 [ "$jobs" -ge 1 ] 2>/dev/null || jobs=1
 # cores of one row's build, so that the rows together fill the machine once
-build_jobs=$(( cores / jobs ))
-[ "$build_jobs" -ge 1 ] || build_jobs=1
+build_jobs="${MUTANT_BUILD_JOBS:-$(( cores / jobs ))}"
+[ "$build_jobs" -ge 1 ] 2>/dev/null || build_jobs=1
 results="$out/results.tsv"
 
 # apply one row to a fresh copy, matching the old text nearest the recorded line
@@ -68,9 +68,11 @@ run_test() {
       ;;
     tb:*)
       local name="${test#tb:}"
-      (cd "$dir" && $sim_verilate --cc --exe --build -j "$build_jobs" --top-module bzm_top --assert -x-assign unique \
+      (cd "$dir" && $sim_verilate --cc --exe --build -j "$build_jobs" --output-groups 64 --top-module bzm_top \
+        --assert -x-assign unique \
         -x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-        -CFLAGS "-O2 -std=c++17 -I$root/dv/tb -I$root/include" --Mdir build -F rtl/bzm_sim.f \
+        -CFLAGS "-O2 -std=c++17 -I$root/dv/tb -I$root/include" \
+        -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" --Mdir build -F rtl/bzm_sim.f \
         "$root"/dv/tb/*.cpp) > "$log.build" 2>&1 || return 2
       local cycles
       cycles=$(awk -v n="$name" '$1 == n && $2 == 1 { print $3; exit }' dv/tests/cases/regress.list)
@@ -143,4 +145,10 @@ column -t "$results"
 killed=$(grep -c "	killed	" "$results")
 waived=$(grep -c "	waived	" "$results")
 echo "mutants: $killed killed, $waived waived, $failed not killed (survived, timed out, no build or gone)"
+# the requirements allow two waivers over the whole table
+listed=$(grep -c "^M[0-9]" "$waivers" 2>/dev/null)
+if [ "${listed:-0}" -gt 2 ]; then
+  echo "mutants: $listed waivers listed, at most 2 allowed"
+  failed=$((failed + 1))
+fi
 [ "$failed" -eq 0 ]

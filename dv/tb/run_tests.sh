@@ -9,7 +9,7 @@ logs="build/tb/logs"
 coverage=""
 no_sim=0
 only=""
-jobs=2
+jobs=$(nproc)
 wall=600
 
 while [ $# -gt 0 ]; do
@@ -62,8 +62,9 @@ while read -r name seed budget flag _; do
   names+=("$name"); seeds+=("$seed"); cycles+=("$budget"); flags+=("${flag:-}")
 done < "$list"
 
+# longest budgets first, so the last test to start is a short one
 running=0
-for i in "${!names[@]}"; do
+for i in $(for k in "${!names[@]}"; do echo "${cycles[$k]} $k"; done | sort -rn -k1,1 -s | cut -d' ' -f2); do
   run_one "${names[$i]}" "${seeds[$i]}" "${cycles[$i]}" "${flags[$i]}" &
   running=$((running + 1))
   if [ "$running" -ge "$jobs" ]; then

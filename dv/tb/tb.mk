@@ -6,7 +6,9 @@ TB_LIST     ?= dv/tests/cases/regress.list
 TB_KNOWN    ?= dv/tests/known_issues.list
 TB_RTL      := $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv)
 
-TB_VFLAGS   := --cc --exe --build -j 2 --top-module bzm_top \
+# Every generated file is compiled on its own, because the compiler takes far longer on the
+# concatenated groups that a small -j would give.
+TB_VFLAGS   := --cc --exe --build -j $(JOBS) --output-groups 64 --top-module bzm_top \
                --assert -x-assign unique -x-initial unique -Wno-fatal -Wno-lint -Wno-style \
                -CFLAGS "-O2 -std=c++17 -I$(abspath $(TB_DIR)) -I$(abspath include)" \
                -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
@@ -41,18 +43,18 @@ $(TB_SIM_BIN): $(TB_SRCS) $(TB_HDRS) $(TB_RTL) $(RTL_SIM_F)
 # The regression list flags the tests that run on the simulator build.
 tb-test: $(TB_BIN) $(TB_SIM_BIN)
 	bash $(TB_DIR)/run_tests.sh --bin $(TB_BIN) --sim-bin $(TB_SIM_BIN) --list $(TB_LIST) \
-	  --known $(TB_KNOWN) --logs $(TB_OUT)/logs
+	  --known $(TB_KNOWN) --logs $(TB_OUT)/logs -j $(JOBS)
 
 tb-coverage: $(TB_COV_BIN)
 	bash $(TB_DIR)/run_tests.sh --bin $(TB_COV_BIN) --list $(TB_LIST) --known $(TB_KNOWN) \
-	  --logs $(TB_OUT)/cov-logs --coverage $(TB_OUT)/cov-data --no-sim
+	  --logs $(TB_OUT)/cov-logs --coverage $(TB_OUT)/cov-data --no-sim -j $(JOBS)
 
 # Line and branch coverage of rtl/ over the regression list. The macro models in rtl/macros/
 # and the C++ testbench carry no points (see coverage.vlt).
 coverage: $(TB_COV_BIN)
 	rm -rf $(TB_OUT)/cov-data
 	bash $(TB_DIR)/run_tests.sh --bin $(TB_COV_BIN) --list $(TB_LIST) --known $(TB_KNOWN) \
-	  --logs $(TB_OUT)/cov-logs --coverage $(TB_OUT)/cov-data --no-sim
+	  --logs $(TB_OUT)/cov-logs --coverage $(TB_OUT)/cov-data --no-sim -j $(JOBS)
 	bash $(TB_DIR)/coverage.sh $(TB_OUT)/cov-data $(BUILD)/coverage $(TB_COV_MIN)
 
 uc1: $(TB_BIN)

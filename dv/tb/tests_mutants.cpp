@@ -259,15 +259,19 @@ BZM_TEST(acquire_past_held_miss) {
   h.drain();
 }
 
-// Every entry waits on a held fill and a miss holds T2 with another miss behind it. One fill is
-// let go in the same cycle, so an entry frees while the miss still holds T2 and must go to it:
-// its AR must follow the last R beat of the freed entry within the entry-lifetime budget of use
-// case 1 (5 cycles to free the entry, 3 to reallocate it, 2 to the AR handshake).
+// Every entry waits on a held fill and a miss holds T2 with misses behind it in T1, in S0 and at
+// the port. One fill is let go so that its entry frees while the miss still holds T2. The entry
+// must go to that miss, and until then the pipeline behind it is full, so the request at the port
+// is not accepted before the R beat that frees the entry. The held miss is issued first, within
+// the entry-lifetime budget of use case 1 after that beat (5 cycles to free the entry, 3 to
+// reallocate it, 2 to the AR handshake), and the misses behind follow in acceptance order.
 BZM_TEST(held_miss_takes_freed_entry) {
   standard_setup(h);
   h.response_stall = 0.0;
   h.request_idle = 0.0;
-  h.mem->config.ar_ready = 1.0;
+  h.mem->config.fixed_latency = true;
+  h.mem->config.fixed_cycles = 40;
+  const int behind = 3;
   std::vector<uint64_t> held;
   std::vector<std::pair<int, int>> reads;
   for (int i = 0; i < kEntries; ++i) {
@@ -279,6 +283,7 @@ BZM_TEST(held_miss_takes_freed_entry) {
     reads.push_back({id, post(h, kOpRead, kScopeDie, line_addr(line), 0xFFFFFFFFull, id)});
   }
   uint64_t worst = 0;
+  size_t next_release = 0;
   for (int round = 0; round < 16 && !h.stop(); ++round) {
     uint64_t start = h.cycle;
     while (h.model.ar_in_flight() < uint64_t(kEntries) && !h.stop() && h.cycle - start < 5000) h.tick();
@@ -287,31 +292,47 @@ BZM_TEST(held_miss_takes_freed_entry) {
       break;
     }
     h.run(20);
-    uint64_t first = line_of(kStreamBase) + 4096 + uint64_t(2 * round);
-    uint64_t second = first + 1;
-    for (uint64_t line : {first, second}) {
+
+    // the held miss and the misses behind it, from several groups
+    std::vector<uint64_t> lines;
+    std::vector<std::pair<int, int>> sent;
+    for (int k = 0; k <= behind; ++k) {
+      uint64_t line = line_of(kStreamBase) + 4096 + uint64_t((behind + 1) * round + k);
       h.model.track_line(line, false);
       h.mem->hold_line(line);
       held.push_back(line);
+      lines.push_back(line);
+      int id = (4 * round + 20 * k + (round & 1)) % kRequesters;
+      sent.push_back({id, post(h, kOpRead, kScopeDie, line_addr(line), 0xFFFFFFFFull, id)});
     }
-    int first_id = (4 * round) % kRequesters;
-    int second_id = (4 * round + 1) % kRequesters;
-    int first_tag = post(h, kOpRead, kScopeDie, line_addr(first), 0xFFFFFFFFull, first_id);
-    int second_tag = post(h, kOpRead, kScopeDie, line_addr(second), 0xFFFFFFFFull, second_id);
-    while (!h.accept_cycle.count(Harness::key(first_id, first_tag)) && !h.stop()) h.tick();
+    while (!h.accept_cycle.count(Harness::key(sent[0].first, sent[0].second)) && !h.stop()) h.tick();
+
+    // The miss reaches T2 two cycles after acceptance; its entry frees within the 8 cycles it
+    // may hold there.
+    h.run(uint64_t(2 + round % 2));
     uint64_t beats = h.mem->r_beats;
     uint64_t ar_seen = h.mem->ar_count;
-    h.mem->release_line(held[size_t(round)]);
+    h.mem->release_line(held[next_release++]);
     while (h.mem->r_beats == beats && !h.stop()) h.tick();
     uint64_t beat_cycle = h.mem->last_r_beat_cycle;
+    auto last = h.accept_cycle.find(Harness::key(sent[size_t(behind)].first, sent[size_t(behind)].second));
+    if (last != h.accept_cycle.end() && last->second <= beat_cycle)
+      TB_ERROR("round %d: request at the port accepted @%llu while the miss ahead held T2 for an entry "
+               "that freed after @%llu", round, (unsigned long long)last->second,
+               (unsigned long long)beat_cycle);
+
     uint64_t ar_cycle = kNever;
-    uint64_t first_ar = line_addr(first) & ~31ull;
+    uint64_t first_ar = line_addr(lines[0]) & ~31ull;
     while (h.cycle - beat_cycle < 200 && !h.stop()) {
-      if (h.mem->ar_count > ar_seen && h.mem->last_ar_addr == first_ar) {
-        ar_cycle = h.mem->last_ar_cycle;
-        break;
+      if (h.mem->ar_count > ar_seen) {
+        ar_seen = h.mem->ar_count;
+        if (h.mem->last_ar_addr == first_ar) {
+          ar_cycle = h.mem->last_ar_cycle;
+          break;
+        }
+        if (std::find(lines.begin(), lines.end(), line_of(h.mem->last_ar_addr)) != lines.end())
+          TB_ERROR("round %d: a miss behind the held one took the freed entry", round);
       }
-      if (h.mem->ar_count > ar_seen) ar_seen = h.mem->ar_count;
       h.tick();
     }
     if (ar_cycle == kNever) {
@@ -323,10 +344,21 @@ BZM_TEST(held_miss_takes_freed_entry) {
         TB_ERROR("round %d: AR of the held miss %llu cycles after the last R beat that freed its entry, "
                  "budget 10", round, (unsigned long long)gap);
     }
-    // the second miss takes the next entry
-    h.mem->release_line(held[size_t(16 + round)]);
-    reads.push_back({first_id, first_tag});
-    reads.push_back({second_id, second_tag});
+
+    // the misses behind take the next entries, in the order they were accepted
+    for (int k = 0; k < behind; ++k) h.mem->release_line(held[next_release++]);
+    size_t issued = 1;
+    start = h.cycle;
+    while (issued <= size_t(behind) && h.cycle - start < 400 && !h.stop()) {
+      if (h.mem->ar_count > ar_seen) {
+        ar_seen = h.mem->ar_count;
+        if (line_of(h.mem->last_ar_addr) != lines[issued])
+          TB_ERROR("round %d: miss %zu behind the held one not issued in acceptance order", round, issued);
+        ++issued;
+      }
+      h.tick();
+    }
+    reads.insert(reads.end(), sent.begin(), sent.end());
   }
   TB_INFO("held miss issued at most %llu cycles after the R beat that freed its entry", (unsigned long long)worst);
   for (uint64_t line : held) h.mem->release_line(line);
