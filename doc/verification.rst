@@ -8,8 +8,8 @@ AXI memory model with 40 to 400 cycles of out-of-order latency (in order per id)
 error injection and simulated remote writers, and a scoreboard that checks every
 response against the visibility rule. Every run starts from a random initial
 state, holds reset, and checks the concurrent assertions of the RTL. Unit
-testbenches exist for the RAM wrappers, the register block, the MSHR file and the
-fence engine (``dv/unit``).
+testbenches exist for the RAM wrappers, the register block, the MSHR file, the
+fence engine and the replacement logic (``dv/unit``).
 
 Regression
 ----------
@@ -17,9 +17,47 @@ Regression
 ``make test`` runs the unit testbenches on three seeds under both simulators and
 the regression list ``dv/tests/cases/regress.list`` (directed and random tests on
 fixed seeds, with response and AXI backpressure, errors, reset in mid-traffic and
-a request in the first cycle after reset). Tests that fail for a known reason
+requests in the first cycle after reset). Tests that fail for a known reason
 are listed in ``dv/tests/known_issues.list``; they are reported on every run and
 do not fail it.
+
+``dv/tb/run_tests.sh`` runs ``-j`` tests at once, every core by default, and
+starts the longest cycle budgets first. The make targets pass ``JOBS`` to it and
+to the Verilator builds, and CI sets ``JOBS`` to the number of cores.
+
+Replacement
+~~~~~~~~~~~
+
+The tree-PLRU state and victim choice have their own testbench
+(``dv/unit/plru``, ``make unit-plru``). Its model keeps, for each node of the
+tree over the 16 ways, which child was touched last, and finds the victim by
+going the other way wherever that side holds a candidate. Candidates are the
+unpinned invalid ways if there are any, otherwise the unpinned ways. The model
+never reads the state bits, so it holds for any encoding. A node is unknown
+after a clear until a touch passes through it, and the check then accepts every
+way the unknown nodes allow. Directed touch orders, each way alone unpinned or
+invalid, all ways pinned, and 20,000 random steps over pins, invalid ways, hits,
+allocations and clears give about 18,000 checks with a single allowed victim,
+each of the 16 ways among them.
+
+At the top level, ``plru_writeback_victim`` fills one write-back set with 16
+dirty lines, touches them in a seeded order, and then writes 48 further lines of
+the set, each of which writes one line back. The line seen on AW must be one
+that the same model allows. The state left by the tag walk is unknown to the
+test, so all 2^15 start states are carried and those that disagree with an
+eviction are dropped. The run fails when none is left.
+
+Reset
+~~~~~
+
+``reset_mid_traffic``, ``reset_errors_traffic`` and ``reset_first_cycle`` reset
+the slice under random traffic with fills, hits and write-backs in flight, for 1
+to 20 cycles, with requests already waiting at the port. The first must be
+accepted in the first cycle ``o_req_ready`` is high after the tag walk.
+``reset_first_cycle`` offers nine more back to back behind it (misses of each
+policy, writes, a hit on a line just written, acquires and a release), and then
+a read that is served from an eviction. The three tests share the set-up in
+``dv/tb/traffic.cpp``.
 
 Fair admission
 --------------
@@ -185,28 +223,83 @@ The table ``dv/mutants/mutants.tsv`` holds 30 one-line faults, drawn once by
 ``dv/mutants/draw.sh`` with shuf over the eight units' logic, 15 in control logic
 and 15 in data paths, each with its fault from a fixed operator list and the test
 that must catch it. They are deliberate test bugs: ``dv/mutants/run.sh`` applies
-each to a copy of the RTL and never to the product. A build error or a
-wall-clock time-out is not a kill.
+each to a copy of the RTL and never to the product.
 
-The first run of the whole table (``dv/mutants/run.sh``, all units) gave 24
-killed and 6 survivors:
+``make mutants`` runs every row of the eight units. Rows run in parallel, each in
+its own copy of ``rtl/`` with its own build folder (``MUTANT_JOBS`` rows at once,
+every core by default). A row passes only when its test fails on the mutant
+(a cycle watchdog counts) or when ``dv/mutants/waivers.tsv`` gives its reason. A
+survivor, a wall-clock time-out, a build error and a row whose line is gone all
+fail the run, and so do more than two waivers.
 
-=====  ======  ================================================================
-id     unit    survivor
-=====  ======  ================================================================
-M01    req     victim way selection in the PLRU tree; the tests check data, not
-               which unpinned way is chosen
-M20    req     PLRU touch of the tree node; as M01
-M11    req     fence-waiting term of the T2 hold rule
-M23    axi     reset value of the fill hold flag
-M27    axi     error flag of fill beats served from evicted data; the catching
-               test (``rand_mixed``) rarely forwards from the write buffer
-M24    data    reset value of a bank pipeline flag
-=====  ======  ================================================================
+The first run of the whole table gave 24 killed and 6 survivors. The six, all
+deliberate test bugs, now end as follows:
 
-Each survivor needs a new test or an equivalence proof before its unit's share
-joins CI. CI runs the shares of the MSHR file, fence engine, replay queue, write
-buffer and register block (``make mutants``), whose mutants were all killed.
+=====  ======  =====================================  ==========================================
+id     unit    deliberate test bug                    outcome
+=====  ======  =====================================  ==========================================
+M01    req     victim way selection in the PLRU tree  killed by ``unit-plru``
+M20    req     PLRU touch of a tree node              killed by ``unit-plru``
+M11    req     fence term of the rule that holds a    killed by ``held_miss_takes_freed_entry``
+               miss in T2
+M27    axi     error flag of fill beats served from   killed by ``read_forwarded_from_eviction``
+               evicted data
+M23    axi     reset value of the fill hold flag      waived
+M24    data    reset value of a bank pipeline flag    waived
+=====  ======  =====================================  ==========================================
+
+Notes on them:
+
+* M11 makes the held miss give way to any request waiting at the port, not only
+  to a fence. A fence therefore still passes at once, and
+  ``acquire_past_held_miss`` (a DEVICE acquire behind a miss held for an entry,
+  answered within 8 cycles of its acceptance) passes on the mutant as on the
+  design; it stays in the regression as a check of use case 2. The mutant is
+  caught by ``held_miss_takes_freed_entry``: with every entry waiting on a held
+  fill, a miss holds T2 with misses behind it in T1, S0 and at the port, and the
+  request at the port must not be accepted before the R beat that frees the
+  entry the held miss takes. The same test checks that the held miss is issued
+  first, within 10 cycles of that beat (the entry-lifetime budget of use case
+  1), and that the misses behind follow in acceptance order. On the mutant the
+  use case 1 bandwidth falls from 0.950 to 0.927, still above its target, so the
+  fault costs bandwidth but no stated figure.
+* M27 is caught by a read of a dirty line whose write-back waits for B: both
+  halves must come from the eviction data without an AXI read and without error.
+* M23 and M24 survive every reset test above, the eviction tests and
+  ``rand_evict``, ``rand_hits_and_fills``, ``rand_backpressure`` and
+  ``rand_mixed``. After reset the request port stays closed for the 256-cycle tag
+  walk and the downstream interconnect is reset with the slice, so neither unit
+  receives work while the reset value could matter. They are waived with these
+  reasons in ``dv/mutants/waivers.tsv``. They are not proved equivalent: a proof
+  needs the whole slice, since each unit alone can see work right after reset.
+
+The run now gives 28 killed and 2 waived of 30.
+
+Run times
+~~~~~~~~~
+
+Measured on the shared 8-core machine with three cores, while other jobs kept its
+load average between 6 and 12:
+
+============================  ==================================================  ==========
+run                           command                                             wall clock
+============================  ==================================================  ==========
+mutant table, 30 rows         ``make mutants MUTANT_JOBS=3 MUTANT_BUILD_JOBS=1``  426 s
+regression list, 80 runs      ``dv/tb/run_tests.sh ... --no-sim -j 3``            44 s
+Verilator build of the slice  ``make tb-build JOBS=3``                            113 s
+============================  ==================================================  ==========
+
+Of the 30 mutant rows, 25 build the whole slice with the simulator and 5 run a
+unit testbench. The mutant run used 16 CPU minutes in all, so on eight idle cores
+it should take a few minutes; that was not measured.
+
+A whole ``.ci/run`` was not timed here. Before this change it took 18 minutes
+with 12 mutant rows and two jobs for the coverage build and the regression.
+
+With few build jobs Verilator concatenates its generated files into a few large
+groups, and the compiler takes far longer on them: the Verilator build of the
+slice took about 6 CPU minutes as one group and 4 as separate files. The builds therefore pass
+``--output-groups 64``, which keeps every file its own compile.
 
 Formal
 ------

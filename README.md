@@ -63,7 +63,7 @@ The interface is specified in `doc/interface.rst` and the units in
 | use case 4: worst deviation from the water-filled fair share of allocations per 4,096-cycle window | at most 10% (rounded up to a whole allocation) | 17.9% on the regression seed, 13.8% to 17.8% on seeds 2 to 5 | `make test` (uc4_fairness) |
 | use case 5: requests accepted per cycle on all-hit traffic with 25% partial writes | at least 0.95 | 0.981 | `make uc5` |
 | line and branch coverage of `rtl/` | at least 90% | 98.9% of lines, 98.9% of branches | `make coverage` |
-| mutants killed | 30, at most 2 waived | 24 of 30 (see `doc/verification.rst`) | `dv/mutants/run.sh` |
+| mutants killed | 30, at most 2 waived | 28 of 30, 2 waived (see `doc/verification.rst`) | `make mutants` |
 | worst setup slack at 2.5 ns, slow corner | at least 0 | -188.7 ps (fence engine write counters) | `make synth` |
 
 `make uc1` also reads the bandwidth of use case 1 from the CNT_RD_BYTES counter
@@ -77,11 +77,11 @@ bytes of its window, which are zero on all-hit traffic.
 make test
 ```
 
-runs the unit testbenches (RAM wrappers, registers, MSHR file, fence engine) and
-the top-level regression under Verilator and the simulator. `make lint` runs
-Verilator with `-Wall` and slang, `make elab` checks the design for latches,
-combinational loops and undriven or multiply driven nets, and `make model` runs
-the protocol models (outside CI). The tools and the steps they run are listed in
+runs the unit testbenches (RAM wrappers, registers, MSHR file, fence engine,
+replacement) and the top-level regression under Verilator and the simulator.
+`make lint` runs Verilator with `-Wall` and slang, `make elab` checks the design
+for latches, combinational loops and undriven or multiply driven nets, and
+`make model` runs the protocol models (outside CI). The tools and the steps they run are listed in
 `tools/README.rst`.
 
 Repository layout: `rtl/` (RTL and file lists, `rtl/macros/` simulation models of
@@ -97,6 +97,6 @@ protocol models), `doc/` (specification and notes), `syn/` (constraints),
 | The fairness credits are not built | admission only rotates, so under the hot-spot load of use case 4 the spreading groups stray up to 17.9% from their fair share (test `uc4_fairness`, known failure) |
 | A region that leaves write-back keeps its dirty sectors | a device read after a device acquire can return a dirty sector over a remote write, and its eviction overwrites that write (tests `wb_to_wt_remote_write` and `uc6_wb_exit_remote`, known failures) |
 | Timing at 2.5 ns is not met | `make synth` leaves negative slack in the fence engine (-188.7 ps) and the MSHR file (-14.7 ps), see `doc/timing.rst` |
-| Six mutants survive | in the tag pipeline, AXI master and data path, so those units' mutant shares are not in CI yet |
+| Two mutants are waived, not killed | M23 and M24 change reset values that no test tells apart, and no equivalence proof was made (reasons in `dv/mutants/waivers.tsv`) |
 | Formal proofs are not written | the ordering and free-list properties are checked only in simulation |
 | Tag writes of T2 and a fill to one way slice in different sets | T2 pauses one cycle instead of queueing and forwarding the later write |
