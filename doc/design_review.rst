@@ -40,7 +40,7 @@ First review
      - high
      - The hold applies only while no queued request waits for an entry and
        the request behind is the same kind of miss.
-     - ``uc1_stream_bw`` (``make uc1``)
+     - ``uc1_stream_bw`` (``make uc1``), ``held_miss_takes_freed_entry``
    * - 3
      - Freshness kept per line only: a die fill of sectors 0-1 and a device
        fill of 2-3 leave the line at die scope, so device reads refetch for
@@ -99,7 +99,8 @@ First review
      - An acquire with an empty wait is answered at T2 without a slot, fences
        at the head of the port enter S0 ahead of replays, and the hold gives
        way to anything but the same kind of miss.
-     - ``uc2_acquire_latency``, ``acquire_stream_long_fill``
+     - ``uc2_acquire_latency``, ``acquire_stream_long_fill``,
+       ``acquire_past_held_miss``
    * - 10
      - Device reads of the two halves of a line allocate two entries for the
        same line, scope and epoch.
