@@ -2,7 +2,7 @@
 # Applies each mutant of the table to a copy of the RTL and runs its catching test.
 # Usage: run.sh OUT_DIR [UNIT...]   (no units: every row)
 # MUTANT_JOBS rows run at once (default: every core), each in its own copy and build folder,
-# with MUTANT_BUILD_JOBS compile jobs each; MUTANT_IDS="M01 M20" limits the run to those rows.
+# with MUTANT_BUILD_JOBS compile jobs each. MUTANT_IDS="M01 M20" limits the run to those rows.
 set -u
 cd "$(dirname "$0")/../.."
 root=$(pwd)
@@ -85,7 +85,7 @@ run_test() {
   esac
 }
 
-# one row: copy, mutate, build, run; the outcome goes to OUT/ID.outcome
+# one row in its own copy, with the outcome in OUT/ID.outcome
 run_row() {
   local id="$1" file="$2" line="$3" old="$4" new="$5" test="$6"
   local dir="$out/$id" outcome start
@@ -130,7 +130,7 @@ if [ "${#rows[@]}" -eq 0 ]; then
 fi
 
 # A survivor, a wall-clock time-out, a row that does not build and a row whose line is gone
-# all fail the run; only a kill or a written waiver passes.
+# all fail the run. Only a kill or a written waiver passes.
 printf 'id\tunit\toutcome\tseconds\n' > "$results"
 failed=0
 while IFS=$'\t' read -r id file line unit kind old new test; do

@@ -8,9 +8,9 @@ namespace {
 
 // TREE-PLRU MODEL OF ONE SET
 // Nodes form a heap over the ways in order and remember the child touched last (0 lower half,
-// 1 upper half); the victim is found by going the other way wherever that side holds a candidate.
-// The state left by the tag walk is unknown to the model, so every one of the 2^15 start states
-// is carried along and those that disagree with an observed eviction are dropped.
+// 1 upper half). The victim is found by going the other way wherever that side holds a candidate.
+// The model cannot know the state left by the tag walk, so it carries all 2^15 start states and
+// drops those that disagree with an observed eviction.
 struct PlruSet {
   std::array<uint8_t, kWays - 1> node{};
   std::array<uint64_t, kWays> line{};  // kNever where the way is invalid
@@ -47,7 +47,7 @@ struct PlruSet {
     return -1;
   }
 
-  // Touches a resident line or allocates it; returns the line evicted, or kNever.
+  // Touches a resident line or allocates it, and returns the line evicted or kNever.
   uint64_t access(uint64_t target) {
     int way = find(target);
     uint64_t evicted = kNever;
@@ -307,8 +307,8 @@ BZM_TEST(held_miss_takes_freed_entry) {
     }
     while (!h.accept_cycle.count(Harness::key(sent[0].first, sent[0].second)) && !h.stop()) h.tick();
 
-    // The miss reaches T2 two cycles after acceptance; its entry frees within the 8 cycles it
-    // may hold there.
+    // The miss reaches T2 two cycles after acceptance, and its entry frees within the 8 cycles
+    // it may hold there.
     h.run(uint64_t(2 + round % 2));
     uint64_t beats = h.mem->r_beats;
     uint64_t ar_seen = h.mem->ar_count;

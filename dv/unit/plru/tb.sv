@@ -121,7 +121,7 @@ module tb;
     endcase
   endfunction
 
-  // Unpinned invalid ways come first; otherwise any unpinned way.
+  // Unpinned invalid ways come first, then any unpinned way.
   function automatic bit [WAYS-1:0] expected_victims(input int set, input bit [WAYS-1:0] valid,
                                                      input bit [WAYS-1:0] pins);
     bit [WAYS-1:0] free = ~pins;
@@ -162,7 +162,7 @@ module tb;
     model_clear(set);
   endtask
 
-  // Asks for a victim of the set and checks it; returns the way chosen, or -1.
+  // Asks for a victim of the set, checks it and returns the way chosen or -1.
   task automatic pick(input int set, input bit [WAYS-1:0] valid, input bit [WAYS-1:0] pins,
                       output int way);
     bit [PLRU_W-1:0] bits;
