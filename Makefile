@@ -38,13 +38,14 @@ include dv/unit/unit.mk
 test: unit-test tb-test
 
 # MUTANTS
-# Units whose share of the mutant table runs, and rows run at once.
-MUTANT_UNITS ?= req mshr scope fair data wb axi csr
-MUTANT_JOBS  ?= $(JOBS)
+# Units whose share of the mutant table runs, rows run at once and compile jobs of each row.
+MUTANT_UNITS      ?= req mshr scope fair data wb axi csr
+MUTANT_JOBS       ?= $(JOBS)
+MUTANT_BUILD_JOBS ?= 1
 
 mutants:
 	SIM="$(SIM)" SIM_VERILATE="$(SIM_VERILATE)" SIM_ELAB="$(SIM_ELAB)" MUTANT_JOBS="$(MUTANT_JOBS)" \
-	  bash dv/mutants/run.sh $(BUILD)/mutants $(MUTANT_UNITS)
+	  MUTANT_BUILD_JOBS="$(MUTANT_BUILD_JOBS)" bash dv/mutants/run.sh $(BUILD)/mutants $(MUTANT_UNITS)
 
 # FORMAL PROOFS
 # Each proof reads a copy of the slice package with the sizes below reduced.

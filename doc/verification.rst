@@ -227,7 +227,7 @@ each to a copy of the RTL and never to the product.
 
 ``make mutants`` runs every row of the eight units. Rows run in parallel, each in
 its own copy of ``rtl/`` with its own build folder (``MUTANT_JOBS`` rows at once,
-every core by default). A row passes only when its test fails on the mutant
+``JOBS`` by default, so every core in CI, with one compile job each). A row passes only when its test fails on the mutant
 (a cycle watchdog counts) or when ``dv/mutants/waivers.tsv`` gives its reason. A
 survivor, a wall-clock time-out, a build error and a row whose line is gone all
 fail the run, and so do more than two waivers.
