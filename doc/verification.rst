@@ -252,9 +252,10 @@ Notes on them:
 
 * M11 makes the held miss give way to any request waiting at the port, not only
   to a fence. A fence therefore still passes at once, and
-  ``acquire_past_held_miss`` (a DEVICE acquire behind a miss held for an entry,
-  answered within 8 cycles of its acceptance) passes on the mutant as on the
-  design; it stays in the regression as a check of use case 2. The mutant is
+  ``acquire_past_held_miss`` (a DEVICE acquire offered behind a miss that holds
+  T2 for an entry and a second miss, answered within 8 cycles of its acceptance)
+  passes on the mutant as on the design. It stays in the regression as a check
+  of use case 2. The mutant is
   caught by ``held_miss_takes_freed_entry``: with every entry waiting on a held
   fill, a miss holds T2 with misses behind it in T1, S0 and at the port, and the
   request at the port must not be accepted before the R beat that frees the
@@ -287,6 +288,7 @@ run                           command                                           
 mutant table, 30 rows         ``make mutants MUTANT_JOBS=3 MUTANT_BUILD_JOBS=1``  426 s
 regression list, 80 runs      ``dv/tb/run_tests.sh ... --no-sim -j 3``            44 s
 Verilator build of the slice  ``make tb-build JOBS=3``                            113 s
+coverage build and its runs   ``make coverage JOBS=3``                            205 s
 ============================  ==================================================  ==========
 
 Of the 30 mutant rows, 25 build the whole slice with the simulator and 5 run a

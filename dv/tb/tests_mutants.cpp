@@ -207,8 +207,9 @@ BZM_TEST(plru_writeback_victim) {
 }
 
 // T2 HOLD AND FENCES
-// Every MSHR entry waits on a held DIE fill, so a further miss holds T2. A DEVICE acquire offered
-// behind it has an empty wait and must be answered within 8 cycles of its acceptance.
+// Every MSHR entry waits on a held DIE fill, so a further miss holds T2 while the same kind of
+// miss follows it. A DEVICE acquire offered behind them has an empty wait and must be answered
+// within 8 cycles of its acceptance.
 BZM_TEST(acquire_past_held_miss) {
   standard_setup(h);
   h.response_stall = 0.0;
@@ -224,36 +225,43 @@ BZM_TEST(acquire_past_held_miss) {
     int id = i % kRequesters;
     reads.push_back({id, post(h, kOpRead, kScopeDie, line_addr(line), 0xFFFFFFFFull, id)});
   }
+  uint64_t worst = 0;
+  size_t next_release = 0;
   for (int round = 0; round < 8 && !h.stop(); ++round) {
-    // all entries taken
     uint64_t start = h.cycle;
     while (h.model.ar_in_flight() < uint64_t(kEntries) && !h.stop() && h.cycle - start < 5000) h.tick();
     if (h.model.ar_in_flight() < uint64_t(kEntries)) {
       TB_ERROR("only %llu of %d entries issued", (unsigned long long)h.model.ar_in_flight(), kEntries);
       break;
     }
-    // a miss, then the acquire a few cycles behind it
-    uint64_t line = line_of(kStreamBase) + 4096 + uint64_t(round);
-    h.model.track_line(line, false);
-    h.mem->hold_line(line);
-    held.push_back(line);
-    int miss_id = 40 + round;
-    int miss_tag = post(h, kOpRead, kScopeDie, line_addr(line), 0xFFFFFFFFull, miss_id);
-    while (!h.accept_cycle.count(Harness::key(miss_id, miss_tag)) && !h.stop()) h.tick();
+
+    // two misses, then the acquire a few cycles behind them
+    std::vector<std::pair<int, int>> misses;
+    for (int k = 0; k < 2; ++k) {
+      uint64_t line = line_of(kStreamBase) + 4096 + uint64_t(2 * round + k);
+      h.model.track_line(line, false);
+      h.mem->hold_line(line);
+      held.push_back(line);
+      int id = 40 + 2 * round + k;
+      misses.push_back({id, post(h, kOpRead, kScopeDie, line_addr(line), 0xFFFFFFFFull, id)});
+    }
+    while (!h.accept_cycle.count(Harness::key(misses[0].first, misses[0].second)) && !h.stop()) h.tick();
     h.run(uint64_t(round % 4));
-    int acquire_tag = post(h, kOpAcquire, kScopeDevice, 0, 0, 50 + round);
-    h.wait_response(50 + round, acquire_tag, nullptr, 2000);
-    uint64_t accepted = h.accept_cycle[Harness::key(50 + round, acquire_tag)];
-    uint64_t latency = h.answer_cycle[Harness::key(50 + round, acquire_tag)] - accepted;
-    TB_INFO("acquire %d cycles after the held miss: answered %llu cycles after acceptance", round % 4,
-            (unsigned long long)latency);
+    int acquire_id = 8 + round;
+    int acquire_tag = post(h, kOpAcquire, kScopeDevice, 0, 0, acquire_id);
+    if (!h.wait_response(acquire_id, acquire_tag, nullptr, 2000)) break;
+    uint64_t accepted = h.accept_cycle[Harness::key(acquire_id, acquire_tag)];
+    uint64_t latency = h.answer_cycle[Harness::key(acquire_id, acquire_tag)] - accepted;
+    worst = std::max(worst, latency);
     if (latency > 8)
-      TB_ERROR("DEVICE acquire with only DIE fills pending answered %llu cycles after acceptance, "
-               "above 8, behind a miss held for an entry", (unsigned long long)latency);
-    // one fill returns, so the held miss gets an entry and the next round starts full again
-    h.mem->release_line(held[size_t(round)]);
-    reads.push_back({miss_id, miss_tag});
+      TB_ERROR("round %d: DEVICE acquire with only DIE fills pending answered %llu cycles after "
+               "acceptance, above 8, behind misses held for an entry", round, (unsigned long long)latency);
+
+    // two fills return, so both misses get entries and the next round starts full again
+    for (int k = 0; k < 2; ++k) h.mem->release_line(held[next_release++]);
+    reads.insert(reads.end(), misses.begin(), misses.end());
   }
+  TB_INFO("acquires behind held misses answered at most %llu cycles after acceptance", (unsigned long long)worst);
   for (uint64_t line : held) h.mem->release_line(line);
   for (auto& read : reads) h.wait_response(read.first, read.second, nullptr, 20000);
   h.drain();
