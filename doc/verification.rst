@@ -242,8 +242,8 @@ M01    req     victim way selection in the PLRU tree  killed by ``unit-plru``
 M20    req     PLRU touch of a tree node              killed by ``unit-plru``
 M11    req     fence term of the rule that holds a    killed by ``held_miss_takes_freed_entry``
                miss in T2
-M27    axi     error flag of fill beats served from   killed by ``read_forwarded_from_eviction``
-               evicted data
+M27    axi     error flag of fill beats served from   killed by ``forwarded_read_failed_write``
+               evicted data                           and by ``read_forwarded_from_eviction``
 M23    axi     reset value of the fill hold flag      waived
 M24    data    reset value of a bank pipeline flag    waived
 =====  ======  =====================================  ==========================================
@@ -255,17 +255,19 @@ Notes on them:
   ``acquire_past_held_miss`` (a DEVICE acquire offered behind a miss that holds
   T2 for an entry and a second miss, answered within 8 cycles of its acceptance)
   passes on the mutant as on the design. It stays in the regression as a check
-  of use case 2. The mutant is
-  caught by ``held_miss_takes_freed_entry``: with every entry waiting on a held
-  fill, a miss holds T2 with misses behind it in T1, S0 and at the port, and the
-  request at the port must not be accepted before the R beat that frees the
-  entry the held miss takes. The same test checks that the held miss is issued
-  first, within 10 cycles of that beat (the entry-lifetime budget of use case
-  1), and that the misses behind follow in acceptance order. On the mutant the
-  use case 1 bandwidth falls from 0.950 to 0.927, still above its target, so the
-  fault costs bandwidth but no stated figure.
-* M27 is caught by a read of a dirty line whose write-back waits for B: both
-  halves must come from the eviction data without an AXI read and without error.
+  of use case 2. The mutant is caught by ``held_miss_takes_freed_entry``. With
+  every entry waiting on a held fill, a miss holds T2 with misses behind it in
+  T1, S0 and at the port, and the request at the port must not be accepted
+  before the R beat that frees the entry the held miss takes. The same test
+  checks that the held miss is issued first, within 10 cycles of that beat (the
+  entry-lifetime budget of use case 1), and that the misses behind follow in
+  acceptance order. ``uc1_stream_bw`` on the mutant gave 0.927 of the read
+  bandwidth against 0.950 on the design, still above its target, so the fault
+  costs bandwidth but no stated figure.
+* M27 is caught by a read of a dirty line whose write-back waits for B: in
+  ``read_forwarded_from_eviction`` both halves must come from the eviction data
+  without an AXI read and without error. The table names
+  ``forwarded_read_failed_write``, which landed for the same row first.
 * M23 and M24 survive every reset test above, the eviction tests and
   ``rand_evict``, ``rand_hits_and_fills``, ``rand_backpressure`` and
   ``rand_mixed``. After reset the request port stays closed for the 256-cycle tag
