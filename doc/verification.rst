@@ -268,34 +268,36 @@ Notes on them:
   ``read_forwarded_from_eviction`` both halves must come from the eviction data
   without an AXI read and without error. The table names
   ``forwarded_read_failed_write``, which landed for the same row first.
-* M23 and M24 survive every reset test above, the eviction tests and
-  ``rand_evict``, ``rand_hits_and_fills``, ``rand_backpressure`` and
-  ``rand_mixed``. After reset the request port stays closed for the 256-cycle tag
-  walk and the downstream interconnect is reset with the slice, so neither unit
-  receives work while the reset value could matter. They are waived with these
-  reasons in ``dv/mutants/waivers.tsv``. They are not proved equivalent: a proof
-  needs the whole slice, since each unit alone can see work right after reset.
+* M23 and M24 survive the whole regression list (83 runs, each mutant built
+  alone), the reset and eviction tests above among them. After reset the
+  request port stays closed for the 256-cycle tag walk and the downstream
+  interconnect is reset with the slice, so neither unit receives work while the
+  reset value could matter. They are waived with these reasons in
+  ``dv/mutants/waivers.tsv``. They are not proved equivalent: a proof needs the
+  whole slice, since each unit alone can see work right after reset.
 
 The run now gives 28 killed and 2 waived of 30.
 
 Run times
 ~~~~~~~~~
 
-Measured on the shared 8-core machine with three cores, while other jobs kept its
-load average between 6 and 12:
+Measured on the shared 8-core machine with at most three cores, while other jobs
+kept its load average between 5 and 16:
 
 ============================  ==================================================  ==========
 run                           command                                             wall clock
 ============================  ==================================================  ==========
-mutant table, 30 rows         ``make mutants MUTANT_JOBS=3 MUTANT_BUILD_JOBS=1``  426 s
-regression list, 80 runs      ``dv/tb/run_tests.sh ... --no-sim -j 3``            44 s
-Verilator build of the slice  ``make tb-build JOBS=3``                            113 s
+mutant table, 30 rows         ``make mutants JOBS=3``                             525 s
+regression list, 83 runs      ``dv/tb/run_tests.sh ... --no-sim -j 3``            30 s
+Verilator build of the slice  ``make tb-build JOBS=3``                            72 s
 coverage build and its runs   ``make coverage JOBS=3``                            205 s
 ============================  ==================================================  ==========
 
-Of the 30 mutant rows, 25 build the whole slice with the simulator and 5 run a
-unit testbench. The mutant run used 16 CPU minutes in all, so on eight idle cores
-it should take a few minutes; that was not measured.
+The coverage run was timed before the split of the AXI master into read and
+write sides was picked up, the others after it. Of the 30 mutant rows, 25 build
+the whole slice with the simulator and 5 run a unit testbench. The mutant run
+used 17 CPU minutes in all, so on eight idle cores it should take a few minutes;
+that was not measured.
 
 A whole ``.ci/run`` was not timed here. Before this change it took 18 minutes
 with 12 mutant rows and two jobs for the coverage build and the regression.
