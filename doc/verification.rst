@@ -226,11 +226,12 @@ that must catch it. They are deliberate test bugs: ``dv/mutants/run.sh`` applies
 each to a copy of the RTL and never to the product.
 
 ``make mutants`` runs every row of the eight units. Rows run in parallel, each in
-its own copy of ``rtl/`` with its own build folder (``MUTANT_JOBS`` rows at once,
-``JOBS`` by default, so every core in CI, with one compile job each). A row passes only when its test fails on the mutant
-(a cycle watchdog counts) or when ``dv/mutants/waivers.tsv`` gives its reason. A
-survivor, a wall-clock time-out, a build error and a row whose line is gone all
-fail the run, and so do more than two waivers.
+its own copy of ``rtl/`` with its own build folder and one compile job
+(``MUTANT_JOBS`` rows at once, ``JOBS`` by default, so every core in CI). A row
+passes only when its test fails on the mutant (a cycle watchdog counts) or when
+``dv/mutants/waivers.tsv`` gives its reason. A survivor, a wall-clock time-out, a
+build error and a row whose line is gone all fail the run, and so do more than
+two waivers.
 
 The first run of the whole table gave 24 killed and 6 survivors. The six, all
 deliberate test bugs, now end as follows:
