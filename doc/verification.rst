@@ -288,17 +288,18 @@ kept its load average between 5 and 16:
 ============================  ==================================================  ==========
 run                           command                                             wall clock
 ============================  ==================================================  ==========
-mutant table, 30 rows         ``make mutants JOBS=3``                             525 s
+mutant table, 30 rows         ``make mutants JOBS=3``                             400 s
 regression list, 83 runs      ``dv/tb/run_tests.sh ... --no-sim -j 3``            30 s
 Verilator build of the slice  ``make tb-build JOBS=3``                            72 s
 coverage build and its runs   ``make coverage JOBS=3``                            205 s
 ============================  ==================================================  ==========
 
 The coverage run was timed before the split of the AXI master into read and
-write sides was picked up, the others after it. Of the 30 mutant rows, 25 build
+write sides was picked up, the regression and the build after it, and the mutant
+run on the latest tree with the fairness tests. Of the 30 mutant rows, 25 build
 the whole slice with the simulator and 5 run a unit testbench. The mutant run
-used 17 CPU minutes in all, so on eight idle cores it should take a few minutes;
-that was not measured.
+used 20 CPU minutes in all, so on eight idle cores it should take a few minutes.
+That was not measured.
 
 A whole ``.ci/run`` was not timed here. Before this change it took 18 minutes
 with 12 mutant rows and two jobs for the coverage build and the regression.
