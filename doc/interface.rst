@@ -188,12 +188,13 @@ modulo 512:
 A full sweep of the 256 sets therefore takes 2^15 acquires, and no line can reach
 the next wrap of G to its own epoch without a visit in between.
 
-A due visit takes S0 ahead of every other request, at the first cycle S0 can take
-one, and passes T1 and T2 like a lookup of its set. ``o_req_ready`` is low in that
-cycle. While a visit is overdue, a DEVICE or SYSTEM acquire that reaches the point
-of order waits in the replay queue and is ordered after the visit. Because only
-the requests already between S0 and T2 can be ordered ahead of a due visit, a
-visit never becomes overdue in the slice as built, and the 8-cycle answer of an
+From the cycle after a visit becomes due, it takes S0 ahead of every other
+request at the first cycle S0 can take one, and passes T1 and T2 like a lookup of
+its set. ``o_req_ready`` is low in that cycle. While a visit is overdue, a DEVICE
+or SYSTEM acquire that reaches the point of order waits in the replay queue and
+is ordered after the visit. Only the requests already between S0 and T2, and one
+taken in the cycle the visit becomes due, can be ordered ahead of a due visit, so
+a visit never becomes overdue in the slice as built, and the 8-cycle answer of an
 acquire with an empty wait holds whatever the traffic.
 
 Merge modes
@@ -281,9 +282,11 @@ write-back:
 * a CTRL write with a DEFAULT_POLICY other than write-back while DEFAULT_POLICY
   is write-back.
 
-CLEAN_BUSY is set from the cycle after the access phase of such a write, so a
-read whose setup phase follows the write already sees it. The walk then runs in
-three steps:
+No sector can be dirty before the first write-back write is accepted after
+reset, so until then these writes start no walk and CLEAN_BUSY stays clear.
+Otherwise CLEAN_BUSY is set from the cycle after the access phase of such a
+write, so a read whose setup phase follows the write already sees it. The walk
+then runs in three steps:
 
 1. Drain. The walk waits until every write accepted before it started with the
    write-back policy has passed the point of order, and every MSHR entry that
@@ -533,12 +536,7 @@ encodings to software and to the testbench.
 Limits of this release
 ----------------------
 
-A region that leaves write-back must first drain the requests that captured
-the old policy, then have every dirty sector of the region written back and
-marked clean, and report the change complete after the last B; remote agents may
-write the region only after that. This is not built: today the dirty sectors stay
-in the slice, so a device read after a device acquire can be served from them
-over a remote write, and their eviction overwrites that write.
-
-The epoch scrubber is not built either. The README's
-known-issues list tracks them.
+Every feature of the requirements is built. A read at scope S that finds only a
+narrower entry of its line whose fill has started waits for that fill to end
+before it allocates its own entry. The README's known-issues list tracks the
+remaining misses of the stated figures.
