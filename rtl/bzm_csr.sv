@@ -19,7 +19,10 @@ module bzm_csr
   output logic        [  PERIOD_W-1:0] o_fair_period,
   output logic                         o_fwt_clear,
   input  logic        [ FWT_CNT_W-1:0] i_fwt_count,
-  input  events_t                      i_events
+  input  events_t                      i_events,
+  output logic                         o_region_commit,
+  output logic        [  REGION_W-1:0] o_region_commit_index,
+  input  logic                         i_clean_busy
 );
 
   // REGISTER MAP
@@ -176,6 +179,7 @@ module bzm_csr
           writable        = 1'b1;
           read_value[1:0] = merge_mode_r;
           read_value[5:4] = default_policy_r;
+          read_value[8]   = i_clean_busy;
         end
         FAIR_PERIOD_OFFSET: begin
           writable   = 1'b1;
@@ -434,6 +438,10 @@ module bzm_csr
   assign o_merge_mode     = merge_mode_r == 2'd3 ? MODE_CONSERVATIVE : merge_mode_e'(merge_mode_r);
   assign o_fair_period    = fair_period_r == '0 ? PERIOD_W'(1) : fair_period_r;
   assign o_fwt_clear      = fwt_clear_r;
+
+  // REGION COMMIT
+  assign o_region_commit       = write_region_r && write_region_word_r == REGION_CTRL;
+  assign o_region_commit_index = write_region_index_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

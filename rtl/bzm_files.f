@@ -7,6 +7,7 @@ bzm_req_tags.sv
 bzm_req_plru.sv
 bzm_req_victim.sv
 bzm_req_decide.sv
+bzm_req_visit.sv
 bzm_req.sv
 bzm_mshr_fifo.sv
 bzm_mshr_slots.sv

@@ -119,6 +119,7 @@ package bzm_pkg;
     policy_e              policy;  // captured at acceptance, kept through replays
     colour_t              colour;  // colour a write counts against or a release waits on
     logic                 bad;  // unknown op, reserved scope or empty mask
+    logic                 drain_gen;  // clean walk drain generation at acceptance
   } req_t;
 
   typedef enum logic [3:0] {
@@ -257,6 +258,22 @@ package bzm_pkg;
     tag_entry_t       data;
     tag_entry_t       mask;
   } tag_write_t;
+
+  // the same masked write applied to several ways of one set
+  typedef struct packed {
+    logic             valid;
+    logic [WAYS-1:0]  ways;
+    logic [SET_W-1:0] set;
+    tag_entry_t       data;
+    tag_entry_t       mask;
+  } tag_ways_write_t;
+
+  // set visit of the scrubber or the clean walk, taking one pipeline slot
+  typedef struct packed {
+    logic             clean;  // clean walk, else scrubber
+    logic [SET_W-1:0] set;
+    logic [WAY_W-1:0] way;  // clean walk: first way to look at
+  } visit_t;
 
   typedef struct packed {
     logic [SET_W-1:0]   set;
@@ -435,6 +452,20 @@ package bzm_pkg;
     pair[0] = &mask[SECTOR_BYTES-1:0];
     pair[1] = &mask[MASK_W-1:SECTOR_BYTES];
     return half ? {pair, 2'b00} : {2'b00, pair};
+  endfunction
+
+  // policy of a 4 KiB page: the lowest-numbered enabled region holding it, else the default
+  function automatic policy_e region_policy(input region_t [REGIONS-1:0] regions,
+                                            input policy_e default_policy,
+                                            input logic [ADDR_W-REGION_GRAIN_W-1:0] page);
+    policy_e result;
+    result = default_policy;
+    for (int r = REGIONS - 1; r >= 0; r--) begin
+      if (regions[r].enable && page >= regions[r].base && page <= regions[r].limit) begin
+        result = regions[r].policy;
+      end
+    end
+    return result;
   endfunction
 
   function automatic logic scope_covers(input scope_e have, input scope_e want);

@@ -59,6 +59,13 @@ module bzm_req
     output write_done_t                      o_wr_done,
     input  logic          [     EPOCH_W-1:0] i_epoch,
     output logic                             o_scrub_ok,
+    input  logic                             i_region_commit,
+    input  logic          [    REGION_W-1:0] i_region_commit_index,
+    output logic                             o_clean_busy,
+    input  logic                             i_freed_valid,
+    input  logic          [     ENTRY_W-1:0] i_freed,
+    input  logic                             i_b_valid,
+    input  logic          [        WB_W-1:0] i_b_idx,
     input  logic                             i_t2_fwt_hit,
     input  logic          [    WB_CNT_W-1:0] i_wb_free_count,
     input  logic          [        WB_W-1:0] i_wb_free_idx,
@@ -69,60 +76,93 @@ module bzm_req
 );
 
   // PIPELINE STATE
-  logic                         t1_valid_r;
-  logic                         t1_replay_r;
-  replay_t                      t1_r;
-  logic                         t2_valid_r;
-  logic                         t2_replay_r;
-  replay_t                      t2_r;
-  tag_entry_t [       WAYS-1:0] t2_entries_r;
-  logic       [       WAYS-1:0] t2_hit_r;
-  logic       [     PLRU_W-1:0] t2_plru_r;
-  logic                         t2_fresh_r;  // the last lookup was for the T2 occupant
-  logic       [            3:0] hold_count_r;
+  logic                              t1_valid_r;
+  logic                              t1_replay_r;
+  replay_t                           t1_r;
+  logic                              t2_valid_r;
+  logic                              t2_replay_r;
+  replay_t                           t2_r;
+  tag_entry_t      [       WAYS-1:0] t2_entries_r;
+  logic            [       WAYS-1:0] t2_hit_r;
+  logic            [     PLRU_W-1:0] t2_plru_r;
+  logic                              t2_fresh_r;  // the last lookup was for the T2 occupant
+  logic            [            3:0] hold_count_r;
+  logic                              t1_visit_r;
+  visit_t                            t1_visit_info_r;
+  logic                              t2_visit_r;
+  logic                              t2_visit_clean_r;
 
   // CONTROL
-  logic                         walk_done;
-  logic                         walk_valid;
-  logic       [      SET_W-1:0] walk_set;
-  logic                         tags_hold;
-  logic                         early_hold;
-  logic                         decide;
-  logic                         late_hold;
-  logic                         advance;
-  logic                         hold_allowed;
-  logic                         fence_waiting;
-  logic                         open;
-  logic                         port_room;
-  logic       [   RQ_CNT_W-1:0] upstream_in_flight;
-  logic       [DCMD_ROOM_W-1:0] in_flight;
+  logic                              walk_done;
+  logic                              walk_valid;
+  logic            [      SET_W-1:0] walk_set;
+  logic                              tags_hold;
+  logic                              early_hold;
+  logic                              decide;
+  logic                              late_hold;
+  logic                              advance;
+  logic                              hold_allowed;
+  logic                              fence_waiting;
+  logic                              open;
+  logic                              port_room;
+  logic            [   RQ_CNT_W-1:0] upstream_in_flight;
+  logic            [DCMD_ROOM_W-1:0] in_flight;
 
   // S0
-  logic                         s0_valid;
-  logic                         s0_replay;
-  replay_t                      s0;
+  logic                              s0_valid;
+  logic                              s0_replay;
+  replay_t                           s0;
+  logic                              s0_visit;
+  visit_t                            s0_visit_info;
+
+  // SET VISITS
+  logic                              visit_valid;
+  visit_t                            visit;
+  logic                              visit_take;
+  logic                              drain_gen;
+  tag_ways_write_t                   visit_write;
+  logic                              visit_dcmd_valid;
+  dcmd_t                             visit_dcmd;
+  logic                              visit_wb_alloc_valid;
+  wb_alloc_t                         visit_wb_alloc;
+  logic                              visit_poison_drop;
+  logic                              request_decide;
+  logic                              decide_dcmd_valid;
+  dcmd_t                             decide_dcmd;
+  logic                              decide_wb_alloc_valid;
+  wb_alloc_t                         decide_wb_alloc;
+  logic                              decide_poison_drop;
+  logic                              visit_t1_advance;
+  logic                              visit_t1_clean;
+  logic                              visit_decide;
+  logic                              wb_write_accept;
+  logic                              wb_write_done;
+  logic                              write_target_valid;
+  logic            [    ENTRY_W-1:0] write_target_entry;
 
   // T1
-  tag_entry_t [       WAYS-1:0] t1_entries;
-  logic       [      SET_W-1:0] t1_set;
-  logic       [       WAYS-1:0] t1_match;
-  logic       [    SECTORS-1:0] t1_need;
-  logic                         t1_covered;
-  logic                         t1_same_kind;
-  logic       [     PLRU_W-1:0] t1_plru;
-  tag_entry_t [       WAYS-1:0] t2_entries_nxt;
-  logic       [       WAYS-1:0] t2_hit_nxt;
+  tag_entry_t      [       WAYS-1:0] t1_entries;
+  logic            [      SET_W-1:0] t1_set;
+  logic            [       WAYS-1:0] t1_match;
+  logic            [    SECTORS-1:0] t1_need;
+  logic                              t1_covered;
+  logic                              t1_same_kind;
+  logic            [     PLRU_W-1:0] t1_plru;
+  tag_entry_t      [       WAYS-1:0] t2_entries_nxt;
+  logic            [       WAYS-1:0] t2_hit_nxt;
 
   // T2 UPDATES
-  tag_write_t                   t2_write;
-  tag_write_t                   fill_write;
-  logic                         plru_valid;
-  logic       [     PLRU_W-1:0] plru_bits;
-  logic                         t2_allocated;
+  tag_write_t                        decide_write;
+  tag_ways_write_t                   decide_write_ways;
+  tag_ways_write_t                   t2_write;
+  tag_write_t                        fill_write;
+  logic                              plru_valid;
+  logic            [     PLRU_W-1:0] plru_bits;
+  logic                              t2_allocated;
 
   // LOOKUP
-  logic                         lookup_valid;
-  req_t                         lookup_req;
+  logic                              lookup_valid;
+  req_t                              lookup_req;
 
   function automatic tag_entry_t apply_write(input tag_entry_t entry, input tag_entry_t data,
                                              input tag_entry_t mask);
@@ -133,12 +173,13 @@ module bzm_req
   // A decision to hold comes late in T2, after this cycle's lookup has gone out for
   // the request behind. The next cycle therefore only repeats the lookup for the
   // held request and re-reads the tags of the request behind (a refresh cycle).
-  assign early_hold = t2_valid_r && (!t2_fresh_r || tags_hold);
-  assign decide     = t2_valid_r && t2_fresh_r && !tags_hold;
-  assign advance    = !t2_valid_r || (!early_hold && !late_hold);
+  assign early_hold     = t2_valid_r && (!t2_fresh_r || tags_hold);
+  assign decide         = t2_valid_r && t2_fresh_r && !tags_hold;
+  assign request_decide = decide && !t2_visit_r;
+  assign advance        = !t2_valid_r || (!early_hold && !late_hold);
 
-  assign t1_set     = line_set(t1_r.req.line);
-  assign t1_need    = chunk_sectors(t1_r.req.half, t1_r.req.mask);
+  assign t1_set         = line_set(t1_r.req.line);
+  assign t1_need        = chunk_sectors(t1_r.req.half, t1_r.req.mask);
 
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
@@ -153,13 +194,14 @@ module bzm_req
   end
 
   // A miss holds only for a request behind it that is a read miss of the same kind.
-  assign t1_same_kind = t1_valid_r && t1_r.req.op == OP_READ && !t1_r.req.bad && !t1_covered &&
+  assign t1_same_kind = t1_valid_r && !t1_visit_r && t1_r.req.op == OP_READ && !t1_r.req.bad && !t1_covered &&
                         ((t1_r.req.policy == POLICY_WB || t1_r.req.policy == POLICY_WT) ==
                          (t2_r.req.policy == POLICY_WB || t2_r.req.policy == POLICY_WT));
   assign hold_allowed = hold_count_r < 4'(HOLD_CYCLES) && !i_entry_waiters && t1_same_kind && !fence_waiting;
 
   // S0 ROOM
-  assign upstream_in_flight = RQ_CNT_W'(t1_valid_r && !t1_replay_r) + RQ_CNT_W'(t2_valid_r && !t2_replay_r);
+  assign upstream_in_flight = RQ_CNT_W'(t1_valid_r && !t1_replay_r && !t1_visit_r) +
+                              RQ_CNT_W'(t2_valid_r && !t2_replay_r && !t2_visit_r);
   assign in_flight = DCMD_ROOM_W'(t1_valid_r) + DCMD_ROOM_W'(t2_valid_r);
   assign port_room = i_rq_free > upstream_in_flight;
   assign open = walk_done && !early_hold && i_dcmd_room > in_flight;
@@ -180,6 +222,10 @@ module bzm_req
       .i_default_policy  (i_default_policy),
       .i_colours         (i_colours),
       .i_rel_room        (i_rel_room),
+      .i_drain_gen       (drain_gen),
+      .i_visit_valid     (visit_valid),
+      .i_visit           (visit),
+      .o_visit_take      (visit_take),
       .i_replay_valid    (i_replay_valid),
       .i_replay          (i_replay),
       .o_replay_ready    (o_replay_ready),
@@ -197,6 +243,8 @@ module bzm_req
       .o_s0_valid        (s0_valid),
       .o_s0_replay       (s0_replay),
       .o_s0              (s0),
+      .o_s0_visit        (s0_visit),
+      .o_s0_visit_info   (s0_visit_info),
       .o_fence_waiting   (fence_waiting)
   );
 
@@ -250,7 +298,7 @@ module bzm_req
   bzm_req_decide u_decide (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
-      .i_decide            (decide),
+      .i_decide            (request_decide),
       .i_replay            (t2_replay_r),
       .i_t2                (t2_r),
       .i_entries           (t2_entries_r),
@@ -270,8 +318,8 @@ module bzm_req
       .i_t2_fwt_hit        (i_t2_fwt_hit),
       .i_wb_free_count     (i_wb_free_count),
       .i_wb_free_idx       (i_wb_free_idx),
-      .o_dcmd_valid        (o_dcmd_valid),
-      .o_dcmd              (o_dcmd),
+      .o_dcmd_valid        (decide_dcmd_valid),
+      .o_dcmd              (decide_dcmd),
       .o_mshr_alloc_valid  (o_mshr_alloc_valid),
       .o_mshr_alloc        (o_mshr_alloc),
       .o_mshr_merge_valid  (o_mshr_merge_valid),
@@ -285,20 +333,103 @@ module bzm_req
       .o_t2_fence          (o_t2_fence),
       .o_wr_done_valid     (o_wr_done_valid),
       .o_wr_done           (o_wr_done),
-      .o_wb_alloc_valid    (o_wb_alloc_valid),
-      .o_wb_alloc          (o_wb_alloc),
-      .o_tag_write         (t2_write),
+      .o_wb_alloc_valid    (decide_wb_alloc_valid),
+      .o_wb_alloc          (decide_wb_alloc),
+      .o_tag_write         (decide_write),
       .o_plru_valid        (plru_valid),
       .o_plru_bits         (plru_bits),
       .o_evt_merge         (o_evt_merge),
-      .o_evt_poison_drop   (o_evt_poison_drop)
+      .o_evt_poison_drop   (decide_poison_drop)
   );
+
+  // SET VISITS
+  assign visit_t1_advance = advance && t1_valid_r;
+  assign visit_t1_clean   = t1_visit_r && t1_visit_info_r.clean;
+  assign visit_decide     = decide && t2_visit_r;
+
+  bzm_req_visit u_visit (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_regions            (i_regions),
+      .i_default_policy     (i_default_policy),
+      .i_region_commit      (i_region_commit),
+      .i_region_commit_index(i_region_commit_index),
+      .o_clean_busy         (o_clean_busy),
+      .i_epoch              (i_epoch),
+      .o_scrub_ok           (o_scrub_ok),
+      .o_visit_valid        (visit_valid),
+      .o_visit              (visit),
+      .i_visit_take         (visit_take),
+      .i_t1_advance         (visit_t1_advance),
+      .i_t1_clean           (visit_t1_clean),
+      .i_t1_way             (t1_visit_info_r.way),
+      .i_t1_entries         (t1_entries),
+      .i_t2_decide          (visit_decide),
+      .i_t2_clean           (t2_visit_clean_r),
+      .i_t2_set             (line_set(t2_r.req.line)),
+      .i_t2_entries         (t2_entries_r),
+      .i_wb_free_count      (i_wb_free_count),
+      .i_wb_free_idx        (i_wb_free_idx),
+      .o_tag_write          (visit_write),
+      .o_dcmd_valid         (visit_dcmd_valid),
+      .o_dcmd               (visit_dcmd),
+      .o_wb_alloc_valid     (visit_wb_alloc_valid),
+      .o_wb_alloc           (visit_wb_alloc),
+      .o_evt_poison_drop    (visit_poison_drop),
+      .o_drain_gen          (drain_gen),
+      .i_wb_write_accept    (wb_write_accept),
+      .i_wb_write_done      (wb_write_done),
+      .i_wb_write_done_gen  (t2_r.req.drain_gen),
+      .i_write_target_valid (write_target_valid),
+      .i_write_target_entry (write_target_entry),
+      .i_freed_valid        (i_freed_valid),
+      .i_freed              (i_freed),
+      .i_b_valid            (i_b_valid),
+      .i_b_idx              (i_b_idx)
+  );
+
+  // WRITE DRAIN
+  // A write-back write is done with once it leaves T2 without going back to the queue.
+  assign wb_write_accept = o_wr_accept_valid && s0.req.policy == POLICY_WB;
+  assign write_target_valid = (o_mshr_alloc_valid && o_mshr_alloc.target.is_write) ||
+                              (o_mshr_merge_valid && o_mshr_merge.target.is_write);
+  assign write_target_entry = o_mshr_alloc_valid ? i_mshr_free_entry : o_mshr_merge.entry;
+  assign wb_write_done = request_decide && !late_hold && !o_rq_update.requeue &&
+                         t2_r.req.op == OP_WRITE && !t2_r.req.bad && t2_r.req.policy == POLICY_WB;
+
+  // A visit holds T2 alone, so its commands never meet those of a request, and its
+  // tag write is zero otherwise. Both name the set of the T2 occupant.
+  always_comb begin
+    t2_write       = decide_write_ways;
+    t2_write.valid = decide_write.valid || visit_write.valid;
+    t2_write.ways  = decide_write_ways.ways | visit_write.ways;
+    t2_write.data  = tag_entry_t'(decide_write.data | visit_write.data);
+    t2_write.mask  = tag_entry_t'(decide_write.mask | visit_write.mask);
+  end
+
+  // a visit names its set in the request record as well
+  logic unused_visit_set;
+  assign unused_visit_set = ^{visit_write.set, t1_visit_info_r.set};
+
+  always_comb begin
+    decide_write_ways.valid = decide_write.valid;
+    decide_write_ways.ways  = WAYS'(decide_write.valid) << decide_write.way;
+    decide_write_ways.set   = decide_write.set;
+    decide_write_ways.data  = decide_write.data;
+    decide_write_ways.mask  = decide_write.mask;
+  end
+
+  assign o_dcmd_valid      = decide_dcmd_valid || visit_dcmd_valid;
+  assign o_dcmd            = t2_visit_r ? visit_dcmd : decide_dcmd;
+  assign o_wb_alloc_valid  = decide_wb_alloc_valid || visit_wb_alloc_valid;
+  assign o_wb_alloc        = t2_visit_r ? visit_wb_alloc : decide_wb_alloc;
+  assign o_evt_poison_drop = decide_poison_drop || visit_poison_drop;
 
   // LOOKUP
   // While T2 holds, the lookup names the T2 request again so that the other units
-  // refresh their compares for it.
-  assign lookup_valid = early_hold ? t2_valid_r : t1_valid_r;
-  assign lookup_req   = early_hold ? t2_r.req : t1_r.req;
+  // refresh their compares for it. Visits make no lookup.
+  assign lookup_valid      = early_hold ? t2_valid_r && !t2_visit_r : t1_valid_r && !t1_visit_r;
+  assign lookup_req        = early_hold ? t2_r.req : t1_r.req;
 
   always_comb begin
     o_lookup.valid    = lookup_valid && !lookup_req.bad && (lookup_req.op == OP_READ || lookup_req.op == OP_WRITE);
@@ -313,9 +444,8 @@ module bzm_req
   end
 
   logic unused_lookup;
-  assign unused_lookup = ^{lookup_req.wdb, lookup_req.tag, lookup_req.policy, lookup_req.colour};
-
-  assign o_scrub_ok = 1'b1;
+  assign unused_lookup = ^{lookup_req.wdb, lookup_req.tag, lookup_req.policy, lookup_req.colour,
+                          lookup_req.drain_gen};
 
   // T1 TO T2
   // This cycle's T2 write and fill are ordered after T2's own view but before the
@@ -328,10 +458,10 @@ module bzm_req
       if (advance) begin
         entry         = t1_entries[w];
         t2_hit_nxt[w] = t1_match[w];
-        if (t2_write.valid && t2_write.way == WAY_W'(w) && t2_write.set == t1_set) begin
+        if (t2_write.valid && t2_write.ways[w] && t2_write.set == t1_set) begin
           entry = apply_write(entry, t2_write.data, t2_write.mask);
         end
-        if (t2_allocated && t2_write.way == WAY_W'(w)) begin
+        if (t2_allocated && t2_write.ways[w]) begin
           t2_hit_nxt[w] = t2_r.req.line == t1_r.req.line;
         end
         if (fill_write.valid && fill_write.way == WAY_W'(w) && fill_write.set == t1_set) begin
@@ -354,11 +484,15 @@ module bzm_req
     if (!i_rst_n) begin
       t1_valid_r   <= 1'b0;
       t2_valid_r   <= 1'b0;
+      t1_visit_r   <= 1'b0;
+      t2_visit_r   <= 1'b0;
       t2_fresh_r   <= 1'b1;
       hold_count_r <= '0;
     end else if (advance) begin
       t1_valid_r   <= s0_valid;
       t2_valid_r   <= t1_valid_r;
+      t1_visit_r   <= s0_valid && s0_visit;
+      t2_visit_r   <= t1_valid_r && t1_visit_r;
       t2_fresh_r   <= 1'b1;
       hold_count_r <= '0;
     end else begin
@@ -369,11 +503,13 @@ module bzm_req
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      t1_replay_r <= s0_replay;
-      t1_r        <= s0;
-      t2_replay_r <= t1_replay_r;
-      t2_r        <= t1_r;
-      t2_plru_r   <= t1_plru;
+      t1_replay_r      <= s0_replay;
+      t1_r             <= s0;
+      t2_replay_r      <= t1_replay_r;
+      t2_r             <= t1_r;
+      t2_plru_r        <= t1_plru;
+      t1_visit_info_r  <= s0_visit_info;
+      t2_visit_clean_r <= t1_visit_info_r.clean;
     end
     t2_entries_r <= t2_entries_nxt;
     t2_hit_r     <= t2_hit_nxt;

@@ -21,6 +21,12 @@ module bzm_req_front
     input policy_e                  i_default_policy,
     input colour_t [REQUESTERS-1:0] i_colours,
     input logic    [REQUESTERS-1:0] i_rel_room,        // another release may be accepted
+    input logic                     i_drain_gen,       // clean walk generation of new writes
+
+    // SET VISITS
+    input  logic   i_visit_valid,
+    input  visit_t i_visit,
+    output logic   o_visit_take,
 
     // REPLAY QUEUE
     input  logic    i_replay_valid,
@@ -38,12 +44,14 @@ module bzm_req_front
     output logic       [REQ_ID_W-1:0] o_rel_accept_id,
 
     // PIPELINE
-    input  logic    i_open,          // S0 may take a request
-    input  logic    i_port_room,     // replay queue room for one more upstream request
-    input  logic    i_advance,       // S0 moves to T1 at the end of this cycle
+    input  logic    i_open,           // S0 may take a request
+    input  logic    i_port_room,      // replay queue room for one more upstream request
+    input  logic    i_advance,        // S0 moves to T1 at the end of this cycle
     output logic    o_s0_valid,
     output logic    o_s0_replay,
     output replay_t o_s0,
+    output logic    o_s0_visit,
+    output visit_t  o_s0_visit_info,
     output logic    o_fence_waiting
 );
 
@@ -53,10 +61,11 @@ module bzm_req_front
   logic                                skid_valid_r;
   logic                                skid_replay_r;
   replay_t                             skid_r;
+  logic                                skid_visit_r;
+  visit_t                              skid_visit_info_r;
 
   // UPSTREAM DECODE
   logic    [ADDR_W-REGION_GRAIN_W-1:0] page;
-  logic    [              REGIONS-1:0] region_hit;
   policy_e                             policy;
   logic                                port_fence;
   logic                                port_write;
@@ -79,17 +88,7 @@ module bzm_req_front
 
   assign page = i_req_addr[ADDR_W-1:REGION_GRAIN_W];
 
-  always_comb begin
-    for (int unsigned r = 0; r < REGIONS; r++) begin
-      region_hit[r] = i_regions[r].enable && page >= i_regions[r].base && page <= i_regions[r].limit;
-    end
-    policy = i_default_policy;
-    for (int r = REGIONS - 1; r >= 0; r--) begin
-      if (region_hit[r]) begin
-        policy = i_regions[r].policy;
-      end
-    end
-  end
+  assign policy = region_policy(i_regions, i_default_policy, page);
 
   assign port_fence = i_req_op == OP_ACQUIRE || i_req_op == OP_RELEASE;
   assign port_bad = i_req_op > OP_RELEASE || i_req_scope == 2'd3 ||
@@ -109,25 +108,28 @@ module bzm_req_front
   assign wdb_any = |wdb_free_r;
 
   always_comb begin
-    port_entry            = '0;
-    port_entry.req.op     = i_req_op;
-    port_entry.req.scope  = scope_e'(i_req_scope);
-    port_entry.req.line   = i_req_addr[ADDR_W-1:OFFSET_W];
-    port_entry.req.half   = i_req_addr[OFFSET_W-1];
-    port_entry.req.mask   = i_req_mask;
-    port_entry.req.wdb    = port_write ? wdb_slot : '0;
-    port_entry.req.id     = i_req_id;
-    port_entry.req.tag    = i_req_tag;
-    port_entry.req.policy = policy;
-    port_entry.req.colour = i_colours[i_req_id];
-    port_entry.req.bad    = port_bad;
+    port_entry               = '0;
+    port_entry.req.op        = i_req_op;
+    port_entry.req.scope     = scope_e'(i_req_scope);
+    port_entry.req.line      = i_req_addr[ADDR_W-1:OFFSET_W];
+    port_entry.req.half      = i_req_addr[OFFSET_W-1];
+    port_entry.req.mask      = i_req_mask;
+    port_entry.req.wdb       = port_write ? wdb_slot : '0;
+    port_entry.req.id        = i_req_id;
+    port_entry.req.tag       = i_req_tag;
+    port_entry.req.policy    = policy;
+    port_entry.req.colour    = i_colours[i_req_id];
+    port_entry.req.bad       = port_bad;
+    port_entry.req.drain_gen = i_drain_gen;
   end
 
   // ARBITRATION
-  // A fence at the head of the port goes first, then a replay, then the port.
-  // A release waits at the port while its requester has COLOURS-1 releases
-  // outstanding, so that no two unanswered releases share a colour. Replays pass it.
-  assign open           = i_open && !skid_valid_r;
+  // A set visit goes first, then a fence at the head of the port, then a replay,
+  // then the port. A release waits at the port while its requester has COLOURS-1
+  // releases outstanding, so that no two unanswered releases share a colour.
+  // Replays pass it.
+  assign o_visit_take   = i_open && !skid_valid_r && i_visit_valid;
+  assign open           = i_open && !skid_valid_r && !i_visit_valid;
   assign release_ok     = !port_release || i_rel_room[i_req_id];
   assign port_ok        = open && i_port_room && (!port_write || wdb_any) && release_ok;
   assign o_req_ready    = port_ok && (port_fence || !i_replay_valid);
@@ -136,13 +138,22 @@ module bzm_req_front
   assign replay_take    = i_replay_valid && o_replay_ready;
 
   always_comb begin
-    o_s0_valid  = 1'b0;
-    o_s0_replay = 1'b0;
-    o_s0        = port_entry;
+    o_s0_valid      = 1'b0;
+    o_s0_replay     = 1'b0;
+    o_s0            = port_entry;
+    o_s0_visit      = 1'b0;
+    o_s0_visit_info = i_visit;
     if (skid_valid_r) begin
-      o_s0_valid  = 1'b1;
-      o_s0_replay = skid_replay_r;
-      o_s0        = skid_r;
+      o_s0_valid      = 1'b1;
+      o_s0_replay     = skid_replay_r;
+      o_s0            = skid_r;
+      o_s0_visit      = skid_visit_r;
+      o_s0_visit_info = skid_visit_info_r;
+    end else if (o_visit_take) begin
+      o_s0_valid               = 1'b1;
+      o_s0_visit               = 1'b1;
+      o_s0                     = '0;
+      o_s0.req.line[SET_W-1:0] = i_visit.set;
     end else if (replay_take) begin
       o_s0_valid  = 1'b1;
       o_s0_replay = 1'b1;
@@ -167,8 +178,10 @@ module bzm_req_front
 
   always_ff @(posedge i_clk) begin
     if (!i_advance && o_s0_valid && !skid_valid_r) begin
-      skid_replay_r <= o_s0_replay;
-      skid_r        <= o_s0;
+      skid_replay_r     <= o_s0_replay;
+      skid_r            <= o_s0;
+      skid_visit_r      <= o_s0_visit;
+      skid_visit_info_r <= o_s0_visit_info;
     end
   end
 
@@ -247,8 +260,10 @@ module bzm_req_front
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_req_valid && port_release && !i_rel_room[i_req_id]);
   a_one_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(port_take && replay_take))
-  else $error("bzm_req_front: port and replay taken in one cycle");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {port_take, replay_take, o_visit_take}
+  ))
+  else $error("bzm_req_front: two of port, replay and visit taken in one cycle");
 `endif
 
 endmodule

@@ -17,9 +17,9 @@ module bzm_req_tags
     output tag_entry_t [ WAYS-1:0] o_t1_entries,
 
     // UPDATES OF THIS CYCLE
-    input  tag_write_t i_t2_write,
-    input  tag_write_t i_fill_write,
-    output logic       o_hold
+    input  tag_ways_write_t i_t2_write,
+    input  tag_write_t      i_fill_write,
+    output logic            o_hold
 );
 
   function automatic tag_entry_t apply_write(input tag_entry_t entry, input tag_entry_t data,
@@ -37,51 +37,65 @@ module bzm_req_tags
     return result;
   endfunction
 
+  function automatic tag_ways_write_t widen(input tag_write_t write);
+    tag_ways_write_t result;
+    result.valid = write.valid;
+    result.ways  = WAYS'(write.valid) << write.way;
+    result.set   = write.set;
+    result.data  = write.data;
+    result.mask  = write.mask;
+    return result;
+  endfunction
+
   function automatic logic hits_entry(input logic valid, input logic [WAY_W-1:0] write_way,
                                       input logic [SET_W-1:0] write_set,
                                       input logic [WAY_W-1:0] way, input logic [SET_W-1:0] set);
     return valid && write_way == way && write_set == set;
   endfunction
 
+  function automatic logic hits_ways(input logic valid, input logic [WAYS-1:0] write_ways,
+                                     input logic [SET_W-1:0] write_set, input logic [WAY_W-1:0] way,
+                                     input logic [SET_W-1:0] set);
+    return valid && write_ways[way] && write_set == set;
+  endfunction
+
   // PENDING WRITES
   // Every update is written one cycle after it is made. Updates of one cycle to one
   // way slice and two sets cannot both be written, so the fill is deferred in
-  // deferred_r and T2 is held for one cycle to keep a third writer out.
-  tag_write_t             deferred_r;
-  tag_write_t             t2_pending_r;
-  tag_write_t             fill_pending_r;
-  tag_write_t             written_a_r;  // writes of the previous cycle
-  tag_write_t             written_b_r;
-  tag_write_t             older;
-  tag_write_t             write_a;
-  tag_write_t             write_b;
-  tag_write_t             deferred_nxt;
-  logic                   same_way;
-  logic                   same_set;
-
-  // CLEAR WALK
-  logic       [SET_W-1:0] walk_set_r;
-  logic                   walk_done_r;
+  // deferred_r and T2 is held for one cycle to keep a third writer out. A T2 write
+  // may cover several ways of its set (a set visit).
+  tag_write_t      deferred_r;
+  tag_ways_write_t t2_pending_r;
+  tag_write_t      fill_pending_r;
+  tag_ways_write_t written_a_r;  // writes of the previous cycle
+  tag_write_t      written_b_r;
+  tag_ways_write_t older;
+  tag_ways_write_t write_a;
+  tag_write_t      write_b;
+  tag_write_t      deferred_nxt;
+  logic            same_way;
+  logic            same_set;
 
   always_comb begin
-    older        = deferred_r.valid ? deferred_r : t2_pending_r;
-    same_way     = older.valid && fill_pending_r.valid && older.way == fill_pending_r.way;
+    older        = deferred_r.valid ? widen(deferred_r) : t2_pending_r;
+    same_way     = older.valid && fill_pending_r.valid && older.ways[fill_pending_r.way];
     same_set     = older.set == fill_pending_r.set;
 
     write_a      = older;
     write_b      = fill_pending_r;
     deferred_nxt = '0;
-    if (!older.valid) begin
-      write_a = fill_pending_r;
-      write_b = '0;
-    end else if (same_way && same_set) begin
-      write_a = combine_writes(older.data, older.mask, fill_pending_r);
-      write_b = '0;
+    if (same_way && same_set) begin
+      write_a.ways[fill_pending_r.way] = 1'b0;
+      write_b = combine_writes(older.data, older.mask, fill_pending_r);
     end else if (same_way) begin
       write_b      = '0;
       deferred_nxt = fill_pending_r;
     end
   end
+
+  // CLEAR WALK
+  logic [SET_W-1:0] walk_set_r;
+  logic             walk_done_r;
 
   assign o_hold = same_way && !same_set;
 
@@ -133,7 +147,7 @@ module bzm_req_tags
       write_mask   = '1;
       if (walk_done_r) begin
         write_enable = 1'b0;
-        if (write_a.valid && write_a.way == WAY_W'(way)) begin
+        if (write_a.valid && write_a.ways[way]) begin
           write_enable = 1'b1;
           write_set    = write_a.set;
           write_data   = write_a.data;
@@ -164,8 +178,8 @@ module bzm_req_tags
     // The read missed the writes of its own cycle and every write still pending.
     always_comb begin
       forwarded = read_data;
-      if (hits_entry(
-              written_a_r.valid, written_a_r.way, written_a_r.set, WAY_W'(way), i_t1_set
+      if (hits_ways(
+              written_a_r.valid, written_a_r.ways, written_a_r.set, WAY_W'(way), i_t1_set
           )) begin
         forwarded = apply_write(forwarded, written_a_r.data, written_a_r.mask);
       end
@@ -177,8 +191,8 @@ module bzm_req_tags
       if (hits_entry(deferred_r.valid, deferred_r.way, deferred_r.set, WAY_W'(way), i_t1_set)) begin
         forwarded = apply_write(forwarded, deferred_r.data, deferred_r.mask);
       end
-      if (hits_entry(
-              t2_pending_r.valid, t2_pending_r.way, t2_pending_r.set, WAY_W'(way), i_t1_set
+      if (hits_ways(
+              t2_pending_r.valid, t2_pending_r.ways, t2_pending_r.set, WAY_W'(way), i_t1_set
           )) begin
         forwarded = apply_write(forwarded, t2_pending_r.data, t2_pending_r.mask);
       end
@@ -196,7 +210,7 @@ module bzm_req_tags
 `ifndef SYNTHESIS
   a_slice_single_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    write_a.valid && write_b.valid |-> write_a.way != write_b.way)
+    write_a.valid && write_b.valid |-> !write_a.ways[write_b.way])
   else $error("bzm_req_tags: two writes to one way slice");
   a_deferred_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) deferred_r.valid |-> !t2_pending_r.valid)

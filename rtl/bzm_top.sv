@@ -229,6 +229,11 @@ module bzm_top
   logic                    evt_fwt_full;
   logic [FWT_CNT_W-1:0]    fwt_count;
 
+  // CLEAN WALK
+  logic                    region_commit;
+  logic [REGION_W-1:0]     region_commit_index;
+  logic                    clean_busy;
+
   bzm_csr u_csr (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
@@ -247,7 +252,10 @@ module bzm_top
     .o_fair_period    (fair_period),
     .o_fwt_clear      (fwt_clear),
     .i_fwt_count      (fwt_count),
-    .i_events         (events)
+    .i_events         (events),
+    .o_region_commit  (region_commit),
+    .o_region_commit_index(region_commit_index),
+    .i_clean_busy     (clean_busy)
   );
 
   bzm_req u_req (
@@ -308,6 +316,13 @@ module bzm_top
     .o_wr_done            (wr_done_t2),
     .i_epoch              (epoch),
     .o_scrub_ok           (scrub_ok),
+    .i_region_commit      (region_commit),
+    .i_region_commit_index(region_commit_index),
+    .o_clean_busy         (clean_busy),
+    .i_freed_valid        (entry_freed_valid),
+    .i_freed              (entry_freed),
+    .i_b_valid            (b_valid),
+    .i_b_idx              (b_idx),
     .i_t2_fwt_hit         (t2_fwt_hit),
     .i_wb_free_count      (wb_free_count),
     .i_wb_free_idx        (wb_free_idx),

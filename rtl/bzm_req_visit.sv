@@ -1,0 +1,443 @@
+// Set visits of the epoch scrubber and of the clean walk of regions that leave write-back.
+module bzm_req_visit
+  import bzm_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // REGISTERS
+    input  region_t [ REGIONS-1:0] i_regions,
+    input  policy_e                i_default_policy,
+    input  logic                   i_region_commit,        // REGION_CTRL write in its access phase
+    input  logic    [REGION_W-1:0] i_region_commit_index,
+    output logic                   o_clean_busy,
+
+    // SCRUBBER
+    input  logic [EPOCH_W-1:0] i_epoch,
+    output logic               o_scrub_ok,
+
+    // S0 SLOT
+    output logic   o_visit_valid,
+    output visit_t o_visit,
+    input  logic   i_visit_take,
+
+    // T1 AND T2
+    input  logic                           i_t1_advance,      // the T1 occupant moves to T2
+    input  logic                           i_t1_clean,        // T1 holds a clean visit
+    input  logic            [   WAY_W-1:0] i_t1_way,          // first way the visit looks at
+    input  tag_entry_t      [    WAYS-1:0] i_t1_entries,
+    input  logic                           i_t2_decide,       // T2 holds a visit with current tags
+    input  logic                           i_t2_clean,
+    input  logic            [   SET_W-1:0] i_t2_set,
+    input  tag_entry_t      [    WAYS-1:0] i_t2_entries,
+    input  logic            [WB_CNT_W-1:0] i_wb_free_count,
+    input  logic            [    WB_W-1:0] i_wb_free_idx,
+    output tag_ways_write_t                o_tag_write,
+    output logic                           o_dcmd_valid,
+    output dcmd_t                          o_dcmd,
+    output logic                           o_wb_alloc_valid,
+    output wb_alloc_t                      o_wb_alloc,
+    output logic                           o_evt_poison_drop,
+
+    // DRAIN
+    output logic               o_drain_gen,           // generation of writes accepted now
+    input  logic               i_wb_write_accept,
+    input  logic               i_wb_write_done,       // a write-back write leaves T2 for good
+    input  logic               i_wb_write_done_gen,
+    input  logic               i_write_target_valid,  // a write becomes a write target
+    input  logic [ENTRY_W-1:0] i_write_target_entry,
+    input  logic               i_freed_valid,
+    input  logic [ENTRY_W-1:0] i_freed,
+    input  logic               i_b_valid,
+    input  logic [   WB_W-1:0] i_b_idx
+);
+
+  // visits per epoch wrap, counted modulo 512
+  localparam int unsigned VISIT_COUNT_W = EPOCH_W - $clog2(SCRUB_INTERVAL);
+  localparam int unsigned DRAIN_CNT_W = RQ_CNT_W + 1;
+
+  typedef enum logic [2:0] {
+    CLEAN_IDLE    = 3'd0,
+    CLEAN_DRAIN   = 3'd1,  // write-back writes of the old generation
+    CLEAN_ENTRIES = 3'd2,  // entries holding their write targets
+    CLEAN_WALK    = 3'd3,
+    CLEAN_FINISH  = 3'd4   // last B of the walk's write-backs
+  } clean_state_e;
+
+  function automatic logic [WAY_W-1:0] encode_way(input logic [WAYS-1:0] onehot);
+    logic [WAY_W-1:0] result;
+    result = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (onehot[w]) begin
+        result |= WAY_W'(w);
+      end
+    end
+    return result;
+  endfunction
+
+  // SCRUBBER STATE
+  logic [VISIT_COUNT_W-1:0] scrub_count_r;  // visits made, modulo 512
+  logic [VISIT_COUNT_W-1:0] scrub_next_r;  // one more
+  logic scrub_due_r;  // a visit was due in the cycle before
+  logic scrub_sent_r;  // a scrubber visit is in the pipeline
+  logic [VISIT_COUNT_W-1:0] epoch_visits;
+
+  // CLEAN WALK STATE
+  clean_state_e state_r;
+  logic [SET_W-1:0] walk_set_r;
+  logic [WAY_W-1:0] walk_way_r;
+  logic clean_sent_r;  // a clean visit is in the pipeline
+  logic clean_stale_r;  // that visit belongs to a restarted walk
+  logic gen_r;
+  logic flip_r;  // a generation flip is owed
+  logic [DRAIN_CNT_W-1:0] drain_count_r[2];
+  logic [ENTRIES-1:0] target_entries_r;  // hold write targets of write-back writes
+  logic [ENTRIES-1:0] target_entries_nxt;
+  logic [ENTRIES-1:0] drain_entries_r;  // the ones the drain waits for
+  logic [WB_ENTRIES-1:0] clean_writes_r;  // write buffer entries of the walk before B
+  logic [WB_ENTRIES-1:0] clean_writes_nxt;
+
+  // TRIGGER
+  logic commit_r;
+  logic [REGION_W-1:0] commit_index_r;
+  logic commit_was_wb_r;  // the region was enabled as write-back
+  policy_e default_policy_r;
+  logic trigger;
+  logic region_leaves;
+  logic default_leaves;
+  logic dirty_seen_r;  // a write-back write was accepted since reset
+
+  // CANDIDATE, T1 TO T2
+  logic [WAYS-1:0] t1_dirty;
+  logic [WAYS-1:0] t1_eligible;
+  logic [WAYS-1:0] t1_pick;
+  logic [TAG_W-1:0] t1_pick_tag;
+  logic [WAYS-1:0] pick_r;
+  logic pick_more_r;  // another dirty way above the pick
+  logic [TAG_W-1:0] pick_tag_r;
+
+  // T2
+  tag_entry_t picked;
+  logic picked_same;
+  logic [SECTORS-1:0] picked_dirty;
+  logic [SECTORS-1:0] write_back;
+  logic [SECTORS-1:0] dropped;
+  logic [LINE_W-1:0] picked_line;
+  logic leaves_wb;
+  logic clean_act;
+  logic clean_go;
+  logic clean_done;
+  logic scrub_done;
+  logic [WAYS-1:0] demote;
+
+  // SCRUBBER
+  // Visits are due against the epoch itself, so the acquires need no count of their
+  // own. Two visits owed make one overdue and hold wide acquires. The due flag is
+  // registered to keep it off the request port's ready.
+  assign epoch_visits = i_epoch[EPOCH_W-1:EPOCH_W-VISIT_COUNT_W];
+  assign o_scrub_ok   = epoch_visits == scrub_count_r || epoch_visits == scrub_next_r;
+
+  // S0 SLOT
+  always_comb begin
+    o_visit_valid = 1'b0;
+    o_visit.clean = 1'b0;
+    o_visit.set   = scrub_count_r[SET_W-1:0];
+    o_visit.way   = '0;
+    if (scrub_due_r && !scrub_sent_r) begin
+      o_visit_valid = 1'b1;
+    end else if (state_r == CLEAN_WALK && !clean_sent_r) begin
+      o_visit_valid = 1'b1;
+      o_visit.clean = 1'b1;
+      o_visit.set   = walk_set_r;
+      o_visit.way   = walk_way_r;
+    end
+  end
+
+  // TRIGGER
+  // A REGION_CTRL write is judged in the cycle after it, once the new fields are
+  // visible, against the state captured in its own cycle.
+  // Until the first write-back write after reset no sector can be dirty, and a
+  // change starts no walk.
+  assign region_leaves = commit_r && (commit_was_wb_r ||
+                                       (i_regions[commit_index_r].enable &&
+                                        i_regions[commit_index_r].policy != POLICY_WB));
+  assign default_leaves = default_policy_r == POLICY_WB && i_default_policy != POLICY_WB;
+  assign trigger = (dirty_seen_r || i_wb_write_accept) && (region_leaves || default_leaves);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_r         <= 1'b0;
+      dirty_seen_r     <= 1'b0;
+      commit_index_r   <= '0;
+      commit_was_wb_r  <= 1'b0;
+      default_policy_r <= POLICY_WB;
+    end else begin
+      commit_r <= i_region_commit;
+      commit_index_r <= i_region_commit_index;
+      commit_was_wb_r  <= i_regions[i_region_commit_index].enable &&
+                          i_regions[i_region_commit_index].policy == POLICY_WB;
+      default_policy_r <= i_default_policy;
+      dirty_seen_r <= dirty_seen_r || i_wb_write_accept;
+    end
+  end
+
+  assign o_clean_busy = state_r != CLEAN_IDLE || trigger;
+
+  // CANDIDATE
+  // T1 picks the first way at or above the visit's way that holds dirty sectors. The
+  // T2 request ahead can still replace that line, so T2 checks the tag again.
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      t1_dirty[w] = i_t1_entries[w].line_valid && |(i_t1_entries[w].valid & i_t1_entries[w].dirty);
+      t1_eligible[w] = t1_dirty[w] && WAY_W'(w) >= i_t1_way;
+    end
+    t1_pick     = t1_eligible & ~(t1_eligible - 1'b1);
+    t1_pick_tag = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (t1_pick[w]) begin
+        t1_pick_tag |= i_t1_entries[w].tag;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_t1_advance && i_t1_clean) begin
+      pick_r      <= t1_pick;
+      pick_more_r <= (t1_eligible & ~t1_pick) != '0;
+      pick_tag_r  <= t1_pick_tag;
+    end
+  end
+
+  // T2 CLEAN
+  always_comb begin
+    picked = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (pick_r[w]) begin
+        picked |= i_t2_entries[w];
+      end
+    end
+  end
+
+  assign picked_same = pick_r != '0 && picked.line_valid && picked.tag == pick_tag_r;
+  assign picked_dirty = picked_same ? picked.valid & picked.dirty : '0;
+  assign write_back = picked_dirty & ~picked.poison;
+  assign dropped = picked_dirty & picked.poison;
+  assign picked_line = {pick_tag_r, i_t2_set};
+  assign leaves_wb = region_policy(
+      i_regions, i_default_policy, picked_line[LINE_W-1:REGION_GRAIN_W-OFFSET_W]
+  ) != POLICY_WB;
+
+  // A line short of a write buffer entry is visited again.
+  assign clean_act = i_t2_decide && i_t2_clean && leaves_wb && picked_dirty != '0;
+  assign clean_go = clean_act && (write_back == '0 || i_wb_free_count != '0);
+  assign clean_done = i_t2_decide && i_t2_clean && (!clean_act || clean_go);
+
+  // T2 SCRUB
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      demote[w] = i_t2_entries[w].line_valid && i_t2_entries[w].scope != SCOPE_DIE &&
+                  i_t2_entries[w].epoch != i_epoch;
+    end
+  end
+
+  assign scrub_done = i_t2_decide && !i_t2_clean;
+
+  // T2 COMMANDS
+  always_comb begin
+    o_tag_write           = '0;
+    o_tag_write.set       = i_t2_set;
+    o_dcmd_valid          = clean_go && write_back != '0;
+    o_dcmd                = '0;
+    o_dcmd.kind           = DCMD_NONE;
+    o_dcmd.set            = i_t2_set;
+    o_dcmd.way            = encode_way(pick_r);
+    o_dcmd.victim         = 1'b1;
+    o_dcmd.victim_sectors = write_back;
+    o_dcmd.victim_wb      = i_wb_free_idx;
+    o_wb_alloc_valid      = o_dcmd_valid;
+    o_wb_alloc            = '0;
+    o_wb_alloc.evict      = 1'b1;
+    o_wb_alloc.line       = picked_line;
+    o_wb_alloc.scope      = picked.scope;
+    o_wb_alloc.sectors    = write_back;
+    o_evt_poison_drop     = clean_go && dropped != '0;
+    if (clean_go) begin
+      o_tag_write.valid      = 1'b1;
+      o_tag_write.ways       = pick_r;
+      o_tag_write.mask.dirty = '1;
+    end else if (scrub_done) begin
+      o_tag_write.valid      = demote != '0;
+      o_tag_write.ways       = demote;
+      o_tag_write.data.scope = SCOPE_DIE;
+      o_tag_write.mask.scope = scope_e'('1);
+    end
+  end
+
+  // DRAIN
+  assign o_drain_gen = gen_r;
+
+  always_comb begin
+    target_entries_nxt = target_entries_r;
+    if (i_freed_valid) begin
+      target_entries_nxt[i_freed] = 1'b0;
+    end
+    if (i_write_target_valid) begin
+      target_entries_nxt[i_write_target_entry] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    clean_writes_nxt = clean_writes_r;
+    if (i_b_valid) begin
+      clean_writes_nxt[i_b_idx] = 1'b0;
+    end
+    if (o_wb_alloc_valid) begin
+      clean_writes_nxt[i_wb_free_idx] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_count_r    <= '0;
+      scrub_next_r     <= VISIT_COUNT_W'(1);
+      scrub_due_r      <= 1'b0;
+      scrub_sent_r     <= 1'b0;
+      state_r          <= CLEAN_IDLE;
+      walk_set_r       <= '0;
+      walk_way_r       <= '0;
+      clean_sent_r     <= 1'b0;
+      clean_stale_r    <= 1'b0;
+      gen_r            <= 1'b0;
+      flip_r           <= 1'b0;
+      drain_count_r[0] <= '0;
+      drain_count_r[1] <= '0;
+      target_entries_r <= '0;
+      drain_entries_r  <= '0;
+      clean_writes_r   <= '0;
+    end else begin
+      // scrubber
+      if (i_visit_take && !o_visit.clean) begin
+        scrub_sent_r <= 1'b1;
+      end else if (scrub_done) begin
+        scrub_sent_r <= 1'b0;
+      end
+      if (scrub_done) begin
+        scrub_count_r <= scrub_next_r;
+        scrub_next_r  <= scrub_next_r + 1'b1;
+      end
+      scrub_due_r <= epoch_visits != (scrub_done ? scrub_next_r : scrub_count_r);
+
+      // drain counts, by the generation each write carries
+      for (int g = 0; g < 2; g++) begin
+        drain_count_r[g] <= drain_count_r[g] + DRAIN_CNT_W'(i_wb_write_accept && gen_r == 1'(g))
+                          - DRAIN_CNT_W'(i_wb_write_done && i_wb_write_done_gen == 1'(g));
+      end
+      target_entries_r <= target_entries_nxt;
+      clean_writes_r   <= clean_writes_nxt;
+      if (i_freed_valid) begin
+        drain_entries_r[i_freed] <= 1'b0;
+      end
+
+      // clean visits in the pipeline
+      if (i_visit_take && o_visit.clean) begin
+        clean_sent_r <= 1'b1;
+      end else if (clean_done) begin
+        clean_sent_r <= 1'b0;
+      end
+      if (trigger && ((clean_sent_r && !clean_done) || (i_visit_take && o_visit.clean))) begin
+        clean_stale_r <= 1'b1;
+      end else if (i_visit_take && o_visit.clean) begin
+        clean_stale_r <= 1'b0;
+      end
+
+      // walk
+      if (trigger) begin
+        state_r    <= CLEAN_DRAIN;
+        flip_r     <= 1'b1;
+        walk_set_r <= '0;
+        walk_way_r <= '0;
+      end else begin
+        unique case (state_r)
+          CLEAN_DRAIN: begin
+            if (drain_count_r[!gen_r] == '0) begin
+              if (flip_r) begin
+                gen_r  <= !gen_r;
+                flip_r <= 1'b0;
+              end else begin
+                drain_entries_r <= target_entries_nxt;
+                state_r         <= CLEAN_ENTRIES;
+              end
+            end
+          end
+          CLEAN_ENTRIES: begin
+            if (drain_entries_r == '0) begin
+              state_r <= CLEAN_WALK;
+            end
+          end
+          CLEAN_WALK: begin
+            if (clean_done && !clean_stale_r) begin
+              if (pick_more_r) begin
+                walk_way_r <= encode_way(pick_r) + 1'b1;
+              end else begin
+                walk_way_r <= '0;
+                walk_set_r <= walk_set_r + 1'b1;
+                if (walk_set_r == SET_W'(SETS - 1)) begin
+                  state_r <= CLEAN_FINISH;
+                end
+              end
+            end
+          end
+          CLEAN_FINISH: begin
+            if (clean_writes_nxt == '0) begin
+              state_r <= CLEAN_IDLE;
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [VISIT_COUNT_W-1:0] scrub_owed;
+  assign scrub_owed = epoch_visits - scrub_count_r;
+
+  a_scrub_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scrub_next_r == scrub_count_r + 1'b1)
+  else $error("bzm_req_visit: scrubber count and its successor disagree");
+  a_scrub_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scrub_owed <= VISIT_COUNT_W'(2))
+  else $error("bzm_req_visit: scrubber %0d visits behind", scrub_owed);
+  a_take_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_visit_take |-> o_visit_valid)
+  else $error("bzm_req_visit: visit taken without an offer");
+  a_visit_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_t2_decide |-> (i_t2_clean ? clean_sent_r : scrub_sent_r))
+  else $error("bzm_req_visit: visit decided that was never sent");
+  a_drain_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wb_write_done |-> drain_count_r[i_wb_write_done_gen] != '0)
+  else $error("bzm_req_visit: write-back write done that was never counted");
+  a_wb_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wb_alloc_valid |-> i_wb_free_count != '0 && !clean_writes_r[i_wb_free_idx])
+  else $error("bzm_req_visit: write-back without a free write buffer entry");
+  a_clean_keeps_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tag_write.valid |-> o_tag_write.mask.line_valid == 1'b0 && o_tag_write.mask.tag == '0
+                          && o_tag_write.mask.valid == '0)
+  else $error("bzm_req_visit: visit changed a line's tag or valid bits");
+  c_clean_write_back :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_wb_alloc_valid);
+  c_clean_waits_wb :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) clean_act && !clean_go);
+  c_scrub_demotes :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) scrub_done && demote != '0);
+  c_walk_restarted :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) trigger && state_r != CLEAN_IDLE);
+`endif
+
+endmodule
