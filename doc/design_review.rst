@@ -64,10 +64,9 @@ First review
        lowest priority, so one late visit lets an old line compare fresh.
      - high
      - Freshness is an equality compare with the epoch; the scrubber demotes
-       every line whose epoch differs once per 2^15 acquires and takes S0
-       first when due.
-     - ``scrub_under_full_rate``, ``epoch_wrap_stale`` (known failures until
-       the scrubber is built)
+       every line whose epoch differs once per 2^15 acquires, takes S0 first
+       when due, and holds wide acquires while a visit is overdue.
+     - ``scrub_epoch_wrap``, ``scrub_under_full_rate``, ``epoch_wrap_stale``
    * - 6
      - A fill of one sector returns SLVERR on a line with acknowledged dirty
        sectors; the poisoned line is dropped at eviction and a later read
@@ -144,11 +143,12 @@ Second review
        device read after a device acquire hits a dirty sector older than a
        remote write, and the eviction later overwrites that remote write.
      - high
-     - Drain requests that captured the old policy, write back and clean the
-       region's dirty sectors, and report the change complete after the last
-       B. Not built yet (known issue).
-     - ``wb_to_wt_remote_write``, ``uc6_wb_exit_remote`` (known failures);
-       protocol model counterexample M6
+     - A clean walk drains the write-back writes that captured the old
+       policy, writes back and cleans every dirty line whose policy is no
+       longer write-back, and clears CTRL.CLEAN_BUSY after the last B.
+     - ``wb_to_wt_remote_write``, ``clean_walk_status``,
+       ``clean_walk_under_traffic``, ``uc6_wb_exit_remote``; protocol model
+       counterexample M6
    * - S3
      - With 16 fill buffer slots, slots held by bursts whose first beats have
        arrived block a beat of another burst, and with legal read interleaving
@@ -206,8 +206,7 @@ M2     SYSTEM acquire and a DEVICE read                 ``system_acquire_device_
 M3     write past an open streaming entry               ``write_closes_stream_entry``
 M4     write to a polled uncached flag                  ``polled_flag_uc``
 M5     the same starvation on a write-through line      ``polled_flag_wt``
-M6     dirty data after leaving write-back              ``wb_to_wt_remote_write`` (known
-                                                        failure)
+M6     dirty data after leaving write-back              ``wb_to_wt_remote_write``
 M7     superseded entry and a dirty sector              ``dirty_sector_other_scope``
 P1     epoch advance while a lookup is in T1            no test: the freshness compare is
                                                         made in T2 with the current epoch,

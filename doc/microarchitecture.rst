@@ -10,9 +10,10 @@ records passed between the units are defined in ``bzm_pkg`` and the wiring is in
 Pipeline timing
 ---------------
 
-* S0: ``bzm_req`` picks one request (a fence at the head of the request port, then
-  a replay from ``bzm_fair``, then the request port), looks up its region, writes
-  write data into the write data buffer and reads the tag array for its set.
+* S0: ``bzm_req`` picks one request (a set visit, then a fence at the head of the
+  request port, then a replay from ``bzm_fair``, then the request port), looks up
+  its region, writes write data into the write data buffer and reads the tag
+  array for its set.
 * T1: tag array out, 16-way compare. ``bzm_req`` drives ``lookup`` with the
   request that will sit in T2 in the next cycle. ``bzm_mshr``, ``bzm_fair`` and
   ``bzm_wb`` register their compare results for it.
@@ -115,6 +116,73 @@ data unit has room for their data commands (``dcmd_room``), for a write, a
 write data buffer slot is free, and for a release, its requester has room for
 another outstanding release (``rel_room``). Writes are counted and releases take
 their colour at acceptance (``wr_accept``, ``rel_accept``).
+
+Set visits (bzm_req_visit)
+--------------------------
+
+The epoch scrubber and the clean walk share one kind of pipeline slot, the set
+visit. A visit enters S0 ahead of fences, replays and the request port, reads the
+tags of its set like a lookup, makes no lookup in the other units and decides in
+T2, where it holds T2 alone. Its T2 tag write goes through the same pending and
+forwarding registers as a request's, so a lookup of the same set in T1 or T2 sees
+it. The T2 tag write is a ``tag_ways_write_t``: one masked write applied to a set
+of ways. Requests write one way, visits can write several. When a fill meets a
+multi-way write in the fill's way slice, the fill is combined into that way (same
+set) or deferred with a one-cycle T2 pause (other set), as for single writes.
+
+Scrubber:
+
+* ``scrub_count_r`` counts the visits made, modulo 512. The difference between
+  G[15:7] and the count is the number of visits owed. One owed visit makes a
+  visit due, and two owed visits make it overdue. ``o_scrub_ok`` compares G[15:7]
+  with the count and with the count plus one (``scrub_next_r``), so it needs no
+  subtraction, and is low while a visit is overdue; ``bzm_scope`` then sends wide
+  acquires to the replay queue on ``WAKE_SCRUB``. The due flag that offers the
+  visit is registered, one cycle behind G, because the offer reaches
+  ``o_req_ready``.
+* A visit of set ``scrub_count_r[7:0]`` is offered while one is due and none is in
+  the pipeline. In T2 every way whose line is valid, whose scope is wider than
+  DIE and whose epoch differs from G gets scope DIE in one tag write.
+* A due visit enters S0 at the first cycle S0 is open, so at most the requests in
+  the skid, T1 and T2, and one taken while the due flag is registered, are
+  ordered before it. The overdue state cannot
+  be reached in the slice as built, and the replay it causes is never seen.
+
+Clean walk:
+
+* Trigger. ``bzm_csr`` pulses ``o_region_commit`` with the region index in the
+  access phase of a REGION_CTRL write. The walk unit keeps whether that region
+  was enabled as write-back, compares it with the new fields one cycle later, and
+  compares DEFAULT_POLICY with its value of the cycle before. A trigger is
+  visible in ``o_clean_busy`` combinationally, so CTRL.CLEAN_BUSY reads set in
+  the setup phase that follows the write. Triggers are ignored until the first
+  write-back write is accepted after reset, so programming the region table at
+  start-up costs no walk.
+* Drain of writes. Every request carries ``drain_gen``, the drain generation at
+  acceptance. Two counters count the write-back writes of each generation
+  between acceptance and their final pass of T2 (a pass that does not requeue).
+  A trigger owes a generation flip, which is made once the other generation's
+  count is zero, and the drain ends when the count of the generation before the
+  last flip is zero.
+* Drain of write targets. A 128-bit vector marks the entries that took a write
+  target (allocation or merge of a write). At the end of the write drain it is
+  copied, and the walk waits until every copied entry has been freed
+  (``entry_freed``).
+* Walk. One clean visit is in the pipeline at a time, with a set and a first way.
+  T1 picks the first way at or above it whose line has dirty sectors and records
+  whether another follows. T2 checks that the picked way still holds the same
+  tag, looks up the line's policy in the region table, and for a line that is no
+  longer write-back issues a victim capture of the unpoisoned dirty sectors
+  (``DCMD_NONE`` with ``victim``), an eviction entry in the write buffer, and a tag
+  write that clears every dirty bit of the way. A line that needs a write buffer
+  entry when none is free is visited again. Poisoned dirty sectors are dropped
+  and counted as at an eviction.
+* Completion. A 16-bit vector marks the write buffer entries the walk allocated
+  and clears them on their B. After set 255 the walk waits until the vector is
+  empty, and CLEAN_BUSY falls in the cycle after the last B.
+* Restart. A trigger while the walk is busy returns it to the write drain with a
+  flip owed and the position at set 0. A clean visit still in the pipeline then
+  finishes its own write-back but does not move the walk.
 
 MSHR file (bzm_mshr)
 --------------------

@@ -34,6 +34,9 @@ APB.
   valid, dirty and poison bits and per-line freshness scope and epoch.
 - Region table of eight regions with write-back, write-through, streaming and
   uncached policies; full-sector write-validate and partial-write fetch and merge.
+- Set visits in the tag pipeline: an epoch scrubber that demotes stale lines once
+  per 128 device or system acquires, and a clean walk that writes back the dirty
+  lines of a region leaving write-back and reports completion in CTRL.CLEAN_BUSY.
 - 128 MSHR entries with a two-stage address CAM, scope tag, issue epoch and
   merge-closed bit; 512 targets in linked lists; one target answered per cycle.
 - Scoped reads (a valid sector serves a read at S when it is dirty, S is DIE, or
