@@ -82,7 +82,10 @@ module csr_harness
     .o_fair_period   (o_fair_period),
     .o_fwt_clear     (o_fwt_clear),
     .i_fwt_count     (i_fwt_count),
-    .i_events        (events)
+    .i_events        (events),
+    .o_region_commit (),
+    .o_region_commit_index(),
+    .i_clean_busy    (1'b0)
   );
 
   for (genvar r = 0; r < REGIONS; r++) begin : g_region
