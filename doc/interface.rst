@@ -282,16 +282,16 @@ write-back:
 * a CTRL write with a DEFAULT_POLICY other than write-back while DEFAULT_POLICY
   is write-back.
 
-No sector can be dirty before the first write-back write is accepted after
-reset, so until then these writes start no walk and CLEAN_BUSY stays clear.
+No sector can be dirty before the first write is accepted after reset, so until
+then these writes start no walk and CLEAN_BUSY stays clear.
 Otherwise CLEAN_BUSY is set from the cycle after the access phase of such a
 write, so a read whose setup phase follows the write already sees it. The walk
 then runs in three steps:
 
-1. Drain. The walk waits until every write accepted before it started with the
-   write-back policy has passed the point of order, and every MSHR entry that
-   took such a write as a write target has been freed. Requests with the old
-   policy can then no longer make a sector dirty.
+1. Drain. The walk waits until every write accepted before it started, of any
+   policy, has passed the point of order, and every MSHR entry that took a write
+   as a write target before then has been freed. Requests with the old policy
+   can then no longer make a sector dirty.
 2. Walk. The walk visits the 256 sets in order and takes every valid line with
    dirty sectors whose address has a policy other than write-back under the
    region table of the moment. The line's dirty sectors that are not poisoned are
@@ -306,9 +306,14 @@ then runs in three steps:
 Requests are accepted and served throughout the walk:
 
 * Each walk visit takes one S0 slot, after a due scrubber visit and ahead of
-  replays and the request port. One visit is in the pipeline at a time, so the
-  walk takes at most one S0 slot in three. A visit looks at one line with dirty
-  sectors, so a set takes one visit for each such line, and at least one.
+  replays and the request port. The next visit enters S0 no earlier than the
+  fourth cycle after the one before, so the walk takes at most one S0 slot in
+  four. A visit looks at one line with dirty sectors, so a set takes one visit
+  for each such line, and at least one.
+* When a line to be written back finds every write buffer entry busy, S0 takes
+  no request until the walk's next visit has taken the next entry to be freed,
+  because write-through writes could otherwise keep the buffer full. The request
+  port is not ready meanwhile.
 * Requests keep the policy they captured at acceptance. A write-back write
   accepted before the change is performed in the cache and is then written back
   by the walk. A request accepted after the change uses the new policy.
