@@ -91,6 +91,7 @@ module bzm_req
   visit_t                            t1_visit_info_r;
   logic                              t2_visit_r;
   logic                              t2_visit_clean_r;
+  logic            [      SET_W-1:0] t2_visit_set_r;
 
   // CONTROL
   logic                              walk_done;
@@ -114,9 +115,11 @@ module bzm_req
   replay_t                           s0;
   logic                              s0_visit;
   visit_t                            s0_visit_info;
+  logic            [      SET_W-1:0] s0_set;
 
   // SET VISITS
   logic                              visit_valid;
+  logic                              visit_hold;
   visit_t                            visit;
   logic                              visit_take;
   logic                              drain_gen;
@@ -135,8 +138,8 @@ module bzm_req
   logic                              visit_t1_advance;
   logic                              visit_t1_clean;
   logic                              visit_decide;
-  logic                              wb_write_accept;
-  logic                              wb_write_done;
+  logic                              write_accept;
+  logic                              write_done;
   logic                              write_target_valid;
   logic            [    ENTRY_W-1:0] write_target_entry;
 
@@ -224,6 +227,7 @@ module bzm_req
       .i_rel_room        (i_rel_room),
       .i_drain_gen       (drain_gen),
       .i_visit_valid     (visit_valid),
+      .i_visit_hold      (visit_hold),
       .i_visit           (visit),
       .o_visit_take      (visit_take),
       .i_replay_valid    (i_replay_valid),
@@ -244,6 +248,7 @@ module bzm_req
       .o_s0_replay       (s0_replay),
       .o_s0              (s0),
       .o_s0_visit        (s0_visit),
+      .o_s0_set          (s0_set),
       .o_s0_visit_info   (s0_visit_info),
       .o_fence_waiting   (fence_waiting)
   );
@@ -274,7 +279,7 @@ module bzm_req
       .o_walk_valid(walk_valid),
       .o_walk_set  (walk_set),
       .i_read_valid(early_hold ? t1_valid_r : s0_valid),
-      .i_read_set  (early_hold ? t1_set : line_set(s0.req.line)),
+      .i_read_set  (early_hold ? t1_set : s0_set),
       .i_t1_set    (t1_set),
       .o_t1_entries(t1_entries),
       .i_t2_write  (t2_write),
@@ -358,6 +363,7 @@ module bzm_req
       .i_epoch              (i_epoch),
       .o_scrub_ok           (o_scrub_ok),
       .o_visit_valid        (visit_valid),
+      .o_visit_hold         (visit_hold),
       .o_visit              (visit),
       .i_visit_take         (visit_take),
       .i_t1_advance         (visit_t1_advance),
@@ -366,7 +372,7 @@ module bzm_req
       .i_t1_entries         (t1_entries),
       .i_t2_decide          (visit_decide),
       .i_t2_clean           (t2_visit_clean_r),
-      .i_t2_set             (line_set(t2_r.req.line)),
+      .i_t2_set             (t2_visit_set_r),
       .i_t2_entries         (t2_entries_r),
       .i_wb_free_count      (i_wb_free_count),
       .i_wb_free_idx        (i_wb_free_idx),
@@ -377,9 +383,9 @@ module bzm_req
       .o_wb_alloc           (visit_wb_alloc),
       .o_evt_poison_drop    (visit_poison_drop),
       .o_drain_gen          (drain_gen),
-      .i_wb_write_accept    (wb_write_accept),
-      .i_wb_write_done      (wb_write_done),
-      .i_wb_write_done_gen  (t2_r.req.drain_gen),
+      .i_write_accept       (write_accept),
+      .i_write_done         (write_done),
+      .i_write_done_gen     (t2_r.req.drain_gen),
       .i_write_target_valid (write_target_valid),
       .i_write_target_entry (write_target_entry),
       .i_freed_valid        (i_freed_valid),
@@ -389,27 +395,30 @@ module bzm_req
   );
 
   // WRITE DRAIN
-  // A write-back write is done with once it leaves T2 without going back to the queue.
-  assign wb_write_accept = o_wr_accept_valid && s0.req.policy == POLICY_WB;
+  // Every write is counted, whatever its policy, to keep the region lookup off the
+  // counters. A write is done with once it leaves T2 without going back to the queue.
+  assign write_accept = o_wr_accept_valid;
   assign write_target_valid = (o_mshr_alloc_valid && o_mshr_alloc.target.is_write) ||
                               (o_mshr_merge_valid && o_mshr_merge.target.is_write);
   assign write_target_entry = o_mshr_alloc_valid ? i_mshr_free_entry : o_mshr_merge.entry;
-  assign wb_write_done = request_decide && !late_hold && !o_rq_update.requeue &&
-                         t2_r.req.op == OP_WRITE && !t2_r.req.bad && t2_r.req.policy == POLICY_WB;
+  assign write_done = request_decide && !late_hold && !o_rq_update.requeue &&
+                      t2_r.req.op == OP_WRITE && !t2_r.req.bad;
+
 
   // A visit holds T2 alone, so its commands never meet those of a request, and its
   // tag write is zero otherwise. Both name the set of the T2 occupant.
   always_comb begin
     t2_write       = decide_write_ways;
+    t2_write.set   = t2_visit_r ? t2_visit_set_r : decide_write.set;
     t2_write.valid = decide_write.valid || visit_write.valid;
     t2_write.ways  = decide_write_ways.ways | visit_write.ways;
     t2_write.data  = tag_entry_t'(decide_write.data | visit_write.data);
     t2_write.mask  = tag_entry_t'(decide_write.mask | visit_write.mask);
   end
 
-  // a visit names its set in the request record as well
+  // the visit's set is kept in the pipeline next to the request record
   logic unused_visit_set;
-  assign unused_visit_set = ^{visit_write.set, t1_visit_info_r.set};
+  assign unused_visit_set = ^visit_write.set;
 
   always_comb begin
     decide_write_ways.valid = decide_write.valid;
@@ -450,7 +459,8 @@ module bzm_req
   // T1 TO T2
   // This cycle's T2 write and fill are ordered after T2's own view but before the
   // request behind it, so they are merged in on the way into the T2 registers.
-  assign t2_allocated = t2_write.valid && t2_write.mask.line_valid && t2_write.set == t1_set;
+  // The request's write is merged as decided, with no visit term on its path.
+  assign t2_allocated = decide_write.valid && decide_write.mask.line_valid && decide_write.set == t1_set;
 
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
@@ -458,10 +468,13 @@ module bzm_req
       if (advance) begin
         entry         = t1_entries[w];
         t2_hit_nxt[w] = t1_match[w];
-        if (t2_write.valid && t2_write.ways[w] && t2_write.set == t1_set) begin
-          entry = apply_write(entry, t2_write.data, t2_write.mask);
+        if (decide_write.valid && decide_write.way == WAY_W'(w) && decide_write.set == t1_set) begin
+          entry = apply_write(entry, decide_write.data, decide_write.mask);
         end
-        if (t2_allocated && t2_write.ways[w]) begin
+        if (visit_write.valid && visit_write.ways[w] && t2_visit_set_r == t1_set) begin
+          entry = apply_write(entry, visit_write.data, visit_write.mask);
+        end
+        if (t2_allocated && decide_write.way == WAY_W'(w)) begin
           t2_hit_nxt[w] = t2_r.req.line == t1_r.req.line;
         end
         if (fill_write.valid && fill_write.way == WAY_W'(w) && fill_write.set == t1_set) begin
@@ -503,13 +516,16 @@ module bzm_req
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      t1_replay_r      <= s0_replay;
-      t1_r             <= s0;
-      t2_replay_r      <= t1_replay_r;
-      t2_r             <= t1_r;
-      t2_plru_r        <= t1_plru;
-      t1_visit_info_r  <= s0_visit_info;
-      t2_visit_clean_r <= t1_visit_info_r.clean;
+      t1_replay_r              <= s0_replay;
+      t1_r                     <= s0;
+      // a visit carries its set in the line field, so T1 reads it from a register
+      t1_r.req.line[SET_W-1:0] <= s0_set;
+      t2_replay_r              <= t1_replay_r;
+      t2_r                     <= t1_r;
+      t2_plru_r                <= t1_plru;
+      t1_visit_info_r          <= s0_visit_info;
+      t2_visit_clean_r         <= t1_visit_info_r.clean;
+      t2_visit_set_r           <= t1_visit_info_r.set;
     end
     t2_entries_r <= t2_entries_nxt;
     t2_hit_r     <= t2_hit_nxt;

@@ -25,6 +25,7 @@ module bzm_req_front
 
     // SET VISITS
     input  logic   i_visit_valid,
+    input  logic   i_visit_hold,
     input  visit_t i_visit,
     output logic   o_visit_take,
 
@@ -44,15 +45,16 @@ module bzm_req_front
     output logic       [REQ_ID_W-1:0] o_rel_accept_id,
 
     // PIPELINE
-    input  logic    i_open,           // S0 may take a request
-    input  logic    i_port_room,      // replay queue room for one more upstream request
-    input  logic    i_advance,        // S0 moves to T1 at the end of this cycle
-    output logic    o_s0_valid,
-    output logic    o_s0_replay,
-    output replay_t o_s0,
-    output logic    o_s0_visit,
-    output visit_t  o_s0_visit_info,
-    output logic    o_fence_waiting
+    input  logic                i_open,           // S0 may take a request
+    input  logic                i_port_room,      // replay queue room for one more upstream request
+    input  logic                i_advance,        // S0 moves to T1 at the end of this cycle
+    output logic                o_s0_valid,
+    output logic                o_s0_replay,
+    output replay_t             o_s0,
+    output logic                o_s0_visit,
+    output logic    [SET_W-1:0] o_s0_set,         // the tag set S0 reads
+    output visit_t              o_s0_visit_info,
+    output logic                o_fence_waiting
 );
 
   // SKID
@@ -129,7 +131,7 @@ module bzm_req_front
   // releases outstanding, so that no two unanswered releases share a colour.
   // Replays pass it.
   assign o_visit_take   = i_open && !skid_valid_r && i_visit_valid;
-  assign open           = i_open && !skid_valid_r && !i_visit_valid;
+  assign open           = i_open && !skid_valid_r && !i_visit_valid && !i_visit_hold;
   assign release_ok     = !port_release || i_rel_room[i_req_id];
   assign port_ok        = open && i_port_room && (!port_write || wdb_any) && release_ok;
   assign o_req_ready    = port_ok && (port_fence || !i_replay_valid);
@@ -150,10 +152,8 @@ module bzm_req_front
       o_s0_visit      = skid_visit_r;
       o_s0_visit_info = skid_visit_info_r;
     end else if (o_visit_take) begin
-      o_s0_valid               = 1'b1;
-      o_s0_visit               = 1'b1;
-      o_s0                     = '0;
-      o_s0.req.line[SET_W-1:0] = i_visit.set;
+      o_s0_valid = 1'b1;
+      o_s0_visit = 1'b1;
     end else if (replay_take) begin
       o_s0_valid  = 1'b1;
       o_s0_replay = 1'b1;
@@ -163,8 +163,17 @@ module bzm_req_front
     end
   end
 
+  // A visit uses only the set of its record, so only those bits are selected for it.
+  always_comb begin
+    o_s0_set = line_set(o_s0.req.line);
+    if (o_s0_visit) begin
+      o_s0_set = o_s0_visit_info.set;
+    end
+  end
+
   assign o_fence_waiting = (i_req_valid && port_fence) ||
-                           (skid_valid_r && (skid_r.req.op == OP_ACQUIRE || skid_r.req.op == OP_RELEASE));
+                           (skid_valid_r && !skid_visit_r &&
+                            (skid_r.req.op == OP_ACQUIRE || skid_r.req.op == OP_RELEASE));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

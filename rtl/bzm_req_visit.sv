@@ -18,6 +18,7 @@ module bzm_req_visit
 
     // S0 SLOT
     output logic   o_visit_valid,
+    output logic   o_visit_hold,   // S0 takes nothing but visits
     output visit_t o_visit,
     input  logic   i_visit_take,
 
@@ -41,9 +42,9 @@ module bzm_req_visit
 
     // DRAIN
     output logic               o_drain_gen,           // generation of writes accepted now
-    input  logic               i_wb_write_accept,
-    input  logic               i_wb_write_done,       // a write-back write leaves T2 for good
-    input  logic               i_wb_write_done_gen,
+    input  logic               i_write_accept,
+    input  logic               i_write_done,          // a write leaves T2 for good
+    input  logic               i_write_done_gen,
     input  logic               i_write_target_valid,  // a write becomes a write target
     input  logic [ENTRY_W-1:0] i_write_target_entry,
     input  logic               i_freed_valid,
@@ -58,7 +59,7 @@ module bzm_req_visit
 
   typedef enum logic [2:0] {
     CLEAN_IDLE    = 3'd0,
-    CLEAN_DRAIN   = 3'd1,  // write-back writes of the old generation
+    CLEAN_DRAIN   = 3'd1,  // writes of the old generation
     CLEAN_ENTRIES = 3'd2,  // entries holding their write targets
     CLEAN_WALK    = 3'd3,
     CLEAN_FINISH  = 3'd4   // last B of the walk's write-backs
@@ -91,11 +92,23 @@ module bzm_req_visit
   logic gen_r;
   logic flip_r;  // a generation flip is owed
   logic [DRAIN_CNT_W-1:0] drain_count_r[2];
-  logic [ENTRIES-1:0] target_entries_r;  // hold write targets of write-back writes
+  logic [ENTRIES-1:0] target_entries_r;  // hold write targets
   logic [ENTRIES-1:0] target_entries_nxt;
   logic [ENTRIES-1:0] drain_entries_r;  // the ones the drain waits for
   logic [WB_ENTRIES-1:0] clean_writes_r;  // write buffer entries of the walk before B
   logic [WB_ENTRIES-1:0] clean_writes_nxt;
+
+  // EVENTS, registered to keep the request port and the T2 decision off the counters
+  logic accept_r;  // a write accepted
+  logic accept_gen_r;
+  logic done_r;  // a write done at T2
+  logic done_gen_r;
+  logic target_r;  // a write became a write target
+  logic [ENTRY_W-1:0] target_entry_r;
+  logic clean_done_r;  // the clean visit finished its line
+  logic clean_left_r;  // the clean visit left T2, done or not
+  logic clean_short_r;  // the last clean visit found no free write buffer entry
+  logic drain_empty;
 
   // TRIGGER
   logic commit_r;
@@ -105,7 +118,7 @@ module bzm_req_visit
   logic trigger;
   logic region_leaves;
   logic default_leaves;
-  logic dirty_seen_r;  // a write-back write was accepted since reset
+  logic dirty_seen_r;  // a write was accepted since reset
 
   // CANDIDATE, T1 TO T2
   logic [WAYS-1:0] t1_dirty;
@@ -138,6 +151,10 @@ module bzm_req_visit
   assign o_scrub_ok   = epoch_visits == scrub_count_r || epoch_visits == scrub_next_r;
 
   // S0 SLOT
+  // Write-through writes can keep every write buffer entry busy, so a line short of
+  // one closes S0 to requests until its visit has taken the next entry to be freed.
+  assign o_visit_hold = clean_short_r;
+
   always_comb begin
     o_visit_valid = 1'b0;
     o_visit.clean = 1'b0;
@@ -156,13 +173,13 @@ module bzm_req_visit
   // TRIGGER
   // A REGION_CTRL write is judged in the cycle after it, once the new fields are
   // visible, against the state captured in its own cycle.
-  // Until the first write-back write after reset no sector can be dirty, and a
-  // change starts no walk.
+  // Until the first write after reset no sector can be dirty, and a change starts
+  // no walk.
   assign region_leaves = commit_r && (commit_was_wb_r ||
                                        (i_regions[commit_index_r].enable &&
                                         i_regions[commit_index_r].policy != POLICY_WB));
   assign default_leaves = default_policy_r == POLICY_WB && i_default_policy != POLICY_WB;
-  assign trigger = (dirty_seen_r || i_wb_write_accept) && (region_leaves || default_leaves);
+  assign trigger = (dirty_seen_r || accept_r) && (region_leaves || default_leaves);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -177,7 +194,7 @@ module bzm_req_visit
       commit_was_wb_r  <= i_regions[i_region_commit_index].enable &&
                           i_regions[i_region_commit_index].policy == POLICY_WB;
       default_policy_r <= i_default_policy;
-      dirty_seen_r <= dirty_seen_r || i_wb_write_accept;
+      dirty_seen_r <= dirty_seen_r || accept_r;
     end
   end
 
@@ -274,15 +291,17 @@ module bzm_req_visit
   end
 
   // DRAIN
+  // The older generation is empty once its count and a registered acceptance are.
   assign o_drain_gen = gen_r;
+  assign drain_empty = drain_count_r[!gen_r] == '0 && !(accept_r && accept_gen_r != gen_r);
 
   always_comb begin
     target_entries_nxt = target_entries_r;
     if (i_freed_valid) begin
       target_entries_nxt[i_freed] = 1'b0;
     end
-    if (i_write_target_valid) begin
-      target_entries_nxt[i_write_target_entry] = 1'b1;
+    if (target_r) begin
+      target_entries_nxt[target_entry_r] = 1'b1;
     end
   end
 
@@ -314,7 +333,30 @@ module bzm_req_visit
       target_entries_r <= '0;
       drain_entries_r  <= '0;
       clean_writes_r   <= '0;
+      accept_r         <= 1'b0;
+      accept_gen_r     <= 1'b0;
+      done_r           <= 1'b0;
+      done_gen_r       <= 1'b0;
+      target_r         <= 1'b0;
+      target_entry_r   <= '0;
+      clean_done_r     <= 1'b0;
+      clean_left_r     <= 1'b0;
+      clean_short_r    <= 1'b0;
     end else begin
+      accept_r       <= i_write_accept;
+      accept_gen_r   <= gen_r;
+      done_r         <= i_write_done;
+      done_gen_r     <= i_write_done_gen;
+      target_r       <= i_write_target_valid;
+      target_entry_r <= i_write_target_entry;
+      clean_done_r   <= clean_done;
+      clean_left_r   <= i_t2_decide && i_t2_clean;
+      if (clean_act && !clean_go) begin
+        clean_short_r <= 1'b1;
+      end else if (clean_go || trigger) begin
+        clean_short_r <= 1'b0;
+      end
+
       // scrubber
       if (i_visit_take && !o_visit.clean) begin
         scrub_sent_r <= 1'b1;
@@ -329,8 +371,8 @@ module bzm_req_visit
 
       // drain counts, by the generation each write carries
       for (int g = 0; g < 2; g++) begin
-        drain_count_r[g] <= drain_count_r[g] + DRAIN_CNT_W'(i_wb_write_accept && gen_r == 1'(g))
-                          - DRAIN_CNT_W'(i_wb_write_done && i_wb_write_done_gen == 1'(g));
+        drain_count_r[g] <= drain_count_r[g] + DRAIN_CNT_W'(accept_r && accept_gen_r == 1'(g))
+                          - DRAIN_CNT_W'(done_r && done_gen_r == 1'(g));
       end
       target_entries_r <= target_entries_nxt;
       clean_writes_r   <= clean_writes_nxt;
@@ -341,10 +383,10 @@ module bzm_req_visit
       // clean visits in the pipeline
       if (i_visit_take && o_visit.clean) begin
         clean_sent_r <= 1'b1;
-      end else if (clean_done) begin
+      end else if (clean_left_r) begin
         clean_sent_r <= 1'b0;
       end
-      if (trigger && ((clean_sent_r && !clean_done) || (i_visit_take && o_visit.clean))) begin
+      if (trigger && ((clean_sent_r && !clean_left_r) || (i_visit_take && o_visit.clean))) begin
         clean_stale_r <= 1'b1;
       end else if (i_visit_take && o_visit.clean) begin
         clean_stale_r <= 1'b0;
@@ -359,7 +401,7 @@ module bzm_req_visit
       end else begin
         unique case (state_r)
           CLEAN_DRAIN: begin
-            if (drain_count_r[!gen_r] == '0) begin
+            if (drain_empty) begin
               if (flip_r) begin
                 gen_r  <= !gen_r;
                 flip_r <= 1'b0;
@@ -375,7 +417,7 @@ module bzm_req_visit
             end
           end
           CLEAN_WALK: begin
-            if (clean_done && !clean_stale_r) begin
+            if (clean_done_r && !clean_stale_r) begin
               if (pick_more_r) begin
                 walk_way_r <= encode_way(pick_r) + 1'b1;
               end else begin
@@ -419,8 +461,8 @@ module bzm_req_visit
   else $error("bzm_req_visit: visit decided that was never sent");
   a_drain_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wb_write_done |-> drain_count_r[i_wb_write_done_gen] != '0)
-  else $error("bzm_req_visit: write-back write done that was never counted");
+    done_r |-> drain_count_r[done_gen_r] != '0)
+  else $error("bzm_req_visit: write done that was never counted");
   a_wb_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wb_alloc_valid |-> i_wb_free_count != '0 && !clean_writes_r[i_wb_free_idx])
@@ -432,6 +474,12 @@ module bzm_req_visit
   else $error("bzm_req_visit: visit changed a line's tag or valid bits");
   c_clean_write_back :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_wb_alloc_valid);
+  a_hold_in_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_visit_hold |-> state_r == CLEAN_WALK || $past(
+      trigger
+  ))
+  else $error("bzm_req_visit: S0 held outside the walk");
   c_clean_waits_wb :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) clean_act && !clean_go);
   c_scrub_demotes :
