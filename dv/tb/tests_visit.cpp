@@ -163,3 +163,66 @@ BZM_TEST(scrub_epoch_wrap) {
   expect_bytes(rsp, ~0ull, remote, "DEVICE read of a line untouched for 65,536 acquires");
   h.drain();
 }
+
+// A write-back region under random traffic (writes, acquires and releases from every group) is
+// made write-through while the traffic runs. Once CLEAN_BUSY reads 0 no dirty sector of the
+// region may be left: after the traffic stops, a remote writer rewrites every line and releases
+// at DEVICE, and DEVICE reads after a DEVICE acquire, and memory after the lines are evicted,
+// must hold the remote values.
+BZM_TEST(clean_walk_under_traffic) {
+  standard_setup(h);
+  h.program_region(6, kCleanBase, kCleanBase + kRegionSpan - 1, kPolicyWb);
+  const int first_set = 100, sets = 6;
+  Pool pool;
+  add_lines(h, pool, kCleanBase, 24, sets, false, first_set);
+  add_lines(h, pool, kWtBase, 12, 4, false, 40);
+  std::vector<uint64_t> region_lines(pool.local.begin(), pool.local.begin() + 24);
+  TrafficMix mix;
+  mix.bad = 0;
+  RandomTraffic traffic(h, pool, mix);
+  traffic.attach();
+  h.generate = true;
+  h.run(uint64_t(h.rng.range(2000, 4000)));
+
+  h.program_region(6, kCleanBase, kCleanBase + kRegionSpan - 1, kPolicyWt);
+  uint64_t cycles = wait_clean(h, "walk under traffic");
+  TB_INFO("clean walk under traffic took %llu cycles", (unsigned long long)cycles);
+  h.run(uint64_t(h.rng.range(0, 1000)));
+  h.generate = false;
+  h.drain();
+
+  std::vector<std::vector<uint8_t>> remote(region_lines.size(), std::vector<uint8_t>(kLineBytes));
+  for (size_t k = 0; k < region_lines.size(); ++k) {
+    h.model.hand_over(region_lines[k]);
+    uint64_t addr = line_addr(region_lines[k]);
+    for (int i = 0; i < kLineBytes; ++i) {
+      remote[k][size_t(i)] = uint8_t(h.mem->peek(addr + uint64_t(i)) ^ uint8_t(h.rng.range(1, 255)));
+      h.mem->remote_write(h.cycle, addr + uint64_t(i), remote[k][size_t(i)], kScopeDevice);
+    }
+  }
+  h.tick();
+  transact(h, kOpAcquire, kScopeDevice, 0, 0, 0);
+  for (size_t k = 0; k < region_lines.size() && !h.stop(); ++k)
+    for (int half = 0; half < 2; ++half) {
+      Response rsp = transact(h, kOpRead, kScopeDevice, line_addr(region_lines[k]) + uint64_t(64 * half), ~0ull, 0);
+      expect_error(rsp, false, "DEVICE read after the walk");
+      expect_bytes(rsp, ~0ull, remote[k].data() + 64 * half, "DEVICE read of a line the walk cleaned");
+    }
+
+  // evict the region's lines through their sets
+  for (int set = first_set; set < first_set + sets && !h.stop(); ++set)
+    for (int k = 1; k <= 20; ++k) {
+      uint64_t other = line_of(kWbBase) + uint64_t(set) + uint64_t(k) * kSets;
+      h.model.track_line(other, false);
+      transact(h, kOpRead, kScopeDie, line_addr(other), ~0ull, 2);
+    }
+  h.drain();
+  for (size_t k = 0; k < region_lines.size(); ++k)
+    for (int i = 0; i < kLineBytes; ++i)
+      if (h.mem->peek(line_addr(region_lines[k]) + uint64_t(i)) != remote[k][size_t(i)]) {
+        TB_ERROR("memory byte %d of line %llx is %02x after eviction, the remote write left %02x", i,
+                 (unsigned long long)region_lines[k], h.mem->peek(line_addr(region_lines[k]) + uint64_t(i)),
+                 remote[k][size_t(i)]);
+        break;
+      }
+}
