@@ -143,9 +143,9 @@ Second review
        device read after a device acquire hits a dirty sector older than a
        remote write, and the eviction later overwrites that remote write.
      - high
-     - A clean walk drains the write-back writes that captured the old
-       policy, writes back and cleans every dirty line whose policy is no
-       longer write-back, and clears CTRL.CLEAN_BUSY after the last B.
+     - A clean walk drains the writes that captured the old policy, writes
+       back and cleans every dirty line whose policy is no longer write-back,
+       and clears CTRL.CLEAN_BUSY after the last B.
      - ``wb_to_wt_remote_write``, ``clean_walk_status``,
        ``clean_walk_under_traffic``, ``uc6_wb_exit_remote``; protocol model
        counterexample M6

@@ -156,27 +156,36 @@ Clean walk:
   compares DEFAULT_POLICY with its value of the cycle before. A trigger is
   visible in ``o_clean_busy`` combinationally, so CTRL.CLEAN_BUSY reads set in
   the setup phase that follows the write. Triggers are ignored until the first
-  write-back write is accepted after reset, so programming the region table at
-  start-up costs no walk.
+  write is accepted after reset, so programming the region table at start-up
+  costs no walk.
 * Drain of writes. Every request carries ``drain_gen``, the drain generation at
-  acceptance. Two counters count the write-back writes of each generation
-  between acceptance and their final pass of T2 (a pass that does not requeue).
-  A trigger owes a generation flip, which is made once the other generation's
-  count is zero, and the drain ends when the count of the generation before the
-  last flip is zero.
+  acceptance. Two counters count the writes of each generation between
+  acceptance and their final pass of T2 (a pass that does not requeue). Writes
+  of every policy are counted, because the policy comes out of the region lookup
+  too late in the acceptance cycle. A trigger owes a generation flip, which is
+  made once the other generation's count is zero, and the drain ends when the
+  count of the generation before the last flip is zero.
+* The acceptance, the final pass of T2 and a new write target reach the counters
+  and vectors one cycle late, from registers, to keep the request port and the
+  T2 decision off them. The drain's zero test includes a registered acceptance
+  still to be counted. A late decrement only makes the drain wait a cycle.
 * Drain of write targets. A 128-bit vector marks the entries that took a write
   target (allocation or merge of a write). At the end of the write drain it is
   copied, and the walk waits until every copied entry has been freed
   (``entry_freed``).
 * Walk. One clean visit is in the pipeline at a time, with a set and a first way.
+  Its result moves the walk one cycle after its T2, from a register, and the
+  next visit is offered from then on.
   T1 picks the first way at or above it whose line has dirty sectors and records
   whether another follows. T2 checks that the picked way still holds the same
   tag, looks up the line's policy in the region table, and for a line that is no
   longer write-back issues a victim capture of the unpoisoned dirty sectors
   (``DCMD_NONE`` with ``victim``), an eviction entry in the write buffer, and a tag
   write that clears every dirty bit of the way. A line that needs a write buffer
-  entry when none is free is visited again. Poisoned dirty sectors are dropped
-  and counted as at an eviction.
+  entry when none is free is visited again, and ``o_visit_hold`` keeps S0 closed
+  to requests until that visit has its entry, so write-through traffic cannot
+  starve the walk. Poisoned dirty sectors are dropped and counted as at an
+  eviction.
 * Completion. A 16-bit vector marks the write buffer entries the walk allocated
   and clears them on their B. After set 255 the walk waits until the vector is
   empty, and CLEAN_BUSY falls in the cycle after the last B.
