@@ -162,6 +162,9 @@ module bzm_req
   logic                              plru_valid;
   logic            [     PLRU_W-1:0] plru_bits;
   logic                              t2_allocated;
+  logic                              t2_same_set;
+  tag_entry_t                        merge_data;
+  tag_entry_t                        merge_mask;
 
   // LOOKUP
   logic                              lookup_valid;
@@ -459,7 +462,12 @@ module bzm_req
   // T1 TO T2
   // This cycle's T2 write and fill are ordered after T2's own view but before the
   // request behind it, so they are merged in on the way into the T2 registers.
-  // The request's write is merged as decided, with no visit term on its path.
+  // The T2 request's write and a visit's write never come together and are zero
+  // when idle, so one merge serves both. Both name the set of the T2 occupant.
+  assign t2_same_set = line_set(t2_r.req.line) == t1_set;
+  assign merge_data = tag_entry_t'(decide_write.data | visit_write.data);
+  assign merge_mask = tag_entry_t'(decide_write.mask | visit_write.mask);
+
   assign t2_allocated = decide_write.valid && decide_write.mask.line_valid && decide_write.set == t1_set;
 
   always_comb begin
@@ -468,11 +476,9 @@ module bzm_req
       if (advance) begin
         entry         = t1_entries[w];
         t2_hit_nxt[w] = t1_match[w];
-        if (decide_write.valid && decide_write.way == WAY_W'(w) && decide_write.set == t1_set) begin
-          entry = apply_write(entry, decide_write.data, decide_write.mask);
-        end
-        if (visit_write.valid && visit_write.ways[w] && t2_visit_set_r == t1_set) begin
-          entry = apply_write(entry, visit_write.data, visit_write.mask);
+        if (t2_same_set && ((decide_write.valid && decide_write.way == WAY_W'(w)) ||
+                            (visit_write.valid && visit_write.ways[w]))) begin
+          entry = apply_write(entry, merge_data, merge_mask);
         end
         if (t2_allocated && decide_write.way == WAY_W'(w)) begin
           t2_hit_nxt[w] = t2_r.req.line == t1_r.req.line;

@@ -57,6 +57,13 @@ module bzm_req_visit
   localparam int unsigned VISIT_COUNT_W = EPOCH_W - $clog2(SCRUB_INTERVAL);
   localparam int unsigned DRAIN_CNT_W = RQ_CNT_W + 1;
 
+  typedef enum logic [1:0] {
+    STEP_SET  = 2'd0,  // on to the next set
+    STEP_WAY  = 2'd1,  // on to the way after the pick
+    STEP_LOOK = 2'd2,  // visit the picked way again, its policy now known
+    STEP_STAY = 2'd3   // visit again for a write buffer entry
+  } step_e;
+
   typedef enum logic [2:0] {
     CLEAN_IDLE    = 3'd0,
     CLEAN_DRAIN   = 3'd1,  // writes of the old generation
@@ -105,7 +112,11 @@ module bzm_req_visit
   logic done_gen_r;
   logic target_r;  // a write became a write target
   logic [ENTRY_W-1:0] target_entry_r;
-  logic clean_done_r;  // the clean visit finished its line
+  step_e step_r;  // how the last clean visit moves the walk
+  logic known_valid_r;  // the policy of a line in the current set is known
+  logic [WAYS-1:0] known_pick_r;
+  logic [TAG_W-1:0] known_tag_r;
+  logic known_leaves_r;  // its policy is not write-back
   logic clean_left_r;  // the clean visit left T2, done or not
   logic clean_short_r;  // the last clean visit found no free write buffer entry
   logic drain_empty;
@@ -124,10 +135,8 @@ module bzm_req_visit
   logic [WAYS-1:0] t1_dirty;
   logic [WAYS-1:0] t1_eligible;
   logic [WAYS-1:0] t1_pick;
-  logic [TAG_W-1:0] t1_pick_tag;
   logic [WAYS-1:0] pick_r;
   logic pick_more_r;  // another dirty way above the pick
-  logic [TAG_W-1:0] pick_tag_r;
 
   // T2
   tag_entry_t picked;
@@ -139,7 +148,10 @@ module bzm_req_visit
   logic leaves_wb;
   logic clean_act;
   logic clean_go;
-  logic clean_done;
+  logic clean_visit;
+  logic same_known;
+  logic learn;
+  step_e step;
   logic scrub_done;
   logic [WAYS-1:0] demote;
 
@@ -202,26 +214,20 @@ module bzm_req_visit
 
   // CANDIDATE
   // T1 picks the first way at or above the visit's way that holds dirty sectors. The
-  // T2 request ahead can still replace that line, so T2 checks the tag again.
+  // T2 request ahead can still replace that line, so T2 works on whatever line the
+  // way holds by then, with its own tag and dirty bits.
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
       t1_dirty[w] = i_t1_entries[w].line_valid && |(i_t1_entries[w].valid & i_t1_entries[w].dirty);
       t1_eligible[w] = t1_dirty[w] && WAY_W'(w) >= i_t1_way;
     end
-    t1_pick     = t1_eligible & ~(t1_eligible - 1'b1);
-    t1_pick_tag = '0;
-    for (int w = 0; w < WAYS; w++) begin
-      if (t1_pick[w]) begin
-        t1_pick_tag |= i_t1_entries[w].tag;
-      end
-    end
+    t1_pick = t1_eligible & ~(t1_eligible - 1'b1);
   end
 
   always_ff @(posedge i_clk) begin
     if (i_t1_advance && i_t1_clean) begin
       pick_r      <= t1_pick;
       pick_more_r <= (t1_eligible & ~t1_pick) != '0;
-      pick_tag_r  <= t1_pick_tag;
     end
   end
 
@@ -235,19 +241,39 @@ module bzm_req_visit
     end
   end
 
-  assign picked_same = pick_r != '0 && picked.line_valid && picked.tag == pick_tag_r;
+  assign picked_same = pick_r != '0 && picked.line_valid;
   assign picked_dirty = picked_same ? picked.valid & picked.dirty : '0;
   assign write_back = picked_dirty & ~picked.poison;
   assign dropped = picked_dirty & picked.poison;
-  assign picked_line = {pick_tag_r, i_t2_set};
+  assign picked_line = {picked.tag, i_t2_set};
   assign leaves_wb = region_policy(
       i_regions, i_default_policy, picked_line[LINE_W-1:REGION_GRAIN_W-OFFSET_W]
   ) != POLICY_WB;
 
-  // A line short of a write buffer entry is visited again.
-  assign clean_act = i_t2_decide && i_t2_clean && leaves_wb && picked_dirty != '0;
+  // The region lookup is too slow to decide the tag write in the same cycle, so a
+  // line is first looked up and its policy kept, and written back when the next
+  // visit finds the same tag in the same way. A line short of a write buffer entry
+  // is visited again.
+  assign clean_visit = i_t2_decide && i_t2_clean;
+  assign same_known = known_valid_r && pick_r == known_pick_r && picked_same &&
+                      picked.tag == known_tag_r;
+  assign learn = clean_visit && picked_same && !same_known;
+  assign clean_act = clean_visit && same_known && known_leaves_r && picked_dirty != '0;
   assign clean_go = clean_act && (write_back == '0 || i_wb_free_count != '0);
-  assign clean_done = i_t2_decide && i_t2_clean && (!clean_act || clean_go);
+
+  always_comb begin
+    if (pick_r == '0) begin
+      step = STEP_SET;
+    end else if (clean_act && !clean_go) begin
+      step = STEP_STAY;
+    end else if (!same_known) begin
+      step = STEP_LOOK;
+    end else if (pick_more_r) begin
+      step = STEP_WAY;
+    end else begin
+      step = STEP_SET;
+    end
+  end
 
   // T2 SCRUB
   always_comb begin
@@ -339,7 +365,11 @@ module bzm_req_visit
       done_gen_r       <= 1'b0;
       target_r         <= 1'b0;
       target_entry_r   <= '0;
-      clean_done_r     <= 1'b0;
+      step_r           <= STEP_SET;
+      known_valid_r    <= 1'b0;
+      known_pick_r     <= '0;
+      known_tag_r      <= '0;
+      known_leaves_r   <= 1'b0;
       clean_left_r     <= 1'b0;
       clean_short_r    <= 1'b0;
     end else begin
@@ -349,8 +379,18 @@ module bzm_req_visit
       done_gen_r     <= i_write_done_gen;
       target_r       <= i_write_target_valid;
       target_entry_r <= i_write_target_entry;
-      clean_done_r   <= clean_done;
-      clean_left_r   <= i_t2_decide && i_t2_clean;
+      if (clean_visit) begin
+        step_r <= step;
+      end
+      if (trigger || (clean_visit && (step == STEP_SET || step == STEP_WAY))) begin
+        known_valid_r <= 1'b0;
+      end else if (learn && !clean_stale_r) begin
+        known_valid_r  <= 1'b1;
+        known_pick_r   <= pick_r;
+        known_tag_r    <= picked.tag;
+        known_leaves_r <= leaves_wb;
+      end
+      clean_left_r <= i_t2_decide && i_t2_clean;
       if (clean_act && !clean_go) begin
         clean_short_r <= 1'b1;
       end else if (clean_go || trigger) begin
@@ -417,16 +457,20 @@ module bzm_req_visit
             end
           end
           CLEAN_WALK: begin
-            if (clean_done_r && !clean_stale_r) begin
-              if (pick_more_r) begin
-                walk_way_r <= encode_way(pick_r) + 1'b1;
-              end else begin
-                walk_way_r <= '0;
-                walk_set_r <= walk_set_r + 1'b1;
-                if (walk_set_r == SET_W'(SETS - 1)) begin
-                  state_r <= CLEAN_FINISH;
+            if (clean_left_r && !clean_stale_r) begin
+              unique case (step_r)
+                STEP_WAY:  walk_way_r <= encode_way(pick_r) + 1'b1;
+                STEP_LOOK: walk_way_r <= encode_way(pick_r);
+                STEP_SET: begin
+                  walk_way_r <= '0;
+                  walk_set_r <= walk_set_r + 1'b1;
+                  if (walk_set_r == SET_W'(SETS - 1)) begin
+                    state_r <= CLEAN_FINISH;
+                  end
                 end
-              end
+                default: begin
+                end
+              endcase
             end
           end
           CLEAN_FINISH: begin
