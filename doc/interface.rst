@@ -308,8 +308,9 @@ Requests are accepted and served throughout the walk:
 * Each walk visit takes one S0 slot, after a due scrubber visit and ahead of
   replays and the request port. The next visit enters S0 no earlier than the
   fourth cycle after the one before, so the walk takes at most one S0 slot in
-  four. A visit looks at one line with dirty sectors, so a set takes one visit
-  for each such line, and at least one.
+  four. A set takes two visits for each line with dirty sectors (the first
+  looks up the line's policy, the second writes it back or passes it), and at
+  least one.
 * When a line to be written back finds every write buffer entry busy, S0 takes
   no request until the walk's next visit has taken the next entry to be freed,
   because write-through writes could otherwise keep the buffer full. The request
