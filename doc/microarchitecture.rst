@@ -174,18 +174,22 @@ Clean walk:
   copied, and the walk waits until every copied entry has been freed
   (``entry_freed``).
 * Walk. One clean visit is in the pipeline at a time, with a set and a first way.
-  Its result moves the walk one cycle after its T2, from a register, and the
-  next visit is offered from then on.
   T1 picks the first way at or above it whose line has dirty sectors and records
-  whether another follows. T2 checks that the picked way still holds the same
-  tag, looks up the line's policy in the region table, and for a line that is no
-  longer write-back issues a victim capture of the unpoisoned dirty sectors
-  (``DCMD_NONE`` with ``victim``), an eviction entry in the write buffer, and a tag
-  write that clears every dirty bit of the way. A line that needs a write buffer
-  entry when none is free is visited again, and ``o_visit_hold`` keeps S0 closed
-  to requests until that visit has its entry, so write-through traffic cannot
-  starve the walk. Poisoned dirty sectors are dropped and counted as at an
-  eviction.
+  whether another follows. T2 takes the line the picked way holds by then (the
+  request ahead may have replaced it). The region lookup of its tag comes too
+  late in T2 to decide a tag write that the request behind must see, so the
+  first visit of a line only registers its way, tag and whether its policy is
+  still write-back, and visits the same way again. When the next visit finds
+  the same tag there and the line is no longer write-back, it issues a victim
+  capture of the unpoisoned dirty sectors (``DCMD_NONE`` with ``victim``), an
+  eviction entry in the write buffer, and a tag write that clears every dirty
+  bit of the way.
+  Poisoned dirty sectors are dropped and counted as at an eviction. The visit's
+  result moves the walk one cycle after its T2, from a register, and the next
+  visit is offered from then on.
+* A line that needs a write buffer entry when none is free is visited again, and
+  ``o_visit_hold`` keeps S0 closed to requests until that visit has its entry,
+  so write-through traffic cannot starve the walk.
 * Completion. A 16-bit vector marks the write buffer entries the walk allocated
   and clears them on their B. After set 255 the walk waits until the vector is
   empty, and CLEAN_BUSY falls in the cycle after the last B.
