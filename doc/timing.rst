@@ -52,6 +52,58 @@ adder behind the T2 decision.
 
 The sections below record the first run and the fixes made since.
 
+Set visits
+----------
+
+The epoch scrubber and the clean walk (``bzm_req_visit`` and the visit slot of the
+tag pipeline) were measured with ``make synth`` against the tree before them.
+The tree before gives the same figures with 1, 2 and 3 threads; the tree with the
+set visits gives the same figures with 1 and 2 threads, and those are the ones
+below.
+
+===========  ===========  ===============  =========================================
+unit         before (ps)  with set        worst endpoint with set visits
+                          visits (ps)
+===========  ===========  ===============  =========================================
+bzm_req      +55.0        -113.0 (199      T2 tag entries, from the T1 set through
+                          endpoints)       the tag forwarding, the hold decision and
+                                           ``advance``
+bzm_csr      +322.8       +366.8           event registers
+ports        +6.9         +42.8            ``o_req_ready``
+===========  ===========  ===============  =========================================
+
+The other units moved as well although their RTL is unchanged (``bzm_mshr``
++30.5 to -297.9, ``bzm_wb`` -76.5 to -259.0, ``bzm_scope`` -176.1 to -456.9,
+``bzm_data`` +146.5 to -42.1). Their worst paths start in the replay queue or the
+T2 decision and run through ``bzm_req``, and the netlist is flat, so part of the
+change is the T2 outputs of ``bzm_req`` and part is the synthesis of a different
+netlist. With 3 threads an earlier revision of the set visits gave ``bzm_mshr``
+-22.6 and ``bzm_wb`` -97.3, which shows how far the figures move between runs.
+
+Paths that the set visits created, and their fixes, each measured by ``make synth``:
+
+* Request port to the drain counters (-276.4 ps): ``i_req_addr`` through the
+  region lookup into the count of write-back writes. Every write is now counted
+  whatever its policy, and the acceptance, the final T2 pass and a new write
+  target reach the counters from registers.
+* Write-target and walk registers from the T2 decision (-250.1 and -151.7 ps):
+  registered in the same way.
+* T1 set select of a visit into the tag forwarding (-70.8 ps): a visit now
+  carries its set in the line field of the request record, so T1 reads it from a
+  register.
+* T2 region lookup of the picked line into the tag write that the request behind
+  sees (-39.6 ps, 3 threads): a line now takes two visits, the first keeps its
+  policy in a register and the second writes it back.
+
+The remaining failure of ``bzm_req`` is the path that was worst before (+55.0):
+the T1 set of the request record, the tag forwarding compare and its fan-out to
+16 ways, the tag compare, the hold rule and ``advance`` into the T2 tag entries.
+The set visits add no logic to it but load its nets (the visit write in the T2
+merge, the T1 candidate search on the forwarded tags), and it now misses by
+113 ps. A search of the candidate in T2 instead of T1 was tried and gave
+-175.8 ps on the same path and -108.4 ps on the kept policy, so it was not taken.
+Closing this path is open work.
+
 Running it
 ----------
 
