@@ -190,7 +190,8 @@ the next wrap of G to its own epoch without a visit in between.
 
 From the cycle after a visit becomes due, it takes S0 ahead of every other
 request at the first cycle S0 can take one, and passes T1 and T2 like a lookup of
-its set. ``o_req_ready`` is low in that cycle. While a visit is overdue, a DEVICE
+its set. S0 takes no request in that cycle or the next, so ``o_req_ready`` is low
+in both. While a visit is overdue, a DEVICE
 or SYSTEM acquire that reaches the point of order waits in the replay queue and
 is ordered after the visit. Only the requests already between S0 and T2, and one
 taken in the cycle the visit becomes due, can be ordered ahead of a due visit, so
@@ -305,10 +306,10 @@ then runs in three steps:
 
 Requests are accepted and served throughout the walk:
 
-* Each walk visit takes one S0 slot, after a due scrubber visit and ahead of
-  replays and the request port. The next visit enters S0 no earlier than the
-  fourth cycle after the one before, so the walk takes at most one S0 slot in
-  four. A set takes two visits for each line with dirty sectors (the first
+* Each walk visit takes S0 for two cycles (the visit and an empty cycle behind
+  it), after a due scrubber visit and ahead of replays and the request port. The
+  next visit enters S0 no earlier than the fourth cycle after the one before, so
+  the walk takes at most two S0 cycles in four. A set takes two visits for each line with dirty sectors (the first
   looks up the line's policy, the second writes it back or passes it), and at
   least one.
 * When a line to be written back finds every write buffer entry busy, S0 takes
