@@ -162,9 +162,6 @@ module bzm_req
   logic                              plru_valid;
   logic            [     PLRU_W-1:0] plru_bits;
   logic                              t2_allocated;
-  logic                              t2_same_set;
-  tag_entry_t                        merge_data;
-  tag_entry_t                        merge_mask;
 
   // LOOKUP
   logic                              lookup_valid;
@@ -210,7 +207,10 @@ module bzm_req
                               RQ_CNT_W'(t2_valid_r && !t2_replay_r && !t2_visit_r);
   assign in_flight = DCMD_ROOM_W'(t1_valid_r) + DCMD_ROOM_W'(t2_valid_r);
   assign port_room = i_rq_free > upstream_in_flight;
-  assign open = walk_done && !early_hold && i_dcmd_room > in_flight;
+  // S0 takes nothing while a visit is in T1, so no request is in T1 when a visit
+  // writes its tags in T2. Requests further behind see that write through the tag
+  // array's own forwarding, and the T1 to T2 merge carries no visit term.
+  assign open = walk_done && !early_hold && i_dcmd_room > in_flight && !(t1_valid_r && t1_visit_r);
 
   bzm_req_front u_front (
       .i_clk             (i_clk),
@@ -462,11 +462,7 @@ module bzm_req
   // T1 TO T2
   // This cycle's T2 write and fill are ordered after T2's own view but before the
   // request behind it, so they are merged in on the way into the T2 registers.
-  // The T2 request's write and a visit's write never come together and are zero
-  // when idle, so one merge serves both. Both name the set of the T2 occupant.
-  assign t2_same_set = line_set(t2_r.req.line) == t1_set;
-  assign merge_data = tag_entry_t'(decide_write.data | visit_write.data);
-  assign merge_mask = tag_entry_t'(decide_write.mask | visit_write.mask);
+  // The request's write is merged as decided. A visit in T2 has no request behind it.
 
   assign t2_allocated = decide_write.valid && decide_write.mask.line_valid && decide_write.set == t1_set;
 
@@ -476,9 +472,8 @@ module bzm_req
       if (advance) begin
         entry         = t1_entries[w];
         t2_hit_nxt[w] = t1_match[w];
-        if (t2_same_set && ((decide_write.valid && decide_write.way == WAY_W'(w)) ||
-                            (visit_write.valid && visit_write.ways[w]))) begin
-          entry = apply_write(entry, merge_data, merge_mask);
+        if (decide_write.valid && decide_write.way == WAY_W'(w) && decide_write.set == t1_set) begin
+          entry = apply_write(entry, decide_write.data, decide_write.mask);
         end
         if (t2_allocated && decide_write.way == WAY_W'(w)) begin
           t2_hit_nxt[w] = t2_r.req.line == t1_r.req.line;
@@ -543,6 +538,9 @@ module bzm_req
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !walk_done |-> !o_req_ready && !o_replay_ready)
   else $error("bzm_req: request port ready during the tag clear walk");
+  a_visit_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) t2_valid_r && t2_visit_r |-> !t1_valid_r)
+  else $error("bzm_req: request in T1 behind a visit");
   a_dcmd_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dcmd_valid |-> i_dcmd_room != '0)
   else $error("bzm_req: data command issued without room");
