@@ -123,9 +123,11 @@ Set visits (bzm_req_visit)
 The epoch scrubber and the clean walk share one kind of pipeline slot, the set
 visit. A visit enters S0 ahead of fences, replays and the request port, reads the
 tags of its set like a lookup, makes no lookup in the other units and decides in
-T2, where it holds T2 alone. Its T2 tag write goes through the same pending and
-forwarding registers as a request's, so a lookup of the same set in T1 or T2 sees
-it. The T2 tag write is a ``tag_ways_write_t``: one masked write applied to a set
+T2, where it holds T2 alone. S0 takes nothing while a visit is in T1, so no
+request is in T1 when the visit writes its tags in T2, and the T1 to T2 merge of
+``bzm_req`` carries only the request's own write. Lookups further behind see the
+visit's write through the pending and forwarding registers of the tag array, as
+they see a request's. The T2 tag write is a ``tag_ways_write_t``: one masked write applied to a set
 of ways. Requests write one way, visits can write several. When a fill meets a
 multi-way write in the fill's way slice, the fill is combined into that way (same
 set) or deferred with a one-cycle T2 pause (other set), as for single writes.
@@ -177,7 +179,7 @@ Clean walk:
   T1 picks the first way at or above it whose line has dirty sectors and records
   whether another follows. T2 takes the line the picked way holds by then (the
   request ahead may have replaced it). The region lookup of its tag comes too
-  late in T2 to decide a tag write that the request behind must see, so the
+  late in T2 to decide a tag write in the same cycle, so the
   first visit of a line only registers its way, tag and whether its policy is
   still write-back, and visits the same way again. When the next visit finds
   the same tag there and the line is no longer write-back, it issues a victim

@@ -56,29 +56,28 @@ Set visits
 ----------
 
 The epoch scrubber and the clean walk (``bzm_req_visit`` and the visit slot of the
-tag pipeline) were measured with ``make synth`` against the tree before them.
-The tree before gives the same figures with 1, 2 and 3 threads; the tree with the
-set visits gives the same figures with 1 and 2 threads, and those are the ones
-below.
+tag pipeline) were measured with ``make synth`` against the tree before them. The
+tree before gives the same figures with 1, 2 and 3 threads. The figures with the
+set visits are from one thread.
 
 ===========  ===========  ===============  =========================================
 unit         before (ps)  with set        worst endpoint with set visits
                           visits (ps)
 ===========  ===========  ===============  =========================================
-bzm_req      +55.0        -113.0 (199      T2 tag entries, from the T1 set through
-                          endpoints)       the tag forwarding, the hold decision and
-                                           ``advance``
-bzm_csr      +322.8       +366.8           event registers
-ports        +6.9         +42.8            ``o_req_ready``
+bzm_req      +55.0        -65.7 (108       T2 tag entries, through the T2 decision
+                          endpoints)       and its tag write
+bzm_csr      +322.8       +403.4           counters
+ports        +6.9         +56.5            ``o_req_ready``
 ===========  ===========  ===============  =========================================
 
 The other units moved as well although their RTL is unchanged (``bzm_mshr``
-+30.5 to -297.9, ``bzm_wb`` -76.5 to -259.0, ``bzm_scope`` -176.1 to -456.9,
-``bzm_data`` +146.5 to -42.1). Their worst paths start in the replay queue or the
-T2 decision and run through ``bzm_req``, and the netlist is flat, so part of the
-change is the T2 outputs of ``bzm_req`` and part is the synthesis of a different
-netlist. With 3 threads an earlier revision of the set visits gave ``bzm_mshr``
--22.6 and ``bzm_wb`` -97.3, which shows how far the figures move between runs.
++30.5 to -108.7, ``bzm_wb`` -76.5 to -162.4, ``bzm_scope`` -176.1 to -175.9,
+``bzm_data`` +146.5 to -23.9, ``bzm_axi`` +153.2 to -79.0). Their worst paths
+start in the replay queue or the T2 decision and run through ``bzm_req``, and the
+netlist is flat, so part of the change is the T2 outputs of ``bzm_req`` and part
+is the synthesis of a different netlist. Runs of earlier revisions of the set
+visits put the same units anywhere from +52.7 to -297.9, which shows how far the
+figures move between netlists.
 
 Paths that the set visits created, and their fixes, each measured by ``make synth``:
 
@@ -92,17 +91,18 @@ Paths that the set visits created, and their fixes, each measured by ``make synt
   carries its set in the line field of the request record, so T1 reads it from a
   register.
 * T2 region lookup of the picked line into the tag write that the request behind
-  sees (-39.6 ps, 3 threads): a line now takes two visits, the first keeps its
-  policy in a register and the second writes it back.
+  sees (-39.6 ps): a line now takes two visits, the first keeps its policy in a
+  register and the second writes it back.
+* T1 forwarding, hold rule and ``advance`` into the T2 tag entries (-113.0 ps):
+  S0 now leaves the cycle behind a visit empty, so the T1 to T2 merge carries
+  only the request's own write.
 
-The remaining failure of ``bzm_req`` is the path that was worst before (+55.0):
-the T1 set of the request record, the tag forwarding compare and its fan-out to
-16 ways, the tag compare, the hold rule and ``advance`` into the T2 tag entries.
-The set visits add no logic to it but load its nets (the visit write in the T2
-merge, the T1 candidate search on the forwarded tags), and it now misses by
-113 ps. A search of the candidate in T2 instead of T1 was tried and gave
--175.8 ps on the same path and -108.4 ps on the kept policy, so it was not taken.
-Closing this path is open work.
+The remaining failure of ``bzm_req`` is on the path that was worst before: the T2
+tag entries through the T2 decision and its tag write back into the T2 tag
+entries for the request behind. The set visits add a gate to the decision's
+enable and load its nets. A search of the clean walk's candidate in T2 instead of
+T1 was also tried and gave -175.8 ps, so it was not taken. Closing this path is
+open work.
 
 Running it
 ----------
