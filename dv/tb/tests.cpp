@@ -810,7 +810,19 @@ BZM_TEST(region_commit) {
   if (h.mem->aw_count != aw + 1)
     TB_ERROR("with base staged only, %llu AXI writes, expected 1 (page A still uncached)",
              (unsigned long long)(h.mem->aw_count - aw));
+  // Page B leaves write-back, so the clean walk writes back the dirty line of write 2.
+  aw = h.mem->aw_count;
   h.apb_write(region_reg(5, kRegRegionCtrl), 1u | uint32_t(kPolicyUc) << 4);
+  for (uint64_t start = h.cycle; h.apb_read(kRegCtrl) & kCtrlCleanBusy;) {
+    if (h.stop() || h.cycle - start > 40000) {
+      TB_ERROR("CLEAN_BUSY still set 40,000 cycles after page B left write-back");
+      return;
+    }
+    h.run(20);
+  }
+  if (h.mem->aw_count != aw + 1)
+    TB_ERROR("the clean walk after the commit produced %llu AXI writes, expected 1 for the dirty line of page B",
+             (unsigned long long)(h.mem->aw_count - aw));
   aw = h.mem->aw_count;
   transact(h, kOpWrite, kScopeDie, line_addr(line_b) + 64, ~0ull, 4);
   h.drain();

@@ -116,7 +116,17 @@ BZM_TEST(register_map) {
   h.apb_write(region_reg(2, kRegRegionCtrl), 1u | uint32_t(kPolicyUc) << 4);
   transact(h, kOpWrite, kScopeDie, line_addr(line) + 64, ~0ull, 3);
   h.drain();
-  if (h.mem->aw_count != aw + 1) TB_ERROR("the committed uncached region did not write through");
+  // The line left write-back dirty, so the clean walk adds its own write-back.
+  for (uint64_t start = h.cycle; h.apb_read(kRegCtrl) & kCtrlCleanBusy;) {
+    if (h.stop() || h.cycle - start > 40000) {
+      TB_ERROR("CLEAN_BUSY still set 40,000 cycles after the commit");
+      return;
+    }
+    h.run(20);
+  }
+  if (h.mem->aw_count != aw + 2)
+    TB_ERROR("%llu AXI writes after the commit, expected 2 (the uncached write and the clean walk's write-back)",
+             (unsigned long long)(h.mem->aw_count - aw));
 }
 
 // COUNTERS
