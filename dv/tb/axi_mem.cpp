@@ -138,6 +138,7 @@ void AxiMem::observe(const Vbzm_top& top, uint64_t cycle) {
     last_ar_addr = burst.addr;
     last_ar_cycle = cycle;
     last_ar_beats = beats;
+    last_ar_scope = ar.user;
     ++ar_per_line[line];
     ++ar_per_line_scope[{line, ar.user}];
     listener_.on_ar(cycle, ar.id, burst.addr, beats, ar.user);

@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cmath>
+#include <limits>
 #include <set>
 
 #include "tests.h"
@@ -21,6 +22,7 @@ struct AxiRead {
   int id;
   int beats;
   uint64_t addr;
+  int scope;
 };
 
 struct ReadRecord {
@@ -61,14 +63,77 @@ class PortLog {
     return count;
   }
 
+  // reads waiting for an entry, reported by the generator in the cycle each is offered
+  bool track_waits = false;
+  std::vector<uint64_t> idle[kGroups];  // cycles in which the group had no read waiting
+
+  void offer(const Request& req, uint64_t cycle) {
+    track_waits = true;
+    size_t index = waits_.size();
+    waits_.push_back({req.id >> 2, line_of(req.addr), req.scope, cycle});
+    wait_of_[Harness::key(req.id, req.tag)] = index;
+    waits_by_line_[line_of(req.addr)].insert(index);
+    fresh_.push_back(index);
+  }
+  uint64_t idle_cycles(int group, uint64_t from, uint64_t to) const {  // in (from, to]
+    const std::vector<uint64_t>& cycles = idle[group];
+    return uint64_t(std::upper_bound(cycles.begin(), cycles.end(), to) -
+                    std::upper_bound(cycles.begin(), cycles.end(), from));
+  }
+
  private:
   void on_tick(uint64_t cycle) {
     if (r_beats.empty()) first_cycle = cycle;
     while (first_cycle + r_beats.size() <= cycle) r_beats.push_back(h_.mem->r_beats);
-    if (h_.mem->ar_count == ar_seen_) return;
-    if (h_.mem->ar_count != ar_seen_ + 1) TB_ERROR("more than one AR handshake in cycle %llu", (unsigned long long)cycle);
-    ar_seen_ = h_.mem->ar_count;
-    ars.push_back({cycle, line_of(h_.mem->last_ar_addr), h_.mem->last_ar_id, h_.mem->last_ar_beats, h_.mem->last_ar_addr});
+    bool issued = h_.mem->ar_count != ar_seen_;
+    if (issued) {
+      if (h_.mem->ar_count != ar_seen_ + 1) TB_ERROR("more than one AR handshake in cycle %llu", (unsigned long long)cycle);
+      ar_seen_ = h_.mem->ar_count;
+      ars.push_back({cycle, line_of(h_.mem->last_ar_addr), h_.mem->last_ar_id, h_.mem->last_ar_beats,
+                     h_.mem->last_ar_addr, h_.mem->last_ar_scope});
+    }
+    if (track_waits) count_waits(cycle, issued);
+  }
+
+  // A read waits from its offer cycle through the cycle of the first AR of its line at its scope
+  // or wider, or of its answer. The generator runs before the tick hook of the previous cycle, so
+  // a read offered later than `cycle` is not counted yet and no AR of `cycle` ends it.
+  void count_waits(uint64_t cycle, bool issued) {
+    for (size_t i = 0; i < fresh_.size();) {
+      Wait& wait = waits_[fresh_[i]];
+      if (wait.offer > cycle) {
+        ++i;
+        continue;
+      }
+      ++waiting_[size_t(wait.group)];
+      fresh_[i] = fresh_.back();
+      fresh_.pop_back();
+    }
+    for (int g = 0; g < kGroups; ++g)
+      if (waiting_[size_t(g)] == 0) idle[g].push_back(cycle);
+
+    if (issued) {
+      const AxiRead& ar = ars.back();
+      auto line = waits_by_line_.find(ar.line);
+      if (line != waits_by_line_.end()) {
+        std::vector<size_t> ended;
+        for (size_t index : line->second)
+          if (waits_[index].offer <= cycle && waits_[index].scope <= ar.scope) ended.push_back(index);
+        for (size_t index : ended) end_wait(index);
+      }
+    }
+    for (size_t index : answered_) end_wait(index);
+    answered_.clear();
+  }
+
+  void end_wait(size_t index) {
+    Wait& wait = waits_[index];
+    if (wait.done) return;
+    wait.done = true;
+    --waiting_[size_t(wait.group)];
+    auto line = waits_by_line_.find(wait.line);
+    line->second.erase(index);
+    if (line->second.empty()) waits_by_line_.erase(line);
   }
   void on_accept(const Request& req, uint64_t cycle) {
     if (req.op == kOpAcquire && req.scope != kScopeReserved) acquire_open_[Harness::key(req.id, req.tag)] = cycle;
@@ -78,6 +143,11 @@ class PortLog {
   }
   void on_response(const Response& rsp, uint64_t cycle) {
     int k = Harness::key(rsp.id, rsp.tag);
+    auto waiter = wait_of_.find(k);
+    if (waiter != wait_of_.end()) {
+      answered_.push_back(waiter->second);
+      wait_of_.erase(waiter);
+    }
     auto acquire = acquire_open_.find(k);
     if (acquire != acquire_open_.end()) {
       ++acquires;
@@ -90,10 +160,24 @@ class PortLog {
     open_.erase(it);
   }
 
+  struct Wait {
+    int group;
+    uint64_t line;
+    int scope;
+    uint64_t offer;
+    bool done = false;
+  };
+
   Harness& h_;
   uint64_t ar_seen_;
   std::map<int, size_t> open_;
   std::map<int, uint64_t> acquire_open_;
+  std::vector<Wait> waits_;
+  std::map<int, size_t> wait_of_;  // by id and tag, until answered
+  std::map<uint64_t, std::set<size_t>> waits_by_line_;
+  std::vector<size_t> fresh_;  // offered, not yet counted
+  std::vector<size_t> answered_;  // in the cycle just ended
+  int waiting_[kGroups] = {};
 };
 
 // FAIR SHARE
@@ -119,29 +203,75 @@ std::vector<double> water_fill(const std::vector<double>& demand, double total) 
 
 uint32_t allowance(double share) { return uint32_t(std::ceil(0.10 * share - 1e-9)); }
 
-// Reads outstanding at the end of `cycle` that have no earlier outstanding read of their line and
-// scope, per group, and how many of them already saw an AR of their line.
-std::vector<int> first_outstanding(const PortLog& log, uint64_t cycle, std::vector<int>* issued = nullptr) {
-  std::map<std::pair<uint64_t, int>, const ReadRecord*> first;
-  for (const ReadRecord& read : log.reads) {
-    if (read.accept > cycle || (read.answer != kNever && read.answer <= cycle)) continue;
-    auto& slot = first[{read.line, read.scope}];
-    if (!slot || read.accept < slot->accept) slot = &read;
+struct ShareRow {
+  bool backlogged;
+  uint32_t allocations;
+  double share;
+  double deviation;
+  uint32_t allowed;
+  bool outside;
+};
+
+// A backlogged group's demand is unbounded, any other group's is what it allocated.
+std::vector<ShareRow> judge_window(const std::vector<bool>& backlogged, const std::vector<uint32_t>& allocations) {
+  std::vector<double> demand;
+  double total = 0;
+  for (size_t g = 0; g < allocations.size(); ++g) {
+    demand.push_back(backlogged[g] ? std::numeric_limits<double>::infinity() : double(allocations[g]));
+    total += allocations[g];
   }
-  std::vector<int> count(kGroups, 0);
-  if (issued) issued->assign(kGroups, 0);
-  std::map<uint64_t, std::vector<uint64_t>> ar_cycles;
-  if (issued)
-    for (const AxiRead& ar : log.ars)
-      if (ar.cycle <= cycle) ar_cycles[ar.line].push_back(ar.cycle);
-  for (const auto& entry : first) {
-    const ReadRecord* read = entry.second;
-    ++count[size_t(read->group)];
-    if (!issued) continue;
-    auto it = ar_cycles.find(read->line);
-    if (it != ar_cycles.end() && it->second.back() >= read->accept) ++(*issued)[size_t(read->group)];
+  std::vector<double> share = water_fill(demand, total);
+  std::vector<ShareRow> rows;
+  for (size_t g = 0; g < allocations.size(); ++g) {
+    ShareRow row{backlogged[g], allocations[g], share[g], double(allocations[g]) - share[g], allowance(share[g])};
+    row.outside = std::fabs(row.deviation) > double(row.allowed) + 1e-9;
+    rows.push_back(row);
   }
-  return count;
+  return rows;
+}
+
+// Windows built by hand, with the groups that the judgement must put outside the allowance.
+bool judge_self_check() {
+  struct Case {
+    const char* what;
+    std::vector<bool> backlogged;
+    std::vector<uint32_t> allocations;
+    std::set<int> outside;
+  };
+  std::vector<bool> all(kGroups, true), even(kGroups, false);
+  for (int g = 0; g < kGroups; g += 2) even[size_t(g)] = true;
+  std::vector<uint32_t> level(kGroups, 100);
+  std::vector<Case> cases = {{"all backlogged, equal", all, level, {}}};
+  cases.push_back({"all backlogged, group 0 over by 11, group 1 under by 11", all, level, {0, 1}});
+  cases.back().allocations[0] = 111;
+  cases.back().allocations[1] = 89;
+  cases.push_back({"all backlogged, group 0 over by 10, group 1 under by 10", all, level, {}});
+  cases.back().allocations[0] = 110;
+  cases.back().allocations[1] = 90;
+  cases.push_back({"all backlogged, group 3 takes 130 and group 12 70", all, level, {3, 12}});
+  cases.back().allocations[3] = 130;
+  cases.back().allocations[12] = 70;
+  cases.push_back({"even backlogged at 80, odd idle at 120", even, level, {}});
+  for (int g = 0; g < kGroups; ++g) cases.back().allocations[size_t(g)] = g & 1 ? 120 : 80;
+  for (int g = 0; g < kGroups; ++g) cases.back().outside.insert(g);
+  cases.push_back({"even backlogged at 150, odd idle at 50", even, level, {}});
+  for (int g = 0; g < kGroups; ++g) cases.back().allocations[size_t(g)] = g & 1 ? 50 : 150;
+  cases.push_back({"no group backlogged", std::vector<bool>(kGroups, false), level, {}});
+  cases.back().allocations[5] = 400;
+
+  bool good = true;
+  for (const Case& c : cases) {
+    std::vector<ShareRow> rows = judge_window(c.backlogged, c.allocations);
+    std::set<int> outside;
+    for (int g = 0; g < kGroups; ++g)
+      if (rows[size_t(g)].outside) outside.insert(g);
+    if (outside != c.outside) {
+      TB_ERROR("fair share judgement of a constructed window (%s) puts %zu groups outside, expected %zu", c.what,
+               outside.size(), c.outside.size());
+      good = false;
+    }
+  }
+  return good;
 }
 
 int outstanding_reads(const PortLog& log, uint64_t cycle, int group) {
@@ -275,9 +405,11 @@ void random_bytes(Harness& h, uint8_t* data) {
 // Even groups read eight hot lines at every scope, odd groups spread over 256 lines each, all in
 // the streaming region, and every requester keeps six reads outstanding. Per 4,096-cycle window
 // each group's CNT_ALLOC difference is compared with its water-filled share. The counters are
-// read one after another, so group g's window starts and ends 2g cycles after group 0's.
+// read one after another, so group g's window starts and ends 2g cycles after group 0's, and its
+// backlog is judged over the same cycles.
 BZM_TEST(uc4_fairness) {
   standard_setup(h);
+  if (!judge_self_check()) return;
   h.request_idle = 0.0;
   h.response_stall = 0.0;
   const int windows = 8;
@@ -299,6 +431,7 @@ BZM_TEST(uc4_fairness) {
       spread_owner[line] = g;
     }
 
+  PortLog log(h);
   h.generator = [&](Request& req) {
     int id = -1;
     for (int attempt = 0; attempt < 8 && id < 0; ++attempt) {
@@ -314,10 +447,10 @@ BZM_TEST(uc4_fairness) {
     int scope = hot_group ? h.rng.range(kScopeDie, kScopeSystem) : kScopeDie;
     uint64_t mask = 0xFFFFFFFFull << (32 * h.rng.range(0, 1));
     req = make_request(kOpRead, scope, line_addr(line) + (h.rng.chance(0.5) ? 64 : 0), mask, id, tag);
+    log.offer(req, h.cycle);
     return true;
   };
 
-  PortLog log(h);
   auto ar_count = [&](int group, uint64_t from, uint64_t to) {  // ARs in (from, to]
     int count = 0;
     for (const AxiRead& ar : log.ars) {
@@ -332,7 +465,8 @@ BZM_TEST(uc4_fairness) {
   uint64_t boundary = h.cycle + kWindow;
   uint32_t counts[windows + 1][kGroups];
   uint64_t ends[windows + 1][kGroups];
-  int failed = 0, crossed = 0;
+  int failed = 0, crossed = 0, unjudged = 0;
+  uint64_t least_idle = kNever;
   double worst = 0;
   int worst_group = -1, worst_window = -1;
   uint32_t worst_excess = 0;
@@ -368,47 +502,49 @@ BZM_TEST(uc4_fairness) {
     }
     if (k == 0) continue;
 
-    // shares of the window
-    std::vector<double> demand(kGroups);
-    uint32_t alloc[kGroups];
-    int in_flight[kGroups];
-    double total = 0;
-    int waiting = 0;
+    // backlog and allocations of the window
+    std::vector<bool> backlogged(kGroups);
+    std::vector<uint32_t> alloc(kGroups);
+    uint64_t idle[kGroups];
+    int waiting = 0, saturated = 0;
+    uint32_t total = 0;
     for (int g = 0; g < kGroups; ++g) {
       if (ends[k][g] - ends[k - 1][g] != kWindow) TB_ERROR("window of group %d is %llu cycles", g,
                                                             (unsigned long long)(ends[k][g] - ends[k - 1][g]));
-      alloc[g] = counter_delta(counts[k][g], counts[k - 1][g]);
-      std::vector<int> issued;
-      std::vector<int> pending = first_outstanding(log, ends[k][g], &issued);
-      demand[size_t(g)] = double(alloc[g]) + pending[size_t(g)];
-      in_flight[g] = issued[size_t(g)];
-      int outstanding = outstanding_reads(log, ends[k][g], g);
-      if (outstanding == 0) TB_ERROR("window %d: group %d has no read outstanding at the window end", k, g);
-      waiting += outstanding;
-      total += alloc[g];
+      alloc[size_t(g)] = counter_delta(counts[k][g], counts[k - 1][g]);
+      idle[g] = log.idle_cycles(g, ends[k - 1][g], ends[k][g]);
+      backlogged[size_t(g)] = idle[g] == 0;
+      saturated += idle[g] == 0;
+      least_idle = std::min(least_idle, idle[g]);
+      waiting += outstanding_reads(log, ends[k][g], g);
+      total += alloc[size_t(g)];
     }
+
     // the load must offer more misses than the entries can take
     if (waiting <= kEntries)
       TB_ERROR("window %d: only %d reads outstanding at the window end, not more than the %d entries", k, waiting,
                kEntries);
-    std::vector<double> share = water_fill(demand, total);
-    std::printf("UC4 window %d (cycles %llu to %llu for group 0), %.0f allocations, %d reads outstanding at the end\n",
-                k, (unsigned long long)ends[k - 1][0] + 1, (unsigned long long)ends[k][0], total, waiting);
-    std::printf("  group  demand   share  allocs  ARs  deviation  allowed  pending with AR\n");
+    // with no group backlogged every share is the group's own allocations, so nothing is judged
+    if (saturated == 0) {
+      TB_ERROR("window %d: no group backlogged, so the shares cannot differ from the allocations", k);
+      ++unjudged;
+    }
+
+    std::vector<ShareRow> rows = judge_window(backlogged, alloc);
+    std::printf("UC4 window %d (cycles %llu to %llu for group 0), %u allocations, %d groups backlogged\n", k,
+                (unsigned long long)ends[k - 1][0] + 1, (unsigned long long)ends[k][0], total, saturated);
+    std::printf("  group  backlogged  idle cycles   share  allocs  deviation  allowed\n");
     for (int g = 0; g < kGroups; ++g) {
-      double deviation = double(alloc[g]) - share[size_t(g)];
-      uint32_t allowed = allowance(share[size_t(g)]);
-      int issued = g & 1 ? ar_count(g, ends[k - 1][g], ends[k][g]) : -1;
-      bool outside = std::fabs(deviation) > double(allowed) + 1e-9;
-      std::printf("  %5d  %6.0f  %6.1f  %6u  %3d  %+9.1f  %7u  %15d%s\n", g, demand[size_t(g)], share[size_t(g)],
-                  alloc[g], issued, deviation, allowed, in_flight[g], outside ? "  OUTSIDE" : "");
-      if (outside) {
+      const ShareRow& row = rows[size_t(g)];
+      std::printf("  %5d  %10s  %11llu  %6.1f  %6u  %+9.1f  %7u%s\n", g, row.backlogged ? "yes" : "no",
+                  (unsigned long long)idle[g], row.share, row.allocations, row.deviation, row.allowed,
+                  row.outside ? "  OUTSIDE" : "");
+      if (row.outside) {
         ++failed;
-        uint32_t excess = uint32_t(std::ceil(std::fabs(deviation) - allowed));
-        worst_excess = std::max(worst_excess, excess);
+        worst_excess = std::max(worst_excess, uint32_t(std::ceil(std::fabs(row.deviation) - row.allowed)));
       }
-      if (share[size_t(g)] > 0 && std::fabs(deviation) / share[size_t(g)] > worst) {
-        worst = std::fabs(deviation) / share[size_t(g)];
+      if (row.share > 0 && std::fabs(row.deviation) / row.share > worst) {
+        worst = std::fabs(row.deviation) / row.share;
         worst_group = g;
         worst_window = k;
       }
@@ -435,11 +571,13 @@ BZM_TEST(uc4_fairness) {
   if (hot_total != hot_issued)
     TB_ERROR("CNT_ALLOC of the even groups sum to %u after the drain, %u ARs of the hot lines", hot_total, hot_issued);
 
+  const char* verdict = failed ? "MISSED" : unjudged ? "NOT JUDGED" : "MET";
   std::printf("UC4 fairness: %d of %d group windows outside 10%% of the fair share (rounded up), worst deviation "
-              "%.1f%% of the share (group %d, window %d), worst excess over the allowance %u allocations "
+              "%.1f%% of the share (group %d, window %d), worst excess over the allowance %u allocations, "
+              "%d of %d windows without a backlogged group, fewest idle cycles of a group in a window %llu "
               "(target: none outside) %s\n",
-              failed, windows * kGroups, 100 * worst, worst_group, worst_window, worst_excess,
-              failed ? "MISSED" : "MET");
+              failed, windows * kGroups, 100 * worst, worst_group, worst_window, worst_excess, unjudged, windows,
+              (unsigned long long)least_idle, verdict);
   if (failed) TB_ERROR("%d group windows outside 10%% of the fair share", failed);
   if (crossed) TB_ERROR("%d counter reads disagree with the ARs", crossed);
 }
