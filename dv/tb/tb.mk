@@ -19,7 +19,7 @@ TB_SIM_BIN  := $(TB_OUT)/sim/Vbzm_top
 TB_COV_VLT  := $(TB_DIR)/coverage.vlt
 TB_COV_MIN  := 90
 
-.PHONY: tb-build tb-build-cov tb-build-sim tb-test tb-coverage coverage uc1 uc5
+.PHONY: tb-build tb-build-cov tb-build-sim tb-test tb-coverage coverage uc1 uc4 uc5
 
 tb-build: $(TB_BIN)
 tb-build-cov: $(TB_COV_BIN)
@@ -59,6 +59,12 @@ coverage: $(TB_COV_BIN)
 
 uc1: $(TB_BIN)
 	$(TB_BIN) +test=uc1_stream_bw +seed=1 +cycles=400000
+
+# Every seed runs before the target fails, so one call gives the worst deviation of each.
+uc4: $(TB_BIN)
+	@status=0; for seed in 1 2 3 4 5; do \
+	  $(TB_BIN) +test=uc4_fairness +seed=$$seed +cycles=60000 || status=1; \
+	done; exit $$status
 
 uc5: $(TB_BIN)
 	$(TB_BIN) +test=uc5_hit_rate +seed=1 +cycles=200000

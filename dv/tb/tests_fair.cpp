@@ -66,6 +66,9 @@ class PortLog {
   // reads waiting for an entry, reported by the generator in the cycle each is offered
   bool track_waits = false;
   std::vector<uint64_t> idle[kGroups];  // cycles in which the group had no read waiting
+  uint64_t wait_cycles = 0;
+  uint64_t wait_sum = 0;  // reads waiting, summed over the cycles
+  uint64_t flight_sum = 0;  // AXI reads in flight, summed over the cycles
 
   void offer(const Request& req, uint64_t cycle) {
     track_waits = true;
@@ -124,6 +127,10 @@ class PortLog {
     }
     for (size_t index : answered_) end_wait(index);
     answered_.clear();
+
+    ++wait_cycles;
+    for (int g = 0; g < kGroups; ++g) wait_sum += uint64_t(waiting_[g]);
+    flight_sum += uint64_t(h_.mem->reads_in_flight());
   }
 
   void end_wait(size_t index) {
@@ -462,6 +469,7 @@ BZM_TEST(uc4_fairness) {
   };
 
   h.generate = true;
+  uint64_t start = h.cycle, start_accepted = h.accepted;
   uint64_t boundary = h.cycle + kWindow;
   uint32_t counts[windows + 1][kGroups];
   uint64_t ends[windows + 1][kGroups];
@@ -554,6 +562,11 @@ BZM_TEST(uc4_fairness) {
     std::printf("UC4 fairness: not measured, the run stopped at cycle %llu\n", (unsigned long long)h.cycle);
     return;
   }
+  double cycles = double(std::max<uint64_t>(log.wait_cycles, 1));
+  std::printf("UC4 load: %.2f reads accepted per cycle, on average %.1f AXI reads in flight and %.1f reads "
+              "waiting for an entry\n",
+              double(h.accepted - start_accepted) / double(h.cycle - start), double(log.flight_sum) / cycles,
+              double(log.wait_sum) / cycles);
   h.drain();
 
   // drained, the counters equal the ARs exactly
