@@ -67,17 +67,53 @@ on fair contention resolution for input-buffered ATM switches (section 3.2):
 even groups read eight hot lines at every scope and odd groups spread over 256
 lines each, all in the streaming region, with six reads outstanding per
 requester, which offers more misses than 128 entries can take. Every 4,096
-cycles we read CNT_ALLOC of each group, take the demand from the reads
-outstanding at the window end, and compute each group's share by water-filling
-as the interface specification defines it. The test prints one table per window
-and fails if any group lies outside 10% of its share, rounded up to a whole
-allocation. The counters are read one after another, so group g's window is
+cycles we read CNT_ALLOC of each group and compute each group's share by
+water-filling as the interface specification defines it (section "Fair
+admission"). The counters are read one after another, so group g's window is
 shifted by 2g cycles, and the testbench follows the counter lag exactly.
 
-The table also shows how many of a group's pending reads have already seen an
-AR of their line. On the regression seeds most pending reads of the spreading
-groups are already in flight: the replay queue fills, and the rest of the
-backlog waits at the request port, where the demand does not count it.
+The testbench tracks, in every cycle and for every group, whether the group has
+a read waiting for an entry:
+
+* A read waits from the cycle it is first offered at the request port.
+* It stops waiting after the cycle of the first AR of its line whose ARUSER
+  scope is its own or wider, or after the cycle of its answer, whichever comes
+  first.
+* A group is backlogged in a window when it has a waiting read in each of the
+  window's 4,096 cycles. Its demand is then unbounded, and any other group's
+  demand is its own allocations.
+
+The test prints one table per window (group, backlogged, cycles without a
+waiting read, share, allocations, deviation, allowance) and fails if any group's
+allocations differ from its share by more than a tenth of the share, rounded up
+to a whole allocation. A window with no backlogged group also fails the test,
+because there every share equals the group's own allocations and the check
+cannot fail. Before the load starts, the judgement is run on seven windows
+built by hand and must put exactly the expected groups outside the allowance
+(for example, with every group backlogged, 130 allocations against 70 puts both
+groups outside, and 110 against 90 puts neither).
+
+``make uc4`` runs the test on seeds 1 to 5 with a 60,000-cycle budget. The
+figures below are its output on the RTL without the fairness credits:
+
+====  ===============  ========================  ==========================
+seed  worst deviation  windows with a            fewest cycles of a group
+                       backlogged group          without a waiting read
+====  ===============  ========================  ==========================
+1     0.0%             0 of 8                    1,515 of 4,096
+2     0.0%             0 of 8                    1,134 of 4,096
+3     0.0%             0 of 8                    1,469 of 4,096
+4     0.0%             0 of 8                    1,487 of 4,096
+5     0.0%             0 of 8                    1,401 of 4,096
+====  ===============  ========================  ==========================
+
+No group is backlogged in any window, so the deviations of 0.0% judge nothing
+and the test fails as not judged. The load line of the test shows why: about
+123 of the 128 entries have a read burst in flight on average, the request port
+accepts 0.65 reads per cycle, and only about 8 reads of all 16 groups wait for an
+entry at once. The rest of the load stays in front of the request port, where
+it has not been offered and does not count. The test is listed as a known issue
+while this holds.
 
 The counters are checked against the ARs of each group's own lines. Between
 window ends, a group's count must lie between its ARs and its ARs plus its
