@@ -93,22 +93,24 @@ built by hand and must put exactly the expected groups outside the allowance
 (for example, with every group backlogged, 130 allocations against 70 puts both
 groups outside, and 110 against 90 puts neither).
 
-``make uc4`` runs the test on seeds 1 to 5 with a 60,000-cycle budget. The
-figures below are its output on the RTL without the fairness credits:
+``make uc4`` runs the test on seeds 1 to 5 with a 60,000-cycle budget. We ran
+it on the RTL before and after the fairness credits were added to admission:
 
-====  ===============  ========================  ==========================
-seed  worst deviation  windows with a            fewest cycles of a group
-                       backlogged group          without a waiting read
-====  ===============  ========================  ==========================
-1     0.0%             0 of 8                    1,515 of 4,096
-2     0.0%             0 of 8                    1,134 of 4,096
-3     0.0%             0 of 8                    1,469 of 4,096
-4     0.0%             0 of 8                    1,487 of 4,096
-5     0.0%             0 of 8                    1,401 of 4,096
-====  ===============  ========================  ==========================
+====  ===============  ===============  =====================  ==================
+seed  worst deviation  worst deviation  windows with a         cycles of a group
+      before credits   with credits     backlogged group       without a waiting
+                                                               read, per window
+====  ===============  ===============  =====================  ==================
+1     0.0%             0.0%             0 of 8 in both runs    1,511 to 3,071
+2     0.0%             0.0%             0 of 8 in both runs    1,134 to 3,051
+3     0.0%             0.0%             0 of 8 in both runs    1,469 to 3,041
+4     0.0%             0.0%             0 of 8 in both runs    1,487 to 3,091
+5     0.0%             0.0%             0 of 8 in both runs    1,356 to 3,035
+====  ===============  ===============  =====================  ==================
 
-No group is backlogged in any window, so the deviations of 0.0% judge nothing
-and the test fails as not judged. The load line of the test shows why: about
+The last column gives the range over both runs. No group is backlogged in any
+window, so the deviations of 0.0% judge nothing and the test fails as not
+judged. The load line of the test shows why, with and without credits: about
 123 of the 128 entries have a read burst in flight on average, the request port
 accepts 0.65 reads per cycle, and only about 8 reads of all 16 groups wait for an
 entry at once. The rest of the load stays in front of the request port, where

@@ -63,7 +63,7 @@ The interface is specified in `doc/interface.rst` and the units in
 | use case 1: downstream read bandwidth, streaming sector reads, 128-cycle round trip, 200,000 cycles | at least 0.90 | 0.950 | `make uc1` |
 | use case 2: device acquire with only die-scope fills pending | at most 8 cycles | 4 cycles (conservative mode: 334) | `make test` (uc2_acquire_latency) |
 | use case 3: downstream reads per line and scope, 64 requesters on 8 lines | at most 1 | 1 | `make test` (uc3_hot_merge) |
-| use case 4: worst deviation from the water-filled fair share of allocations per 4,096-cycle window | at most 10% (rounded up to a whole allocation) | 17.9% on the regression seed, 13.8% to 17.8% on seeds 2 to 5 | `make test` (uc4_fairness) |
+| use case 4: worst deviation from the water-filled fair share of allocations per 4,096-cycle window | at most 10% (rounded up to a whole allocation) | not judged: no group is backlogged in any window on seeds 1 to 5, so the 0.0% measured on each is no result | `make uc4` (uc4_fairness) |
 | use case 5: requests accepted per cycle on all-hit traffic with 25% partial writes | at least 0.95 | 0.981 | `make uc5` |
 | line and branch coverage of `rtl/` | at least 90% | 98.9% of lines, 98.9% of branches | `make coverage` |
 | mutants killed | 30, at most 2 waived | 28 of 30, 2 waived (see `doc/verification.rst`) | `make mutants` |
@@ -97,7 +97,7 @@ protocol models), `doc/` (specification and notes), `syn/` (constraints),
 | issue | reason |
 |---|---|
 | The epoch scrubber is not built | after 65,536 device or system acquires a line left untouched since can compare fresh again and serve a stale read (tests `epoch_wrap_stale` and `scrub_under_full_rate`, known failures) |
-| The fairness credits are not built | admission only rotates, so under the hot-spot load of use case 4 the spreading groups stray up to 17.9% from their fair share (test `uc4_fairness`, known failure) |
+| Use case 4 is not judged | under its hot-spot load no group has a read waiting for an entry in every cycle of a window, so by the specification's definition no group is backlogged and every share equals the group's own allocations (test `uc4_fairness`, known failure) |
 | A region that leaves write-back keeps its dirty sectors | a device read after a device acquire can return a dirty sector over a remote write, and its eviction overwrites that write (tests `wb_to_wt_remote_write` and `uc6_wb_exit_remote`, known failures) |
 | Timing at 2.5 ns is not met | `make synth` leaves negative slack in the fence engine (-188.7 ps) and the MSHR file (-14.7 ps), see `doc/timing.rst` |
 | Two mutants are waived, not killed | M23 and M24 change reset values that no test tells apart, and no equivalence proof was made (reasons in `dv/mutants/waivers.tsv`) |
