@@ -133,6 +133,10 @@ Four directed tests free one entry at a time while every other entry is held:
   second starts to wait, so the second must hold three credits and take the
   next three freed entries, where rotation alone would alternate. The period
   phase is not visible at the ports, so of two repetitions one must show this.
+  A credit is spent when an entry is promised, but the count rises only at the
+  allocation, so a period end between the two earns a fourth credit. The second
+  group may therefore take the first five freed entries (four credits and its
+  rotation turn), and the test fails at six. Seeds 4, 5, 7 and 8 show five.
 * ``fair_blocked_credit``: one group waits on a set whose 16 ways are pinned by
   held fills. Credits are capped by backlog, so at most that group's four
   waiters' worth of freed entries can be kept from a second waiting group.

@@ -635,12 +635,15 @@ BZM_TEST(fair_credit_lapse) {
 }
 
 // CREDITS AFTER AN UNEQUAL PERIOD
-// Three entries freed together go to group 4, then group 9 starts to wait with five reads. At the
+// Three entries freed together go to group 4, then group 9 starts to wait with eight reads. At the
 // period end group 9 is three below the threshold, so it holds three credits, renewed at every
 // later period end while unused, and takes the next three entries freed one at a time; rotation
 // alone would alternate. The period phase is not visible at the ports, so a period end may fall
 // in the 100 cycles between group 4's allocations and group 9's reads and leave fewer credits.
 // Of two repetitions at least one must therefore show all three.
+// A credit is spent when the entry is promised but the count rises at the allocation, so a period
+// end between the two earns group 9 a fourth credit. With its rotation turn it may then lead by
+// five, never by six.
 BZM_TEST(fair_credit_catch_up) {
   standard_setup(h);
   h.response_stall = 0.0;
@@ -663,7 +666,7 @@ BZM_TEST(fair_credit_catch_up) {
       TB_ERROR("group 4 took %d of three entries freed together", held.allocations(4, mark));
       break;
     }
-    held.queue({9}, 5);
+    held.queue({9}, 8);
     h.run(3 * period);
 
     std::vector<int> order;
@@ -681,7 +684,8 @@ BZM_TEST(fair_credit_catch_up) {
     std::string text;
     for (int group : order) text += " " + std::to_string(group);
     TB_INFO("repetition %d: allocation order%s", repeat, text.c_str());
-    if (leading > 4) TB_ERROR("group 9 took the first %d freed entries, at most three credits and one turn", leading);
+    if (leading > 5)
+      TB_ERROR("group 9 took the first %d freed entries, at most four credits and one turn", leading);
     if (leading >= 3) ++caught_up;
     held.finish();
   }
