@@ -21,6 +21,8 @@ module bzm_mshr_slots
   logic [TARGET_CNT_W-1:0] write_ptr_r;
   logic [TARGET_CNT_W-1:0] read_ptr_r;
   logic [TARGET_CNT_W-1:0] free_count_r;
+  logic [TARGET_CNT_W-1:0] count_less_r;  // free_count_r - 1
+  logic [TARGET_CNT_W-1:0] count_more_r;  // free_count_r + 1
 
   // STORE
   logic                    store_re;
@@ -112,13 +114,6 @@ module bzm_mshr_slots
 
   assign store_we = push;
 
-  // The take decision comes late, so both next counts are ready ahead of it.
-  logic [TARGET_CNT_W-1:0] free_count_less;
-  logic [TARGET_CNT_W-1:0] free_count_more;
-
-  assign free_count_less = free_count_r - 1'b1;
-  assign free_count_more = free_count_r + 1'b1;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       staged_valid_r <= '0;
@@ -129,6 +124,8 @@ module bzm_mshr_slots
       write_ptr_r    <= '0;
       read_ptr_r     <= '0;
       free_count_r   <= TARGET_CNT_W'(TARGETS);
+      count_less_r   <= TARGET_CNT_W'(TARGETS - 1);
+      count_more_r   <= TARGET_CNT_W'(TARGETS + 1);
     end else begin
       staged_valid_r <= staged_valid_nxt;
       staged_r[0]    <= staged_nxt[0];
@@ -143,8 +140,17 @@ module bzm_mshr_slots
       if (store_re) begin
         read_ptr_r <= read_ptr_r + 1'b1;
       end
-      if (i_take != i_give) begin
-        free_count_r <= i_take ? free_count_less : free_count_more;
+      // The take decision comes late, so the next counts wait in registers and the
+      // take only selects. Counts formed from free_count_r in the same cycle were
+      // merged by synthesis into one adder behind the take.
+      if (i_take && !i_give) begin
+        free_count_r <= count_less_r;
+        count_less_r <= count_less_r - 1'b1;
+        count_more_r <= free_count_r;
+      end else if (i_give && !i_take) begin
+        free_count_r <= count_more_r;
+        count_less_r <= free_count_r;
+        count_more_r <= count_more_r + 1'b1;
       end
     end
   end
@@ -165,6 +171,10 @@ module bzm_mshr_slots
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_give |-> free_count_r < TARGET_CNT_W'(TARGETS))
   else $error("bzm_mshr_slots: more slots given back than exist");
+  a_count_forms :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    count_less_r == free_count_r - 1'b1 && count_more_r == free_count_r + 1'b1)
+  else $error("bzm_mshr_slots: staged counts out of step with the free count");
   a_staged_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(candidate) <= STAGES)
   else $error("bzm_mshr_slots: more than two slots staged");
