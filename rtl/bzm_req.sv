@@ -157,6 +157,7 @@ module bzm_req
   // T2 UPDATES
   tag_write_t                        decide_write;
   tag_ways_write_t                   decide_write_ways;
+  logic            [       WAYS-1:0] decide_write_onehot;
   tag_ways_write_t                   t2_write;
   tag_write_t                        fill_write;
   logic                              plru_valid;
@@ -344,6 +345,7 @@ module bzm_req
       .o_wb_alloc_valid    (decide_wb_alloc_valid),
       .o_wb_alloc          (decide_wb_alloc),
       .o_tag_write         (decide_write),
+      .o_tag_write_ways    (decide_write_onehot),
       .o_plru_valid        (plru_valid),
       .o_plru_bits         (plru_bits),
       .o_evt_merge         (o_evt_merge),
@@ -425,7 +427,7 @@ module bzm_req
 
   always_comb begin
     decide_write_ways.valid = decide_write.valid;
-    decide_write_ways.ways  = WAYS'(decide_write.valid) << decide_write.way;
+    decide_write_ways.ways  = decide_write_onehot;
     decide_write_ways.set   = decide_write.set;
     decide_write_ways.data  = decide_write.data;
     decide_write_ways.mask  = decide_write.mask;
@@ -472,10 +474,10 @@ module bzm_req
       if (advance) begin
         entry         = t1_entries[w];
         t2_hit_nxt[w] = t1_match[w];
-        if (decide_write.valid && decide_write.way == WAY_W'(w) && decide_write.set == t1_set) begin
+        if (decide_write_onehot[w] && decide_write.set == t1_set) begin
           entry = apply_write(entry, decide_write.data, decide_write.mask);
         end
-        if (t2_allocated && decide_write.way == WAY_W'(w)) begin
+        if (t2_allocated && decide_write_onehot[w]) begin
           t2_hit_nxt[w] = t2_r.req.line == t1_r.req.line;
         end
         if (fill_write.valid && fill_write.way == WAY_W'(w) && fill_write.set == t1_set) begin

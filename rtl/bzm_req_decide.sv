@@ -48,6 +48,7 @@ module bzm_req_decide
     output logic                      o_wb_alloc_valid,
     output wb_alloc_t                 o_wb_alloc,
     output tag_write_t                o_tag_write,
+    output logic        [   WAYS-1:0] o_tag_write_ways,  // o_tag_write.way, one-hot when valid
     output logic                      o_plru_valid,
     output logic        [ PLRU_W-1:0] o_plru_bits,
     output logic                      o_evt_merge,
@@ -129,6 +130,7 @@ module bzm_req_decide
   logic                     way_ok;
   logic                     wb_ok;
   logic       [  WAY_W-1:0] alloc_way;
+  logic       [   WAYS-1:0] alloc_ways;
   logic                     install;  // a new line takes the victim way
 
   // MERGE AND ADMISSION
@@ -218,6 +220,7 @@ module bzm_req_decide
   assign install      = !present;
   assign wb_ok        = present || victim_dirty == '0 || i_wb_free_count != '0;
   assign alloc_way    = present ? hit_way : victim_way;
+  assign alloc_ways   = present ? i_hit : victim_onehot;
 
   // MERGE AND ADMISSION
   // A no-allocate entry answers from its fill buffer, so it must hold every needed
@@ -358,6 +361,8 @@ module bzm_req_decide
   assign go     = i_decide && !o_hold;
 
   // COMMANDS
+  // A hold comes only with a requeue, which issues no command, so the commands are
+  // gated by i_decide alone to keep the late hold terms off them.
   always_comb begin
     o_dcmd_valid             = 1'b0;
     o_dcmd                   = '0;
@@ -415,13 +420,14 @@ module bzm_req_decide
     o_tag_write              = '0;
     o_tag_write.way          = alloc_way;
     o_tag_write.set          = set;
+    o_tag_write_ways         = alloc_ways;
 
     o_plru_valid             = 1'b0;
     o_t2_fence_valid         = 1'b0;
     o_evt_merge              = 1'b0;
     o_evt_poison_drop        = 1'b0;
 
-    if (go) begin
+    if (i_decide) begin
       unique case (outcome)
         DO_ERROR: begin
           o_dcmd_valid     = 1'b1;
@@ -511,6 +517,7 @@ module bzm_req_decide
           // Sectors the fill leaves alone are dirty from now on.
           o_tag_write.valid            = 1'b1;
           o_tag_write.way              = i_mshr_t2.alloc_way;
+          o_tag_write_ways             = WAYS'(1) << i_mshr_t2.alloc_way;
           o_tag_write.data.dirty       = need & valid & ~i_mshr_t2.fill_sectors;
           o_tag_write.mask.dirty       = need & valid & ~i_mshr_t2.fill_sectors;
           o_tag_write.mask.poison      = full & valid & ~i_mshr_t2.fill_sectors;
@@ -590,6 +597,9 @@ module bzm_req_decide
         end
       endcase
     end
+    if (!o_tag_write.valid) begin
+      o_tag_write_ways = '0;
+    end
   end
 
 
@@ -650,6 +660,10 @@ module bzm_req_decide
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_tag_write.valid && o_tag_write.mask.line_valid |-> !i_mshr_t2.pinned_ways[o_tag_write.way])
   else $error("bzm_req_decide: pinned way %0d chosen as victim", o_tag_write.way);
+  a_tag_write_ways :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tag_write.valid |-> o_tag_write_ways == WAYS'(1) << o_tag_write.way)
+  else $error("bzm_req_decide: tag write way and its one-hot form disagree");
   a_supersede_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mshr_alloc_valid && o_mshr_alloc.supersede |-> present && !o_dcmd.victim)
