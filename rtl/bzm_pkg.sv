@@ -455,13 +455,35 @@ package bzm_pkg;
   endfunction
 
   // policy of a 4 KiB page: the lowest-numbered enabled region holding it, else the default
+  // The page compares are formed per part and then joined, where a higher part
+  // decides unless it is equal. As one wide compare, synthesis built each as a chain
+  // of about 17 cells behind the input delay of the address.
+  localparam int unsigned PAGE_W = ADDR_W - REGION_GRAIN_W;
+  localparam int unsigned PAGE_PARTS = 4;
+  localparam int unsigned PAGE_PART_W = PAGE_W / PAGE_PARTS;
+
+  function automatic logic page_at_least(input logic [PAGE_W-1:0] page,
+                                         input logic [PAGE_W-1:0] bound);
+    logic at_least;
+    at_least = 1'b1;
+    for (int p = 0; p < PAGE_PARTS; p++) begin
+      logic [PAGE_PART_W-1:0] page_part;
+      logic [PAGE_PART_W-1:0] bound_part;
+      page_part  = page[p*PAGE_PART_W+:PAGE_PART_W];
+      bound_part = bound[p*PAGE_PART_W+:PAGE_PART_W];
+      at_least   = page_part > bound_part || (page_part == bound_part && at_least);
+    end
+    return at_least;
+  endfunction
+
   function automatic policy_e region_policy(input region_t [REGIONS-1:0] regions,
                                             input policy_e default_policy,
-                                            input logic [ADDR_W-REGION_GRAIN_W-1:0] page);
+                                            input logic [PAGE_W-1:0] page);
     policy_e result;
     result = default_policy;
     for (int r = REGIONS - 1; r >= 0; r--) begin
-      if (regions[r].enable && page >= regions[r].base && page <= regions[r].limit) begin
+      if (regions[r].enable && page_at_least(page, regions[r].base) &&
+          page_at_least(regions[r].limit, page)) begin
         result = regions[r].policy;
       end
     end
