@@ -11,21 +11,12 @@ make a path pass.
 Latest run
 ----------
 
-The last ``make synth`` on the current RTL gives 309,475 cells (63,798 registers)
-and these worst slacks per unit at 2.5 ns, slow corner, netlist view:
+The last ``make synth`` on the current RTL gives 308,114 cells (64,086 registers)
+and these worst slacks per unit at 2.5 ns, slow corner, netlist view. All rows
+are from that one run.
 
 =========  ===========  =================  ==================================
 unit       worst (ps)   failing endpoints  worst endpoint
-=========  ===========  =================  ==================================
-bzm_req    +40.9        0                  T2 tag entries
-bzm_mshr   +30.5        0                  CAM result for T2
-bzm_scope  -85.8        4                  acquire epoch from T2
-bzm_fair   +129.4       0                  replay offer slot
-bzm_data   +233.0       0                  command queue
-bzm_wb     +191.2       0                  write buffer read register
-bzm_axi    +103.6       0                  AR length
-bzm_csr    +513.3       0                  region table
-ports      +50.5        0                  ``o_req_ready``
 =========  ===========  =================  ==================================
 
 The ``bzm_mshr`` row comes from a later ``make synth``, after the changes to that
@@ -35,13 +26,52 @@ and ``bzm_axi`` was split into its read and write sides. The write counters of t
 fence engine no longer fail. The ``bzm_scope`` and ``bzm_data`` rows come from
 ``make synth SYNTH_THREADS=3`` after the fence engine change below and the split of
 the data unit into ``bzm_data``, ``bzm_data_fill`` and ``bzm_data_out``.
+=======
+bzm_req    +56.6        0                  PLRU bits
+bzm_mshr   +91.7        0                  ``closed_r``
+bzm_scope  -170.3       145                per-requester write counters
+bzm_fair   +121.3       0                  ``offer_slot_r``
+bzm_data   +215.5       0                  command queue
+bzm_wb     +246.2       0                  write buffer read register
+bzm_axi    +257.3       0                  AR address
+bzm_csr    +441.8       0                  APB read data
+ports      +40.9        0                  ``o_req_ready``
+=========  ===========  =================  ==================================
 
-The figures of one unit move when only another unit changes, because the netlist
-is flat and optimized whole. Two runs of ``make synth`` whose RTL differed only in
-``bzm_wb`` gave ``bzm_scope`` -261.5 and -53.1 ps, ``bzm_mshr`` -87.0 and +3.2 ps
-and ``bzm_req`` -81.3 and -115.2 ps. A unit's own change is therefore judged by
-the paths into it, and a slack within about 200 ps of zero is not settled by one
-run.
+Only the fence engine still fails. Its five worst paths are the five worst of the
+run:
+
+=  ===============  ================================  ==========  =====
+#  start            end                               slack (ps)  cells
+=  ===============  ================================  ==========  =====
+1  ``i_req_id[1]``  ``u_scope.wcount_r[26][3][7]``    -170.3      25
+2  ``i_req_id[1]``  ``u_scope.wcount_r[36][0][7]``    -162.7      27
+3  ``i_req_id[1]``  ``u_scope.wcount_r[44][0][7]``    -162.7      27
+4  ``i_req_id[1]``  ``u_scope.wcount_r[34][0][7]``    -159.5      27
+5  ``i_req_id[1]``  ``u_scope.wcount_r[34][3][7]``    -159.5      27
+=  ===============  ================================  ==========  =====
+
+Each runs from the requester ID through the decode of the requester and its
+colour into the 8-bit write counter, whose increment is a ripple of full adders
+(8 cells at the end of the path). The fix of that unit is a separate change.
+
+Repeatability
+-------------
+
+Synthesis of identical RTL is repeatable. Two runs of ``make synth`` on the same
+tree gave byte-identical netlists and identical reports (-134.7 ps in
+``bzm_req``, -35.5 ps in ``bzm_mshr``, -303.1 ps in ``bzm_scope``), and the
+final RTL gave the same netlist in two separate trees. A fix can therefore be
+judged by one run of its own RTL.
+
+The figures of one unit still move when only another unit changes, because the
+netlist is flat and optimized whole. Two runs of ``make synth`` whose RTL differed
+only in ``bzm_wb`` gave ``bzm_scope`` -261.5 and -53.1 ps, ``bzm_mshr`` -87.0
+and +3.2 ps and ``bzm_req`` -81.3 and -115.2 ps. Among the runs made for the
+fixes below, two that differed only in the kept T2 registers of ``bzm_req`` gave
+``bzm_axi`` -18.7 and +257.3 ps and ``bzm_scope`` -93.2 and -170.3 ps. A unit's
+own change is therefore judged by the paths into it, and a slack within about
+200 ps of zero can turn negative after an unrelated change.
 
 The ``bzm_fair`` and ``bzm_csr`` rows come from ``make synth SYNTH_THREADS=3``
 after the fairness credits and the port-level acquire stall count were added
@@ -225,7 +255,7 @@ The ``bzm_fair``, ``bzm_csr`` and ``bzm_axi`` rows are from later runs of
 ``bzm_req`` and ``bzm_mshr`` rows are from the run after superseding was built.
 The other rows are from the first run.
 
-The five worst paths are:
+The five worst paths of the first run were:
 
 .. list-table::
    :header-rows: 1
@@ -328,9 +358,23 @@ and go through design review like the plan.
        alone, which gave +60.5 ps. After the later write buffer and AXI changes
        the same RTL gives -35.5 ps, from the T2 decision into
        ``u_slots.free_count_r``, where synthesis merged the two counts that the
-       RTL forms ahead of the late take signal into an adder behind it. The
-       decision itself fails by up to 134.7 ps into ``u_req.t2_entries_r`` in
-       that run. Not fixed yet.
+       RTL forms ahead of the late take signal into an adder behind it. The slot
+       list now keeps the count minus one and plus one in registers of their own,
+       so the take only selects among three registers. The decision itself failed
+       by up to 134.7 ps into ``u_req.t2_entries_r`` (81 endpoints), through the
+       hold and the tag write of T2 forwarded into the request behind. The
+       commands are now gated by the decide signal alone, because a hold comes
+       only with a requeue, which issues none. That takes the late hold terms
+       (the waiters of ``bzm_fair`` and the T1 tag compare) off every command and
+       tag write. The decision also gives the tag write's way in one-hot form, so
+       the forward into ``t2_entries_r`` no longer encodes and decodes the victim
+       way. Worst slack of ``bzm_req`` +56.6 ps and of ``bzm_mshr`` +91.7 ps by
+       ``make synth``. Use case 1 stays at 0.9498 (``make uc1``) and use case 5
+       at 0.9813 (``make uc5``). A first attempt also loaded ``t2_entries_r`` from T1
+       without waiting for the hold and kept T2's view in a second set of
+       registers. It gave -164.0 ps, and -143.7 ps with the one-hot way, because
+       the fill's tag update, which a superseding allocation of the same cycle
+       cancels, then became the late path into both sets, so it was dropped.
    * - T2 decision, continued: ``bzm_wb`` AGE ORDER, ``ahead_r`` and ``older_r``
      - -76.5
      - 38
@@ -412,10 +456,14 @@ them passes. ``u_req.t1_r`` fails by 27 ps from ``i_req_addr`` through the regio
 look-up, and ``o_req_ready`` depends on ``i_req_op`` and ``i_req_mask`` through the
 write-data-slot check (it passes by 96 ps, and by 3 ps in the layout estimate). A
 register stage at the request port, ahead of arbitration, removes both. The
-region look-up path moves widely between runs, because synthesis builds the
-comparator against the region limits as a chain of about 15 cells. It failed by
-12.0 ps in one run with superseding, by 115.2 ps in a run of the RTL just before
-superseding, and passed in the latest run.
+region look-up path moved widely between runs, because synthesis built each
+compare against the region base and limit as a chain of about 17 cells. It failed
+by 12.0 ps in one run with superseding, by 115.2 ps in a run of the RTL just
+before superseding, and by 66.4 ps in a run made for the fixes above. The
+compares are now formed in four parts of 9 bits and joined by part. The path
+passes in the latest run, where no endpoint of ``bzm_req`` is below +56.6 ps.
+The port register stage is not built, so ``o_req_ready`` still depends on the
+request fields.
 
 Not covered here
 ----------------
