@@ -55,6 +55,13 @@ Each runs from the requester ID through the decode of the requester and its
 colour into the 8-bit write counter, whose increment is a ripple of full adders
 (8 cells at the end of the path). The fix of that unit is a separate change.
 
+The layout estimate of the same run misses the clock by 14.4 ps, on the path from
+``i_req_mask[30]`` through the empty-mask check and the write-data-slot check to
+``o_req_ready``, which passes by 40.9 ps in the netlist view. The estimate met the
+clock with 4 ps to spare before the changes below, which do not touch that path.
+The register stage at the request port described under the failing paths would
+remove it.
+
 Repeatability
 -------------
 
