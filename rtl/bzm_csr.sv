@@ -62,7 +62,6 @@ module bzm_csr
   localparam int unsigned BEAT_COUNT_W = BYTE_COUNT_W - BEAT_SHIFT;
   localparam int unsigned BEAT_LO_W = 32;  // carries into the upper part one cycle late
   localparam int unsigned BEAT_HI_W = BEAT_COUNT_W - BEAT_LO_W;
-  localparam int unsigned PAGE_W = ADDR_W - REGION_GRAIN_W;
   localparam int unsigned PAGE_LO_W = APB_DATA_W - REGION_GRAIN_W;
   localparam int unsigned PAGE_HI_W = PAGE_W - PAGE_LO_W;
   localparam int unsigned ERR_BITS = 4;

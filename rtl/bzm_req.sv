@@ -425,6 +425,10 @@ module bzm_req
   logic unused_visit_set;
   assign unused_visit_set = ^visit_write.set;
 
+  // the decision gives its way in one-hot form as well
+  logic unused_decide_way;
+  assign unused_decide_way = ^decide_write.way;
+
   always_comb begin
     decide_write_ways.valid = decide_write.valid;
     decide_write_ways.ways  = decide_write_onehot;
