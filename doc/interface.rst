@@ -543,7 +543,7 @@ encodings to software and to the testbench.
 Limits of this release
 ----------------------
 
-Every feature of the requirements is built. A read at scope S that finds only a
+The features of the requirements are built. A read at scope S that finds only a
 narrower entry of its line whose fill has started waits for that fill to end
 before it allocates its own entry. The README's known-issues list tracks the
 remaining misses of the stated figures.

@@ -33,25 +33,31 @@ APB.
   one set or line never stall for a hazard; way-sliced tag array with per-sector
   valid, dirty and poison bits and per-line freshness scope and epoch.
 - Region table of eight regions with write-back, write-through, streaming and
-  uncached policies; full-sector write-validate and partial-write fetch and merge.
+  uncached policies, changed at run time under traffic; full-sector
+  write-validate and partial-write fetch and merge.
 - Set visits in the tag pipeline: an epoch scrubber that demotes stale lines once
   per 128 device or system acquires, and a clean walk that writes back the dirty
   lines of a region leaving write-back and reports completion in CTRL.CLEAN_BUSY.
 - 128 MSHR entries with a two-stage address CAM, scope tag, issue epoch and
   merge-closed bit; 512 targets in linked lists; one target answered per cycle.
 - Scoped reads (a valid sector serves a read at S when it is dirty, S is DIE, or
-  the line is fresh at S in the current acquire epoch) and merging into open
-  entries of the read's scope or wider.
+  the line is fresh at S in the current acquire epoch), merging into open entries
+  of the read's scope or wider, and superseding: a new allocating entry takes
+  over the array writes of the older pending entries of its line, which answer
+  from the fill buffer.
 - Fence engine with 16 slots: acquires wait on per-fence counters fed by the
-  entries' wait masks (scoped or conservative), releases wait on per-requester
-  write counters.
+  entries' wait masks (scoped, conservative or no-merge mode), releases wait on
+  per-requester write counters.
 - Replay queue of 32 with level wake-up conditions, group and line order, and MSHR
-  admission in rotation over 16 groups.
+  admission over 16 groups with per-period fairness credits (FAIR_PERIOD).
 - Data array on 64 fakeram7_256x256 macros in four banks, read-modify-write for
   partial writes, write-target merge into fills, one fill buffer line per entry.
 - 16-entry eviction and write-through buffer with read-after-evict forwarding and
-  a 16-line failed-write table; AXI4 master with 128 read ids and 16 writes
-  outstanding, scope on AxUSER, SLVERR/DECERR poisoning and BRESP error capture.
+  a 16-line failed-write table; reads that wait on a failed write complete as
+  failed fills. AXI4 master with 128 read ids and 16 writes outstanding, scope on
+  AxUSER, SLVERR/DECERR poisoning and BRESP error capture.
+- Counters for merges, acquire stall cycles, downstream read and write bytes,
+  allocations per group and errors.
 
 The interface is specified in `doc/interface.rst` and the units in
 `doc/microarchitecture.rst`.
@@ -63,11 +69,13 @@ The interface is specified in `doc/interface.rst` and the units in
 | use case 1: downstream read bandwidth, streaming sector reads, 128-cycle round trip, 200,000 cycles | at least 0.90 | 0.950 | `make uc1` |
 | use case 2: device acquire with only die-scope fills pending | at most 8 cycles | 4 cycles (conservative mode: 334) | `make test` (uc2_acquire_latency) |
 | use case 3: downstream reads per line and scope, 64 requesters on 8 lines | at most 1 | 1 | `make test` (uc3_hot_merge) |
-| use case 4: worst deviation from the water-filled fair share of allocations per 4,096-cycle window | at most 10% (rounded up to a whole allocation) | not judged: no group is backlogged in any window on seeds 1 to 5, so the 0.0% measured on each is no result | `make uc4` (uc4_fairness) |
+| use case 4: deviation from the fair share of allocations in every 4,096-cycle window | at most 10% (rounded up to a whole allocation) | not judged (see known issues) | `make uc4` (uc4_fairness) |
 | use case 5: requests accepted per cycle on all-hit traffic with 25% partial writes | at least 0.95 | 0.981 | `make uc5` |
-| line and branch coverage of `rtl/` | at least 90% | 98.9% of lines, 98.9% of branches | `make coverage` |
+| use case 6: region and merge-mode writes under traffic (every pair of policies and of modes) | scoreboard clean | clean | `make test` (uc6_mode_changes, uc6_wb_exit_remote) |
+| line and branch coverage of `rtl/` | at least 90% | 99.1% of lines, 99.4% of branches | `make coverage` |
+| formal proofs at reduced size | every proof passes | 4 of 4 (2 unbounded, 2 bounded at depth 10 and 18) | `make formal` |
 | mutants killed | 30, at most 2 waived | 28 of 30, 2 waived (see `doc/verification.rst`) | `make mutants` |
-| worst setup slack at 2.5 ns, slow corner | at least 0 | -188.7 ps (fence engine write counters) | `make synth` |
+| worst setup slack at 2.5 ns, slow corner | at least 0 | TIMING_FIGURE | `make synth` |
 
 `make uc1` also reads the bandwidth of use case 1 from the CNT_RD_BYTES counter
 over the same cycles and fails if it differs from the testbench's count of R
@@ -83,23 +91,26 @@ make test
 runs the unit testbenches (RAM wrappers, registers, MSHR file, fence engine,
 replacement) and the top-level regression under Verilator and the simulator.
 `make lint` runs Verilator with `-Wall` and slang, `make elab` checks the design
-for latches, combinational loops and undriven or multiply driven nets, and
-`make model` runs the protocol models (outside CI). The tools and the steps they run are listed in
-`tools/README.rst`.
+for latches, combinational loops and undriven or multiply driven nets,
+`make formal` runs the proofs, `make coverage` and `make mutants` measure the
+testbench, and `make model` runs the protocol models (outside CI). The tools and
+the steps they run are listed in `tools/README.rst`.
 
 Repository layout: `rtl/` (RTL and file lists, `rtl/macros/` simulation models of
 the macros), `include/` (register header), `dv/` (testbenches, test lists,
-protocol models), `doc/` (specification and notes), `syn/` (constraints),
-`tools/` (tool commands).
+formal harnesses, protocol models, mutant table), `doc/` (specification and
+notes), `syn/` (constraints), `tools/` (tool commands).
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| The epoch scrubber is not built | after 65,536 device or system acquires a line left untouched since can compare fresh again and serve a stale read (tests `epoch_wrap_stale` and `scrub_under_full_rate`, known failures) |
-| Use case 4 is not judged | under its hot-spot load no group has a read waiting for an entry in every cycle of a window, so by the specification's definition no group is backlogged and every share equals the group's own allocations (test `uc4_fairness`, known failure) |
-| A region that leaves write-back keeps its dirty sectors | a device read after a device acquire can return a dirty sector over a remote write, and its eviction overwrites that write (tests `wb_to_wt_remote_write` and `uc6_wb_exit_remote`, known failures) |
-| Timing at 2.5 ns is not met | `make synth` leaves negative slack in the fence engine (-188.7 ps) and the MSHR file (-14.7 ps), see `doc/timing.rst` |
+| Use case 4 is not judged, and its target is not shown to be met | Under the hot-spot load no group has a read waiting for an entry in every cycle of a window, because the load queues in front of the single request port, so by the specification's definition no group is backlogged and every share equals the group's own allocations (test `uc4_fairness`, known failure, on seeds 1 to 5 of `make uc4`). The credits also rarely engage under this load (a few per 60,000 cycles in a debug build outside the project), because they are capped by the waiters in the replay queue at a period end and most misses hold in T2 or wait at the port. The definition of the fair share or the load needs a decision. |
+TIMING_ROW
+| A read can wait for an older narrower entry | a read at scope S that finds only a narrower entry of its line whose fill has started waits for the rest of that fill before it allocates its own entry, where the requirements let it allocate at once |
 | Two mutants are waived, not killed | M23 and M24 change reset values that no test tells apart, and no equivalence proof was made (reasons in `dv/mutants/waivers.tsv`) |
-| Formal proofs are not written | the ordering and free-list properties are checked only in simulation |
+| The fence engine's proofs are bounded | at depth 10 and 18 at reduced size; the MSHR queue and the target slot list are proved unbounded |
+| The clean walk can be delayed by traffic | a line whose dirty way is replaced between the walk's two visits is looked at again, so traffic that keeps doing so could delay completion without bound; seen in no test |
 | Tag writes of T2 and a fill to one way slice in different sets | T2 pauses one cycle instead of queueing and forwarding the later write |
+| Writes wait longer than needed on superseded entries | a write to a sector that a superseded entry fetches waits for that fill, and a write-target wait lasts until the entry is freed |
+| Place and route is not set up | `make pnr`, the gate-level test and the equivalence check of the routed netlist are owed before a release |
