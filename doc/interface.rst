@@ -257,12 +257,13 @@ period, which ends once it has lasted the new number of cycles, or at once when
 it has already lasted longer.
 
 A group's fair share in a window of cycles is its max-min fair share of the
-entries allocated in that window. A read waits for an entry from the cycle it is
-offered at the request port until a downstream read of its line at its scope or
-wider is issued, or it is answered. A group is backlogged in a window when it has
-a read waiting for an entry in every cycle of the window. The demand of a
-backlogged group is unbounded, and the demand of any other group is the number of
-entries it allocated in the window. The allocations of the window are divided by
+entries allocated in that window. A read waits for an entry while it is ready at
+its requester to be offered at the request port or accepted and unanswered, and
+no downstream read of its line at its scope or wider is in flight (from its AR
+to its last R beat). A group is backlogged in a window when it has a read
+waiting for an entry in every cycle of the window. The demand of a backlogged
+group is unbounded, and the demand of any other group is the number of entries
+it allocated in the window. The allocations of the window are divided by
 water-filling: every group receives the same level, or its demand where that is
 lower, and the level is set so that the shares add up to the window's
 allocations. Use case 4 accepts a window when every group's allocations lie
