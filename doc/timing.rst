@@ -11,56 +11,47 @@ make a path pass.
 Latest run
 ----------
 
-The last ``make synth`` on the current RTL gives 308,114 cells (64,086 registers)
+The last ``make synth`` on the current RTL gives 326,583 cells (65,744 registers)
 and these worst slacks per unit at 2.5 ns, slow corner, netlist view. All rows
 are from that one run.
 
 =========  ===========  =================  ==================================
 unit       worst (ps)   failing endpoints  worst endpoint
 =========  ===========  =================  ==================================
-
-The ``bzm_mshr`` row comes from a later ``make synth``, after the changes to that
-unit described below, and the ``bzm_wb`` and ``bzm_axi`` rows from a later one
-still, after the write buffer's order matrices were taken off the allocation path
-and ``bzm_axi`` was split into its read and write sides. The write counters of the
-fence engine no longer fail. The ``bzm_scope`` and ``bzm_data`` rows come from
-``make synth SYNTH_THREADS=3`` after the fence engine change below and the split of
-the data unit into ``bzm_data``, ``bzm_data_fill`` and ``bzm_data_out``.
-=======
-bzm_req    +56.6        0                  PLRU bits
-bzm_mshr   +91.7        0                  ``closed_r``
-bzm_scope  -170.3       145                per-requester write counters
-bzm_fair   +121.3       0                  ``offer_slot_r``
-bzm_data   +215.5       0                  command queue
-bzm_wb     +246.2       0                  write buffer read register
-bzm_axi    +257.3       0                  AR address
-bzm_csr    +441.8       0                  APB read data
-ports      +40.9        0                  ``o_req_ready``
+bzm_req    -260.9       899                T2 tag entries (``t2_entries_r``)
+bzm_mshr   +57.0        0                  CAM result for T2
+bzm_scope  +91.6        0                  fence slot state
+bzm_fair   +73.7        0                  period-end update
+bzm_data   -7.1         1                  command queue
+bzm_wb     +91.6        0                  B completion flags
+bzm_axi    -13.5        1                  AR length
+bzm_csr    +356.7       0                  error status
+ports      +36.0        0                  ``o_req_ready``
 =========  ===========  =================  ==================================
 
-Only the fence engine still fails. Its five worst paths are the five worst of the
-run:
+The five worst paths of the run:
 
-=  ===============  ================================  ==========  =====
-#  start            end                               slack (ps)  cells
-=  ===============  ================================  ==========  =====
-1  ``i_req_id[1]``  ``u_scope.wcount_r[26][3][7]``    -170.3      25
-2  ``i_req_id[1]``  ``u_scope.wcount_r[36][0][7]``    -162.7      27
-3  ``i_req_id[1]``  ``u_scope.wcount_r[44][0][7]``    -162.7      27
-4  ``i_req_id[1]``  ``u_scope.wcount_r[34][0][7]``    -159.5      27
-5  ``i_req_id[1]``  ``u_scope.wcount_r[34][3][7]``    -159.5      27
-=  ===============  ================================  ==========  =====
+=  =============================  ==============================  ==========
+#  start                          end                             slack (ps)
+=  =============================  ==============================  ==========
+1  ``u_req.t2_entries_r``         ``u_req.t2_entries_r``          -260.9
+2  ``u_req.t2_entries_r``         ``u_req.t2_hit_r``              -49.4
+3  ``u_req.t1_r``                 ``u_req.u_front.skid_r``        -36.2
+4  ``u_req.t2_entries_r``         ``u_axi.u_read.arlen_r``        -13.5
+5  ``u_req.t2_entries_r``         ``u_data.cmdq_r``               -7.1
+=  =============================  ==============================  ==========
 
-Each runs from the requester ID through the decode of the requester and its
-colour into the 8-bit write counter, whose increment is a ripple of full adders
-(8 cells at the end of the path). The fix of that unit is a separate change.
+The first two run from the T2 tag entries through the T2 decision and its tag
+write back into the T2 registers of the next request. The set visits share that
+tag write (several ways in one write), and the path grew from +56.6 ps on the
+tree before them to -260.9 ps with them. The third runs from the T1 request
+through the hold decision into the skid register of the front end. The layout
+estimate of the run misses the clock by 7 ps on the path from ``i_req_mask``
+to ``o_req_ready``, which passes by 36.0 ps in the netlist view.
 
-The layout estimate of the same run misses the clock by 14.4 ps, on the path from
-``i_req_mask[30]`` through the empty-mask check and the write-data-slot check to
-``o_req_ready``, which passes by 40.9 ps in the netlist view. The estimate met the
-clock with 4 ps to spare before the changes below, which do not touch that path.
-The register stage at the request port described under the failing paths would
-remove it.
+The fence engine no longer fails. Its write events are registered one cycle
+ahead of the counters, and the incremented acquire epoch is kept in a register,
+so the acquire decision only selects between two registers.
 
 Repeatability
 -------------
@@ -97,15 +88,15 @@ tag pipeline) were measured with ``make synth`` against the tree before them. Th
 tree before gives the same figures with 1, 2 and 3 threads. The figures with the
 set visits are from one thread.
 
-===========  ===========  ===============  =========================================
-unit         before (ps)  with set        worst endpoint with set visits
-                          visits (ps)
-===========  ===========  ===============  =========================================
-bzm_req      +55.0        -65.7 (108       T2 tag entries, through the T2 decision
-                          endpoints)       and its tag write
-bzm_csr      +322.8       +403.4           counters
-ports        +6.9         +56.5            ``o_req_ready``
-===========  ===========  ===============  =========================================
+===========  ===========  =================  =========================================
+unit         before (ps)  with set visits    worst endpoint with set visits
+                          (ps)
+===========  ===========  =================  =========================================
+bzm_req      +55.0        -65.7 (108         T2 tag entries, through the T2 decision
+                          endpoints)         and its tag write
+bzm_csr      +322.8       +403.4             counters
+ports        +6.9         +56.5              ``o_req_ready``
+===========  ===========  =================  =========================================
 
 The other units moved as well although their RTL is unchanged (``bzm_mshr``
 +30.5 to -108.7, ``bzm_wb`` -76.5 to -162.4, ``bzm_scope`` -176.1 to -175.9,
