@@ -159,6 +159,8 @@ void AxiMem::observe(const Vbzm_top& top, uint64_t cycle) {
       ++burst.sent;
       if (last) {
         last_rlast_cycle = cycle;
+        last_rlast_id = burst.id;
+        last_rlast_addr = burst.addr;
         reads_.erase(reads_.begin() + long(i));
         current_read_ = -1;
       }

@@ -90,6 +90,8 @@ class AxiMem {
   uint64_t last_ar_cycle = 0;
   int last_ar_beats = 0;
   uint64_t last_rlast_cycle = kNever;
+  int last_rlast_id = -1;
+  uint64_t last_rlast_addr = 0;
   int last_ar_scope = 0;  // ARUSER
   int max_reads_in_flight = 0;
   uint64_t interleaved_beats = 0;  // R beats sent while another burst was part way through

@@ -63,20 +63,27 @@ class PortLog {
     return count;
   }
 
-  // reads waiting for an entry, reported by the generator in the cycle each is offered
+  // reads waiting for an entry, reported by the load when each becomes ready at its requester
   bool track_waits = false;
   std::vector<uint64_t> idle[kGroups];  // cycles in which the group had no read waiting
   uint64_t wait_cycles = 0;
   uint64_t wait_sum = 0;  // reads waiting, summed over the cycles
   uint64_t flight_sum = 0;  // AXI reads in flight, summed over the cycles
 
-  void offer(const Request& req, uint64_t cycle) {
+  // `cycle` is the first cycle in which the read can be offered at the request port.
+  void ready(const Request& req, uint64_t cycle) {
     track_waits = true;
     size_t index = waits_.size();
-    waits_.push_back({req.id >> 2, line_of(req.addr), req.scope, cycle});
+    waits_.push_back({req.id, line_of(req.addr), req.scope, cycle});
     wait_of_[Harness::key(req.id, req.tag)] = index;
-    waits_by_line_[line_of(req.addr)].insert(index);
-    fresh_.push_back(index);
+    live_.insert(index);
+    ++unanswered_[req.id];
+  }
+  int unanswered(int id) const { return unanswered_[id]; }
+  int unanswered_total() const {
+    int total = 0;
+    for (int id = 0; id < kRequesters; ++id) total += unanswered_[id];
+    return total;
   }
   uint64_t idle_cycles(int group, uint64_t from, uint64_t to) const {  // in (from, to]
     const std::vector<uint64_t>& cycles = idle[group];
@@ -94,54 +101,52 @@ class PortLog {
       ar_seen_ = h_.mem->ar_count;
       ars.push_back({cycle, line_of(h_.mem->last_ar_addr), h_.mem->last_ar_id, h_.mem->last_ar_beats,
                      h_.mem->last_ar_addr, h_.mem->last_ar_scope});
+      flights_[ars.back().line].push_back({ars.back().id, ars.back().scope});
     }
-    if (track_waits) count_waits(cycle, issued);
+    if (track_waits) count_waits(cycle);
+
+    // a burst is in flight up to and including the cycle of its last R beat
+    if (h_.mem->last_rlast_cycle == cycle) {
+      auto line = flights_.find(line_of(h_.mem->last_rlast_addr));
+      if (line != flights_.end()) {
+        std::vector<Flight>& bursts = line->second;
+        for (size_t i = 0; i < bursts.size(); ++i)
+          if (bursts[i].id == h_.mem->last_rlast_id) {
+            bursts.erase(bursts.begin() + long(i));
+            break;
+          }
+        if (bursts.empty()) flights_.erase(line);
+      }
+    }
+    for (size_t index : answered_) {
+      live_.erase(index);
+      --unanswered_[waits_[index].id];
+    }
+    answered_.clear();
   }
 
-  // A read waits from its offer cycle through the cycle of the first AR of its line at its scope
-  // or wider, or of its answer. The generator runs before the tick hook of the previous cycle, so
-  // a read offered later than `cycle` is not counted yet and no AR of `cycle` ends it.
-  void count_waits(uint64_t cycle, bool issued) {
-    for (size_t i = 0; i < fresh_.size();) {
-      Wait& wait = waits_[fresh_[i]];
-      if (wait.offer > cycle) {
-        ++i;
-        continue;
-      }
-      ++waiting_[size_t(wait.group)];
-      fresh_[i] = fresh_.back();
-      fresh_.pop_back();
+  // A read waits in a cycle when it is ready or accepted, is unanswered before the cycle, and no
+  // AXI read of its line with ARUSER scope at least its own is in flight. The load runs before
+  // the tick hook of the previous cycle, so a read ready later than `cycle` is not counted yet.
+  void count_waits(uint64_t cycle) {
+    int waiting[kGroups] = {};
+    for (size_t index : live_) {
+      const Wait& wait = waits_[index];
+      if (wait.ready > cycle) continue;
+      bool covered = false;
+      auto line = flights_.find(wait.line);
+      if (line != flights_.end())
+        for (const Flight& flight : line->second) covered = covered || flight.scope >= wait.scope;
+      if (!covered) ++waiting[wait.id >> 2];
     }
     for (int g = 0; g < kGroups; ++g)
-      if (waiting_[size_t(g)] == 0) idle[g].push_back(cycle);
-
-    if (issued) {
-      const AxiRead& ar = ars.back();
-      auto line = waits_by_line_.find(ar.line);
-      if (line != waits_by_line_.end()) {
-        std::vector<size_t> ended;
-        for (size_t index : line->second)
-          if (waits_[index].offer <= cycle && waits_[index].scope <= ar.scope) ended.push_back(index);
-        for (size_t index : ended) end_wait(index);
-      }
-    }
-    for (size_t index : answered_) end_wait(index);
-    answered_.clear();
+      if (waiting[g] == 0) idle[g].push_back(cycle);
 
     ++wait_cycles;
-    for (int g = 0; g < kGroups; ++g) wait_sum += uint64_t(waiting_[g]);
+    for (int g = 0; g < kGroups; ++g) wait_sum += uint64_t(waiting[g]);
     flight_sum += uint64_t(h_.mem->reads_in_flight());
   }
 
-  void end_wait(size_t index) {
-    Wait& wait = waits_[index];
-    if (wait.done) return;
-    wait.done = true;
-    --waiting_[size_t(wait.group)];
-    auto line = waits_by_line_.find(wait.line);
-    line->second.erase(index);
-    if (line->second.empty()) waits_by_line_.erase(line);
-  }
   void on_accept(const Request& req, uint64_t cycle) {
     if (req.op == kOpAcquire && req.scope != kScopeReserved) acquire_open_[Harness::key(req.id, req.tag)] = cycle;
     if (req.op != kOpRead || req.scope == kScopeReserved || req.mask == 0) return;
@@ -168,11 +173,14 @@ class PortLog {
   }
 
   struct Wait {
-    int group;
+    int id;
     uint64_t line;
     int scope;
-    uint64_t offer;
-    bool done = false;
+    uint64_t ready;
+  };
+  struct Flight {
+    int id;
+    int scope;
   };
 
   Harness& h_;
@@ -181,10 +189,10 @@ class PortLog {
   std::map<int, uint64_t> acquire_open_;
   std::vector<Wait> waits_;
   std::map<int, size_t> wait_of_;  // by id and tag, until answered
-  std::map<uint64_t, std::set<size_t>> waits_by_line_;
-  std::vector<size_t> fresh_;  // offered, not yet counted
+  std::set<size_t> live_;  // ready or accepted, not answered
   std::vector<size_t> answered_;  // in the cycle just ended
-  int waiting_[kGroups] = {};
+  std::map<uint64_t, std::vector<Flight>> flights_;  // AXI reads from AR to last R beat, in AR order
+  int unanswered_[kRequesters] = {};
 };
 
 // FAIR SHARE
@@ -263,6 +271,17 @@ bool judge_self_check() {
   for (int g = 0; g < kGroups; ++g) cases.back().outside.insert(g);
   cases.push_back({"even backlogged at 150, odd idle at 50", even, level, {}});
   for (int g = 0; g < kGroups; ++g) cases.back().allocations[size_t(g)] = g & 1 ? 50 : 150;
+  cases.push_back({"groups 0 to 2 backlogged at 50, 40 and 60, the rest idle at 10", std::vector<bool>(kGroups, false),
+                   std::vector<uint32_t>(kGroups, 10), {1, 2}});
+  for (int g = 0; g < 3; ++g) cases.back().backlogged[size_t(g)] = true;
+  cases.back().allocations[0] = 50;
+  cases.back().allocations[1] = 40;
+  cases.back().allocations[2] = 60;
+  cases.push_back({"groups 0 to 2 backlogged at 46, 47 and 51, the rest idle at 10", cases.back().backlogged,
+                   cases.back().allocations, {}});
+  cases.back().allocations[0] = 46;
+  cases.back().allocations[1] = 47;
+  cases.back().allocations[2] = 51;
   cases.push_back({"no group backlogged", std::vector<bool>(kGroups, false), level, {}});
   cases.back().allocations[5] = 400;
 
@@ -410,10 +429,11 @@ void random_bytes(Harness& h, uint8_t* data) {
 
 // USE CASE 4, HOT SPOT FAIRNESS
 // Even groups read eight hot lines at every scope, odd groups spread over 256 lines each, all in
-// the streaming region, and every requester keeps six reads outstanding. Per 4,096-cycle window
-// each group's CNT_ALLOC difference is compared with its water-filled share. The counters are
-// read one after another, so group g's window starts and ends 2g cycles after group 0's, and its
-// backlog is judged over the same cycles.
+// the streaming region. Every requester holds a queue of ready reads and keeps six reads ready or
+// outstanding, and the port takes the head of the next non-empty queue in round-robin order over
+// the 64 requesters. Per 4,096-cycle window each group's CNT_ALLOC difference is compared with its
+// water-filled share. The counters are read one after another, so group g's window starts and
+// ends 2g cycles after group 0's, and its backlog is judged over the same cycles.
 BZM_TEST(uc4_fairness) {
   standard_setup(h);
   if (!judge_self_check()) return;
@@ -438,15 +458,19 @@ BZM_TEST(uc4_fairness) {
       spread_owner[line] = g;
     }
 
+  // READY QUEUES AT THE REQUESTERS
   PortLog log(h);
-  h.generator = [&](Request& req) {
-    int id = -1;
-    for (int attempt = 0; attempt < 8 && id < 0; ++attempt) {
-      int candidate = h.rng.range(0, kRequesters - 1);
-      if (h.outstanding(candidate) < max_outstanding) id = candidate;
+  std::deque<Request> queues[kRequesters];
+  bool loading = true;
+  auto new_read = [&](int id, Request& req) {
+    int tag = -1;
+    for (int attempt = 0; attempt < 256 && tag < 0; ++attempt) {
+      int candidate = h.rng.range(0, 255);
+      if (!h.tag_free(id, candidate)) continue;
+      bool queued = false;
+      for (const Request& other : queues[id]) queued = queued || other.tag == candidate;
+      if (!queued) tag = candidate;
     }
-    if (id < 0) return false;
-    int tag = h.alloc_tag(id);
     if (tag < 0) return false;
     int group = id >> 2;
     bool hot_group = (group & 1) == 0;
@@ -454,8 +478,37 @@ BZM_TEST(uc4_fairness) {
     int scope = hot_group ? h.rng.range(kScopeDie, kScopeSystem) : kScopeDie;
     uint64_t mask = 0xFFFFFFFFull << (32 * h.rng.range(0, 1));
     req = make_request(kOpRead, scope, line_addr(line) + (h.rng.chance(0.5) ? 64 : 0), mask, id, tag);
-    log.offer(req, h.cycle);
     return true;
+  };
+  // Reads are made after the port drive of the next cycle, so each is ready one cycle on.
+  auto refill = [&]() {
+    if (!loading) return;
+    for (int id = 0; id < kRequesters; ++id)
+      while (log.unanswered(id) < max_outstanding) {
+        Request req;
+        if (!new_read(id, req)) break;
+        queues[id].push_back(req);
+        log.ready(req, h.cycle + 1);
+      }
+  };
+  std::function<void(uint64_t)> log_tick = h.tick_hook;
+  h.tick_hook = [&](uint64_t cycle) {
+    log_tick(cycle);
+    refill();
+  };
+
+  // round robin over the requesters with a ready read
+  int next_id = 0;
+  h.generator = [&](Request& req) {
+    for (int step = 0; step < kRequesters; ++step) {
+      int id = (next_id + step) % kRequesters;
+      if (queues[id].empty()) continue;
+      req = queues[id].front();
+      queues[id].pop_front();
+      next_id = (id + 1) % kRequesters;
+      return true;
+    }
+    return false;
   };
 
   auto ar_count = [&](int group, uint64_t from, uint64_t to) {  // ARs in (from, to]
@@ -478,6 +531,7 @@ BZM_TEST(uc4_fairness) {
   double worst = 0;
   int worst_group = -1, worst_window = -1;
   uint32_t worst_excess = 0;
+  std::vector<int> backlogged_counts;
   for (int k = 0; k <= windows && !h.stop(); ++k, boundary += kWindow) {
     while (h.cycle < boundary && !h.stop()) h.tick();
     for (int g = 0; g < kGroups; ++g) {
@@ -514,7 +568,7 @@ BZM_TEST(uc4_fairness) {
     std::vector<bool> backlogged(kGroups);
     std::vector<uint32_t> alloc(kGroups);
     uint64_t idle[kGroups];
-    int waiting = 0, saturated = 0;
+    int saturated = 0;
     uint32_t total = 0;
     for (int g = 0; g < kGroups; ++g) {
       if (ends[k][g] - ends[k - 1][g] != kWindow) TB_ERROR("window of group %d is %llu cycles", g,
@@ -524,14 +578,15 @@ BZM_TEST(uc4_fairness) {
       backlogged[size_t(g)] = idle[g] == 0;
       saturated += idle[g] == 0;
       least_idle = std::min(least_idle, idle[g]);
-      waiting += outstanding_reads(log, ends[k][g], g);
       total += alloc[size_t(g)];
     }
 
-    // the load must offer more misses than the entries can take
-    if (waiting <= kEntries)
-      TB_ERROR("window %d: only %d reads outstanding at the window end, not more than the %d entries", k, waiting,
-               kEntries);
+    // the load must hold more reads than the entries can take
+    int unanswered = log.unanswered_total();
+    if (unanswered <= kEntries)
+      TB_ERROR("window %d: only %d reads ready or outstanding at the window end, not more than the %d entries", k,
+               unanswered, kEntries);
+    backlogged_counts.push_back(saturated);
     // with no group backlogged every share is the group's own allocations, so nothing is judged
     if (saturated == 0) {
       TB_ERROR("window %d: no group backlogged, so the shares cannot differ from the allocations", k);
@@ -567,6 +622,7 @@ BZM_TEST(uc4_fairness) {
               "waiting for an entry\n",
               double(h.accepted - start_accepted) / double(h.cycle - start), double(log.flight_sum) / cycles,
               double(log.wait_sum) / cycles);
+  loading = false;
   h.drain();
 
   // drained, the counters equal the ARs exactly
@@ -584,6 +640,9 @@ BZM_TEST(uc4_fairness) {
   if (hot_total != hot_issued)
     TB_ERROR("CNT_ALLOC of the even groups sum to %u after the drain, %u ARs of the hot lines", hot_total, hot_issued);
 
+  std::string per_window;
+  for (int count : backlogged_counts) per_window += " " + std::to_string(count);
+  std::printf("UC4 backlogged groups per window:%s\n", per_window.c_str());
   const char* verdict = failed ? "MISSED" : unjudged ? "NOT JUDGED" : "MET";
   std::printf("UC4 fairness: %d of %d group windows outside 10%% of the fair share (rounded up), worst deviation "
               "%.1f%% of the share (group %d, window %d), worst excess over the allowance %u allocations, "
