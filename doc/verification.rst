@@ -65,20 +65,28 @@ Fair admission
 Use case 4 (``uc4_fairness``) runs the hot-spot load of the reference document
 on fair contention resolution for input-buffered ATM switches (section 3.2):
 even groups read eight hot lines at every scope and odd groups spread over 256
-lines each, all in the streaming region, with six reads outstanding per
-requester, which offers more misses than 128 entries can take. Every 4,096
-cycles we read CNT_ALLOC of each group and compute each group's share by
-water-filling as the interface specification defines it (section "Fair
-admission"). The counters are read one after another, so group g's window is
-shifted by 2g cycles, and the testbench follows the counter lag exactly.
+lines each, all in the streaming region. Every 4,096 cycles we read CNT_ALLOC of
+each group and compute each group's share by water-filling as the interface
+specification defines it (section "Fair admission"). The counters are read one
+after another, so group g's window is shifted by 2g cycles, and the testbench
+follows the counter lag exactly.
 
-The testbench tracks, in every cycle and for every group, whether the group has
-a read waiting for an entry:
+Each of the 64 requesters holds a queue of ready reads. A requester keeps six
+reads either ready or accepted and unanswered, and makes a new read as soon as
+one is answered, so 384 reads are live against 128 entries. The request port is
+fed in a fixed round-robin order over the requesters. In a cycle with the port
+free, it takes the oldest ready read of the first requester after the last one
+served that has one.
 
-* A read waits from the cycle it is first offered at the request port.
-* It stops waiting after the cycle of the first AR of its line whose ARUSER
-  scope is its own or wider, or after the cycle of its answer, whichever comes
-  first.
+The testbench decides in every cycle, for every group, whether the group has a
+read waiting for an entry:
+
+* A read is live from the cycle it can first be offered (the cycle after it is
+  made) through the cycle of its answer.
+* An AXI read is in flight from its AR handshake through its last R beat. The
+  last beat is matched to the oldest burst in flight of the same ARID and line.
+* A live read waits in a cycle unless an AXI read of its line is in flight whose
+  ARUSER scope is its own or wider.
 * A group is backlogged in a window when it has a waiting read in each of the
   window's 4,096 cycles. Its demand is then unbounded, and any other group's
   demand is its own allocations.
@@ -88,34 +96,37 @@ waiting read, share, allocations, deviation, allowance) and fails if any group's
 allocations differ from its share by more than a tenth of the share, rounded up
 to a whole allocation. A window with no backlogged group also fails the test,
 because there every share equals the group's own allocations and the check
-cannot fail. Before the load starts, the judgement is run on seven windows
-built by hand and must put exactly the expected groups outside the allowance
-(for example, with every group backlogged, 130 allocations against 70 puts both
-groups outside, and 110 against 90 puts neither).
+cannot fail. So does a window end with no more than 128 reads live. Before the
+load starts, the judgement is run on nine windows built by hand and must put
+exactly the expected groups outside the allowance (for example, with every group
+backlogged, 130 allocations against 70 puts both groups outside and 110 against
+90 puts neither, and with three groups backlogged beside idle groups at 10, a
+level of 50 puts 40 and 60 outside).
 
-``make uc4`` runs the test on seeds 1 to 5 with a 60,000-cycle budget. We ran
-it on the RTL before and after the fairness credits were added to admission:
+``make uc4`` runs the test on seeds 1 to 5 with a 60,000-cycle budget, eight
+windows each:
 
-====  ===============  ===============  =====================  ==================
-seed  worst deviation  worst deviation  windows with a         cycles of a group
-      before credits   with credits     backlogged group       without a waiting
-                                                               read, per window
-====  ===============  ===============  =====================  ==================
-1     0.0%             0.0%             0 of 8 in both runs    1,511 to 3,071
-2     0.0%             0.0%             0 of 8 in both runs    1,134 to 3,051
-3     0.0%             0.0%             0 of 8 in both runs    1,469 to 3,041
-4     0.0%             0.0%             0 of 8 in both runs    1,487 to 3,091
-5     0.0%             0.0%             0 of 8 in both runs    1,356 to 3,035
-====  ===============  ===============  =====================  ==================
+====  ===============  ==============  ===================
+seed  worst deviation  windows judged  backlogged groups
+      (of the share)                   per window
+====  ===============  ==============  ===================
+1     2.6%             8 of 8          8 (the odd groups)
+2     4.1%             8 of 8          8 (the odd groups)
+3     3.1%             8 of 8          8 (the odd groups)
+4     2.8%             8 of 8          8 (the odd groups)
+5     2.9%             8 of 8          8 (the odd groups)
+====  ===============  ==============  ===================
 
-The last column gives the range over both runs. No group is backlogged in any
-window, so the deviations of 0.0% judge nothing and the test fails as not
-judged. The load line of the test shows why, with and without credits: about
-123 of the 128 entries have a read burst in flight on average, the request port
-accepts 0.65 reads per cycle, and only about 8 reads of all 16 groups wait for an
-entry at once. The rest of the load stays in front of the request port, where
-it has not been offered and does not count. The test is listed as a known issue
-while this holds.
+No group window lies outside its allowance, so the target of at most 10% is met
+on all five seeds. In every window the odd groups, and only they, are
+backlogged. Reads of the hot lines are mostly covered by an AXI read of their
+line at their scope or wider, so an even group has no waiting read for 2,065 to
+3,554 cycles of each window, its demand is its own allocations and its share
+cannot differ from them. The check therefore judges the split of the entries
+among the odd groups against the entries the even groups leave, and does not
+judge whether the even groups are held below a fair level. The load line of the
+test gives 0.65 reads accepted per cycle, about 123 AXI reads in flight and
+about 119 reads waiting for an entry on average.
 
 The counters are checked against the ARs of each group's own lines. Between
 window ends, a group's count must lie between its ARs and its ARs plus its

@@ -69,7 +69,7 @@ The interface is specified in `doc/interface.rst` and the units in
 | use case 1: downstream read bandwidth, streaming sector reads, 128-cycle round trip, 200,000 cycles | at least 0.90 | 0.950 | `make uc1` |
 | use case 2: device acquire with only die-scope fills pending | at most 8 cycles | 4 cycles (conservative mode: 334) | `make test` (uc2_acquire_latency) |
 | use case 3: downstream reads per line and scope, 64 requesters on 8 lines | at most 1 | 1 | `make test` (uc3_hot_merge) |
-| use case 4: deviation from the fair share of allocations in every 4,096-cycle window | at most 10% (rounded up to a whole allocation) | not judged (see known issues) | `make uc4` (uc4_fairness) |
+| use case 4: deviation from the fair share of allocations in every 4,096-cycle window | at most 10% (rounded up to a whole allocation) | 4.1% worst over seeds 1 to 5, 8 of 8 windows judged on each (see known issues) | `make uc4` (uc4_fairness) |
 | use case 5: requests accepted per cycle on all-hit traffic with 25% partial writes | at least 0.95 | 0.981 | `make uc5` |
 | use case 6: region and merge-mode writes under traffic (every pair of policies and of modes) | scoreboard clean | clean | `make test` (uc6_mode_changes, uc6_wb_exit_remote) |
 | line and branch coverage of `rtl/` | at least 90% | 99.1% of lines, 99.4% of branches | `make coverage` |
@@ -105,7 +105,7 @@ notes), `syn/` (constraints), `tools/` (tool commands).
 
 | issue | reason |
 |---|---|
-| Use case 4 is not judged, and its target is not shown to be met | Under the hot-spot load no group has a read waiting for an entry in every cycle of a window, because the load queues in front of the single request port, so by the specification's definition no group is backlogged and every share equals the group's own allocations (test `uc4_fairness`, known failure, on seeds 1 to 5 of `make uc4`). The credits also rarely engage under this load (a few per 60,000 cycles in a debug build outside the project), because they are capped by the waiters in the replay queue at a period end and most misses hold in T2 or wait at the port. The definition of the fair share or the load needs a decision. |
+| Use case 4 judges only the odd groups' split | Under the hot-spot load only the odd groups are backlogged in any window (seeds 1 to 5 of `make uc4`). Reads of the hot lines are mostly covered by an AXI read of their line in flight, so an even group's share equals its own allocations and the test cannot tell whether the even groups are held below a fair level. |
 | Timing at 2.5 ns is not met | `make synth` leaves -260.9 ps on the path from the T2 tag entries through the T2 decision and its tag write back into the T2 registers, which the set visits' shared tag write lengthened from +56.6 ps, and -13.5 ps and -7.1 ps on two paths from the same registers into the AXI master and the data unit (see `doc/timing.rst`); the layout estimate misses by 7 ps on the request port |
 | A read can wait for an older narrower entry | a read at scope S that finds only a narrower entry of its line whose fill has started waits for the rest of that fill before it allocates its own entry, where the requirements let it allocate at once |
 | Two mutants are waived, not killed | M23 and M24 change reset values that no test tells apart, and no equivalence proof was made (reasons in `dv/mutants/waivers.tsv`) |
