@@ -128,6 +128,15 @@ judge whether the even groups are held below a fair level. The load line of the
 test gives 0.65 reads accepted per cycle, about 123 AXI reads in flight and
 about 119 reads waiting for an entry on average.
 
+The definition of a group's demand was changed twice before this result, with
+the 10% target unchanged. The first form added to a group's allocations its
+reads outstanding at the window's end, which counted reads that already had an
+entry and saw only a snapshot of the backlog. The second counted a read as
+waiting only from the cycle it was offered at the request port, where the load
+held one read at a time, so no group was ever backlogged and the test judged
+nothing. The present form counts the reads ready at each requester, and the load
+was given per-requester ready queues to match.
+
 The counters are checked against the ARs of each group's own lines. Between
 window ends, a group's count must lie between its ARs and its ARs plus its
 reads outstanding, because every entry issues one AR after it is allocated. The
