@@ -11,47 +11,45 @@ make a path pass.
 Latest run
 ----------
 
-The last ``make synth`` on the current RTL gives 326,583 cells (65,744 registers)
-and these worst slacks per unit at 2.5 ns, slow corner, netlist view. All rows
-are from that one run.
+The last ``make synth SYNTH_THREADS=3`` on the current RTL gives 327,333 cells
+(65,744 registers) and these worst slacks per unit at 2.5 ns, slow corner, netlist
+view. All rows are from that one run, and no endpoint fails.
 
 =========  ===========  =================  ==================================
 unit       worst (ps)   failing endpoints  worst endpoint
 =========  ===========  =================  ==================================
-bzm_req    -260.9       899                T2 tag entries (``t2_entries_r``)
-bzm_mshr   +57.0        0                  CAM result for T2
-bzm_scope  +91.6        0                  fence slot state
-bzm_fair   +73.7        0                  period-end update
-bzm_data   -7.1         1                  command queue
-bzm_wb     +91.6        0                  B completion flags
-bzm_axi    -13.5        1                  AR length
-bzm_csr    +356.7       0                  error status
-ports      +36.0        0                  ``o_req_ready``
+bzm_req    +15.3        0                  T2 tag entries, from the T1 record
+bzm_mshr   +164.0       0                  ``ar_line_r``
+bzm_scope  +59.0        0                  ``pending_r``
+bzm_fair   +43.1        0                  ``order_block_r``
+bzm_data   +290.6       0                  command queue
+bzm_wb     +107.0       0                  ``fwt_line_r``
+bzm_axi    +89.1        0                  AR address
+bzm_csr    +510.8       0                  read data register
+ports      +26.3        0                  ``o_req_ready``
 =========  ===========  =================  ==================================
 
 The five worst paths of the run:
 
-=  =============================  ==============================  ==========
-#  start                          end                             slack (ps)
-=  =============================  ==============================  ==========
-1  ``u_req.t2_entries_r``         ``u_req.t2_entries_r``          -260.9
-2  ``u_req.t2_entries_r``         ``u_req.t2_hit_r``              -49.4
-3  ``u_req.t1_r``                 ``u_req.u_front.skid_r``        -36.2
-4  ``u_req.t2_entries_r``         ``u_axi.u_read.arlen_r``        -13.5
-5  ``u_req.t2_entries_r``         ``u_data.cmdq_r``               -7.1
-=  =============================  ==============================  ==========
+=  ========================  ===============================  ==========
+#  start                     end                              slack (ps)
+=  ========================  ===============================  ==========
+1  ``u_req.t1_r``            ``u_req.t2_entries_r``           +15.3
+2  ``i_req_id``              ``o_req_ready``                  +26.3
+3  ``u_req.t1_r``            ``u_req.t2_entries_r``           +32.0
+4  ``u_req.t1_r``            ``u_req.t2_entries_r``           +36.4
+5  ``u_req.t1_r``            ``u_req.t2_entries_r``           +39.3
+=  ========================  ===============================  ==========
 
-The first two run from the T2 tag entries through the T2 decision and its tag
-write back into the T2 registers of the next request. The set visits share that
-tag write (several ways in one write), and the path grew from +56.6 ps on the
-tree before them to -260.9 ps with them. The third runs from the T1 request
-through the hold decision into the skid register of the front end. The layout
-estimate of the run misses the clock by 7 ps on the path from ``i_req_mask``
-to ``o_req_ready``, which passes by 36.0 ps in the netlist view.
+The run before it, on the same tree without the change to the T1 to T2 merge
+described under the set visits, gave ``bzm_req`` -260.9 ps with 899 failing
+endpoints, ``bzm_data`` -7.1 ps and ``bzm_axi`` -13.5 ps, all on paths through the
+T2 decision. The other units of that run passed.
 
-The fence engine no longer fails. Its write events are registered one cycle
-ahead of the counters, and the incremented acquire epoch is kept in a register,
-so the acquire decision only selects between two registers.
+The layout estimate of this run misses the clock by 6.9 ps, on the path from
+``i_req_id[3]`` to ``o_req_ready``, which passes by 26.3 ps in the netlist view.
+The register stage at the request port described under the failing paths would
+remove it.
 
 Repeatability
 -------------
@@ -125,12 +123,20 @@ Paths that the set visits created, and their fixes, each measured by ``make synt
   S0 now leaves the cycle behind a visit empty, so the T1 to T2 merge carries
   only the request's own write.
 
-The remaining failure of ``bzm_req`` is on the path that was worst before: the T2
+The last failure of ``bzm_req`` was on the path that was worst before: the T2
 tag entries through the T2 decision and its tag write back into the T2 tag
-entries for the request behind. The set visits add a gate to the decision's
-enable and load its nets. A search of the clean walk's candidate in T2 instead of
-T1 was also tried and gave -175.8 ps, so it was not taken. Closing this path is
-open work.
+entries for the request behind (-260.9 ps, 899 endpoints). A search of the clean
+walk's candidate in T2 instead of T1 was tried and gave -175.8 ps, so it was not
+taken. The fix keeps the write's valid off the merge:
+
+* The decision's one-hot way is cleared when there is no write, which made every
+  way enable of the merge wait for the valid. The merge now takes the way before
+  that gate. A write that is not valid has a zero mask, so applying it changes
+  nothing, and an assertion in the decision checks that rule.
+* The hit of the request behind no longer tests the valid either, because only a
+  valid write sets the line mask.
+
+With it ``bzm_req`` passes by 15.3 ps (see the latest run above).
 
 Running it
 ----------
@@ -459,7 +465,7 @@ compare against the region base and limit as a chain of about 17 cells. It faile
 by 12.0 ps in one run with superseding, by 115.2 ps in a run of the RTL just
 before superseding, and by 66.4 ps in a run made for the fixes above. The
 compares are now formed in four parts of 9 bits and joined by part. The path
-passes in the latest run, where no endpoint of ``bzm_req`` is below +56.6 ps.
+passes in the latest run, where no endpoint of ``bzm_req`` is below +15.3 ps.
 The port register stage is not built, so ``o_req_ready`` still depends on the
 request fields.
 

@@ -158,6 +158,7 @@ module bzm_req
   tag_write_t                        decide_write;
   tag_ways_write_t                   decide_write_ways;
   logic            [       WAYS-1:0] decide_write_onehot;
+  logic            [       WAYS-1:0] merge_ways;
   tag_ways_write_t                   t2_write;
   tag_write_t                        fill_write;
   logic                              plru_valid;
@@ -346,6 +347,7 @@ module bzm_req
       .o_wb_alloc          (decide_wb_alloc),
       .o_tag_write         (decide_write),
       .o_tag_write_ways    (decide_write_onehot),
+      .o_tag_merge_ways    (merge_ways),
       .o_plru_valid        (plru_valid),
       .o_plru_bits         (plru_bits),
       .o_evt_merge         (o_evt_merge),
@@ -470,7 +472,8 @@ module bzm_req
   // request behind it, so they are merged in on the way into the T2 registers.
   // The request's write is merged as decided. A visit in T2 has no request behind it.
 
-  assign t2_allocated = decide_write.valid && decide_write.mask.line_valid && decide_write.set == t1_set;
+  // the line mask comes only with a valid write
+  assign t2_allocated = decide_write.mask.line_valid && decide_write.set == t1_set;
 
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
@@ -478,10 +481,10 @@ module bzm_req
       if (advance) begin
         entry         = t1_entries[w];
         t2_hit_nxt[w] = t1_match[w];
-        if (decide_write_onehot[w] && decide_write.set == t1_set) begin
+        if (merge_ways[w] && decide_write.set == t1_set) begin
           entry = apply_write(entry, decide_write.data, decide_write.mask);
         end
-        if (t2_allocated && decide_write_onehot[w]) begin
+        if (t2_allocated && merge_ways[w]) begin
           t2_hit_nxt[w] = t2_r.req.line == t1_r.req.line;
         end
         if (fill_write.valid && fill_write.way == WAY_W'(w) && fill_write.set == t1_set) begin

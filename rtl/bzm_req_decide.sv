@@ -49,6 +49,7 @@ module bzm_req_decide
     output wb_alloc_t                 o_wb_alloc,
     output tag_write_t                o_tag_write,
     output logic        [   WAYS-1:0] o_tag_write_ways,  // o_tag_write.way, one-hot when valid
+    output logic        [   WAYS-1:0] o_tag_merge_ways,  // o_tag_write_ways without the valid gate
     output logic                      o_plru_valid,
     output logic        [ PLRU_W-1:0] o_plru_bits,
     output logic                      o_evt_merge,
@@ -602,6 +603,10 @@ module bzm_req_decide
     end
   end
 
+  // The T1 to T2 merge takes the way before the valid gate to keep the late valid
+  // off its enables. Without a write the mask is zero, so the merge is unchanged.
+  assign o_tag_merge_ways = outcome == DO_WRITE_TARGET ? WAYS'(1) << i_mshr_t2.alloc_way : alloc_ways;
+
 
   // FENCE
   assign o_t2_fence.op     = req.op;
@@ -635,6 +640,9 @@ module bzm_req_decide
   a_hit_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_decide |-> $onehot0(i_hit))
   else $error("bzm_req_decide: line present in two ways");
+  a_mask_needs_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_tag_write.valid |-> o_tag_write.mask == '0)
+  else $error("bzm_req_decide: tag write mask without a write");
   a_alloc_or_merge :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(o_mshr_alloc_valid && o_mshr_merge_valid))
