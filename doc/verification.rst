@@ -176,7 +176,7 @@ write-back, until CTRL.CLEAN_BUSY reads 0. The lines they write are never writte
 through the slice. ``uc6_wb_exit_remote`` takes a region with dirty lines out of
 write-back under traffic, checks that CLEAN_BUSY is set at once and that the
 slice and memory agree once it clears, and then hands the lines to a remote
-agent. It fails until the clean walk is built and is listed as a known issue.
+agent.
 ``mode_change_in_flight`` holds a write in the replay queue while its region
 turns write-back, and an entry born closed in no-merge mode while the mode
 returns to scoped.
@@ -246,16 +246,14 @@ test                              checks                                        
                                   cycles before it and waits from 3 cycles after
                                   it. The older entry's targets get its whole fill,
                                   and the newer data stays in the array.
-``scrub_under_full_rate``         65,536 DEVICE acquires under all-hit traffic. Each  known failure
+``scrub_under_full_rate``         65,536 DEVICE acquires under all-hit traffic. Each  passes
                                   acquire is answered within 8 cycles, no hit line
                                   is fetched, and lines left alone over the epoch
                                   wrap miss.
-``epoch_wrap_stale``              Lines filled in five consecutive epochs and read    known failure
+``epoch_wrap_stale``              Lines filled in five consecutive epochs and read    passes
                                   at DEVICE once the epoch has wrapped to the middle
                                   one return the remote value.
 ================================  ==================================================  =============
-
-The known failures wait for the epoch scrubber, which is not built yet.
 
 The first review's literal case 3, a DIE fill of sectors 0 and 1 followed by a
 DEVICE fill of sectors 2 and 3, cannot be made on the slice, because an
