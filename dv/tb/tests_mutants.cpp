@@ -118,6 +118,29 @@ void full_chunk(Harness& h, uint8_t* data) {
   for (int i = 0; i < kChunkBytes; ++i) data[i] = uint8_t(h.rng.next());
 }
 
+// Every MSHR entry takes a DIE read of its own streaming line, whose fill is held.
+void hold_every_entry(Harness& h, std::vector<uint64_t>& held, std::vector<std::pair<int, int>>& reads) {
+  for (int i = 0; i < kEntries; ++i) {
+    uint64_t line = line_of(kStreamBase) + uint64_t(i);
+    h.model.track_line(line, false);
+    h.mem->hold_line(line);
+    held.push_back(line);
+    int id = i % kRequesters;
+    reads.push_back({id, post(h, kOpRead, kScopeDie, line_addr(line), 0xFFFFFFFFull, id)});
+  }
+}
+
+// Waits until every entry has issued its read.
+bool wait_entries_issued(Harness& h) {
+  uint64_t start = h.cycle;
+  while (h.model.ar_in_flight() < uint64_t(kEntries) && !h.stop() && h.cycle - start < 5000) h.tick();
+  if (h.model.ar_in_flight() < uint64_t(kEntries)) {
+    TB_ERROR("only %llu of %d entries issued", (unsigned long long)h.model.ar_in_flight(), kEntries);
+    return false;
+  }
+  return true;
+}
+
 }  // namespace
 
 // REPLACEMENT ORDER
@@ -217,23 +240,11 @@ BZM_TEST(acquire_past_held_miss) {
   h.mem->config.ar_ready = 1.0;
   std::vector<uint64_t> held;
   std::vector<std::pair<int, int>> reads;
-  for (int i = 0; i < kEntries; ++i) {
-    uint64_t line = line_of(kStreamBase) + uint64_t(i);
-    h.model.track_line(line, false);
-    h.mem->hold_line(line);
-    held.push_back(line);
-    int id = i % kRequesters;
-    reads.push_back({id, post(h, kOpRead, kScopeDie, line_addr(line), 0xFFFFFFFFull, id)});
-  }
+  hold_every_entry(h, held, reads);
   uint64_t worst = 0;
   size_t next_release = 0;
   for (int round = 0; round < 8 && !h.stop(); ++round) {
-    uint64_t start = h.cycle;
-    while (h.model.ar_in_flight() < uint64_t(kEntries) && !h.stop() && h.cycle - start < 5000) h.tick();
-    if (h.model.ar_in_flight() < uint64_t(kEntries)) {
-      TB_ERROR("only %llu of %d entries issued", (unsigned long long)h.model.ar_in_flight(), kEntries);
-      break;
-    }
+    if (!wait_entries_issued(h)) break;
 
     // two misses, then the acquire a few cycles behind them
     std::vector<std::pair<int, int>> misses;
@@ -282,23 +293,11 @@ BZM_TEST(held_miss_takes_freed_entry) {
   const int behind = 3;
   std::vector<uint64_t> held;
   std::vector<std::pair<int, int>> reads;
-  for (int i = 0; i < kEntries; ++i) {
-    uint64_t line = line_of(kStreamBase) + uint64_t(i);
-    h.model.track_line(line, false);
-    h.mem->hold_line(line);
-    held.push_back(line);
-    int id = i % kRequesters;
-    reads.push_back({id, post(h, kOpRead, kScopeDie, line_addr(line), 0xFFFFFFFFull, id)});
-  }
+  hold_every_entry(h, held, reads);
   uint64_t worst = 0;
   size_t next_release = 0;
   for (int round = 0; round < 16 && !h.stop(); ++round) {
-    uint64_t start = h.cycle;
-    while (h.model.ar_in_flight() < uint64_t(kEntries) && !h.stop() && h.cycle - start < 5000) h.tick();
-    if (h.model.ar_in_flight() < uint64_t(kEntries)) {
-      TB_ERROR("only %llu of %d entries issued", (unsigned long long)h.model.ar_in_flight(), kEntries);
-      break;
-    }
+    if (!wait_entries_issued(h)) break;
     h.run(20);
 
     // the held miss and the misses behind it, from several groups
@@ -356,7 +355,7 @@ BZM_TEST(held_miss_takes_freed_entry) {
     // the misses behind take the next entries, in the order they were accepted
     for (int k = 0; k < behind; ++k) h.mem->release_line(held[next_release++]);
     size_t issued = 1;
-    start = h.cycle;
+    uint64_t start = h.cycle;
     while (issued <= size_t(behind) && h.cycle - start < 400 && !h.stop()) {
       if (h.mem->ar_count > ar_seen) {
         ar_seen = h.mem->ar_count;
