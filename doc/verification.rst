@@ -279,7 +279,7 @@ are in ``dv/tb/coverage.vlt``.
 Mutants
 -------
 
-The table ``dv/mutants/mutants.tsv`` holds 30 one-line faults, drawn once by
+The table ``dv/mutants/mutants.tsv`` was drawn once with 30 one-line faults by
 ``dv/mutants/draw.sh`` with shuf over the eight units' logic, 15 in control logic
 and 15 in data paths, each with its fault from a fixed operator list and the test
 that must catch it. They are deliberate test bugs: ``dv/mutants/run.sh`` applies
@@ -337,7 +337,14 @@ Notes on them:
   ``dv/mutants/waivers.tsv``. They are not proved equivalent: a proof needs the
   whole slice, since each unit alone can see work right after reset.
 
-The run now gives 28 killed and 2 waived of 30.
+M10 (the condition under which the target slot count changes in
+``bzm_mshr_slots``) left the table when a timing change replaced its line: the
+count now moves between registers held one below and one above it. The rule of
+the table lets a row leave only for that reason or a failed build, and a later
+draw only adds rows, so the table holds 29 rows until the next draw (14 in
+control logic, 15 in data paths).
+
+The run now gives 27 killed and 2 waived of 29.
 
 Run times
 ~~~~~~~~~
