@@ -301,18 +301,25 @@ then runs in three steps:
    line's scope), every dirty bit of the line is cleared, and the line stays
    valid with its data, scope and epoch. A poisoned dirty sector is dropped and
    counted as at an eviction (ERR_STATUS.POISON_DROP, CNT_POISON_DROP).
-3. Completion. CLEAN_BUSY clears in the cycle after the B of the walk's last
-   write-back. The change is complete when CLEAN_BUSY reads 0, and remote agents
-   may write the region only from then on.
+3. Completion. CLEAN_BUSY clears in the cycle after the last B of the walk's
+   write-backs and of the evictions allocated up to the walk's last visit,
+   because an eviction writes back the dirty sectors of its line as the walk
+   would. The change is complete when CLEAN_BUSY reads 0, and remote agents may
+   write the region only from then on.
 
 Requests are accepted and served throughout the walk:
 
 * Each walk visit takes S0 for two cycles (the visit and an empty cycle behind
   it), after a due scrubber visit and ahead of replays and the request port. The
   next visit enters S0 no earlier than the fourth cycle after the one before, so
-  the walk takes at most two S0 cycles in four. A set takes two visits for each line with dirty sectors (the first
-  looks up the line's policy, the second writes it back or passes it), and at
-  least one.
+  the walk takes at most two S0 cycles in four.
+* A visit that finds a line with dirty sectors looks up the line's policy, and
+  the next visit of the same way writes the line back or passes it. When the way
+  holds another line by then, the walk passes the way all the same. The line it
+  looked up has been evicted, and the eviction wrote back its dirty sectors, while
+  a line allocated after the drain can be dirty only at an address that is still
+  write-back. A set therefore takes at least one visit and at most two for each
+  of its 16 ways, whatever the traffic.
 * When a line to be written back finds every write buffer entry busy, S0 takes
   no request until the walk's next visit has taken the next entry to be freed,
   because write-through writes could otherwise keep the buffer full. The request
@@ -333,6 +340,36 @@ Requests are accepted and served throughout the walk:
   writes that start no walk leave a running walk alone.
 * A reset abandons the walk and clears CLEAN_BUSY, and dirty data is lost with
   the rest of the slice.
+
+The walk completes within a bound that holds under any traffic. The bound is
+counted from the end of the drain, which is the cycle in which the walk may make
+its first visit. When no write is in flight or held by an MSHR entry as a write
+target, and none is accepted in the access phase of the write that starts the
+walk or in the two cycles after it, the drain ends in the fifth cycle after that
+access phase.
+
+From the end of the drain, CLEAN_BUSY clears after at most 32,768 counted
+cycles. This is four cycles for each visit, with at most two visits of each of
+the 16 ways in each of the 256 sets. The cycles in which the walk waits on
+something outside it are not counted:
+
+* cycles in which the walk's next visit is due and S0 does not take it, or a
+  visit in S0, T1 or T2 does not move on because T2 holds. A due scrubber visit,
+  a request that holds T2 for up to 8 cycles for an MSHR entry, a tag write pause
+  and a data path without room for another command cause such cycles. The data
+  path runs out of room when the response port stalls or its banks are busy with
+  fills;
+* cycles in which a visit of a restarted walk is still in the pipeline;
+* cycles in which a line waits for a free write buffer entry, from the cycle
+  after the visit that found none up to and including the T2 cycle of the visit
+  that takes one or finds the line gone;
+* cycles after the walk has left the last set, in which it waits for B.
+
+The last two depend on the write buffer's B latency. Let L be the largest number
+of cycles from the allocation of a write buffer entry to the first cycle in which
+it can be allocated again. A wait for a free entry then lasts at most L + 3
+cycles, not counting cycles of the first kind, and the wait after the last set
+lasts at most L cycles.
 
 Visibility rule
 ---------------
