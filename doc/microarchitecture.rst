@@ -189,12 +189,34 @@ Clean walk:
   Poisoned dirty sectors are dropped and counted as at an eviction. The visit's
   result moves the walk one cycle after its T2, from a register, and the next
   visit is offered from then on.
+* Second visit. The visit after a look-up of a way (``pick_r`` equal to
+  ``known_pick_r``) always moves the walk past that way, whatever it finds there.
+  When the way holds another line by then, the walk passes it without a tag
+  write. The line that was looked up has been evicted with its dirty sectors,
+  and the line now in the way was allocated after the drain, so its dirty
+  sectors, if any, are at write-back addresses. Looking the new line up again
+  would let a stream of allocations into the set hold the walk on one way for as
+  long as the stream lasts.
+* A set therefore takes at most two visits of each of its ways, and a visit
+  takes four cycles (S0, T1, T2 and the cycle that moves the walk) when nothing
+  holds it. The walk needs at most 4 x 2 x 16 x 256 = 32,768 such cycles, the
+  bound given under Leaving write-back in the interface specification.
 * A line that needs a write buffer entry when none is free is visited again, and
-  ``o_visit_hold`` keeps S0 closed to requests until that visit has its entry,
-  so write-through traffic cannot starve the walk.
+  ``o_visit_hold`` keeps S0 closed to requests until a visit has taken an entry
+  or found the line gone, so write-through traffic cannot starve the walk.
 * Completion. A 16-bit vector marks the write buffer entries the walk allocated
-  and clears them on their B. After set 255 the walk waits until the vector is
-  empty, and CLEAN_BUSY falls in the cycle after the last B.
+  and clears them on their B. A second one does the same for the evictions of
+  requests, which reach it from a register one cycle after their T2. When the
+  walk leaves set 255 it copies the union of the two and waits until every
+  copied entry has had its B, and CLEAN_BUSY falls in the cycle after the last
+  one. An eviction carries the dirty sectors of its line as the walk would, and
+  the line it evicted may have been dirty at an address that left write-back.
+  Later evictions are of lines in sets the walk has passed, so they are left
+  out.
+* Walk time. ``a_walk_bounded`` counts the cycles of the walk that the bound
+  counts and fails at 32,768. It leaves out the cycles in which a due visit is
+  not taken, a visit in the pipeline does not move (``i_advance`` low), a visit
+  of a restarted walk is still in the pipeline, or ``clean_short_r`` is set.
 * Restart. A trigger while the walk is busy returns it to the write drain with a
   flip owed and the position at set 0. A clean visit still in the pipeline then
   finishes its own write-back but does not move the walk.

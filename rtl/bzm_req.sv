@@ -135,7 +135,7 @@ module bzm_req
   logic                              decide_wb_alloc_valid;
   wb_alloc_t                         decide_wb_alloc;
   logic                              decide_poison_drop;
-  logic                              visit_t1_advance;
+  logic                              request_evict;
   logic                              visit_t1_clean;
   logic                              visit_decide;
   logic                              write_accept;
@@ -355,9 +355,9 @@ module bzm_req
   );
 
   // SET VISITS
-  assign visit_t1_advance = advance && t1_valid_r;
-  assign visit_t1_clean   = t1_visit_r && t1_visit_info_r.clean;
-  assign visit_decide     = decide && t2_visit_r;
+  assign request_evict  = decide_wb_alloc_valid && decide_wb_alloc.evict;
+  assign visit_t1_clean = t1_visit_r && t1_visit_info_r.clean;
+  assign visit_decide   = decide && t2_visit_r;
 
   bzm_req_visit u_visit (
       .i_clk                (i_clk),
@@ -373,7 +373,7 @@ module bzm_req
       .o_visit_hold         (visit_hold),
       .o_visit              (visit),
       .i_visit_take         (visit_take),
-      .i_t1_advance         (visit_t1_advance),
+      .i_advance            (advance),
       .i_t1_clean           (visit_t1_clean),
       .i_t1_way             (t1_visit_info_r.way),
       .i_t1_entries         (t1_entries),
@@ -389,6 +389,7 @@ module bzm_req
       .o_wb_alloc_valid     (visit_wb_alloc_valid),
       .o_wb_alloc           (visit_wb_alloc),
       .o_evt_poison_drop    (visit_poison_drop),
+      .i_evict_valid        (request_evict),
       .o_drain_gen          (drain_gen),
       .i_write_accept       (write_accept),
       .i_write_done         (write_done),

@@ -23,11 +23,11 @@ module bzm_req_visit
     input  logic   i_visit_take,
 
     // T1 AND T2
-    input  logic                           i_t1_advance,      // the T1 occupant moves to T2
-    input  logic                           i_t1_clean,        // T1 holds a clean visit
-    input  logic            [   WAY_W-1:0] i_t1_way,          // first way the visit looks at
+    input  logic                           i_advance,          // the tag pipeline moves on
+    input  logic                           i_t1_clean,         // T1 holds a clean visit
+    input  logic            [   WAY_W-1:0] i_t1_way,           // first way the visit looks at
     input  tag_entry_t      [    WAYS-1:0] i_t1_entries,
-    input  logic                           i_t2_decide,       // T2 holds a visit with current tags
+    input  logic                           i_t2_decide,        // T2 holds a visit with current tags
     input  logic                           i_t2_clean,
     input  logic            [   SET_W-1:0] i_t2_set,
     input  tag_entry_t      [    WAYS-1:0] i_t2_entries,
@@ -39,6 +39,7 @@ module bzm_req_visit
     output logic                           o_wb_alloc_valid,
     output wb_alloc_t                      o_wb_alloc,
     output logic                           o_evt_poison_drop,
+    input  logic                           i_evict_valid,      // a request evicts a dirty line
 
     // DRAIN
     output logic               o_drain_gen,           // generation of writes accepted now
@@ -104,6 +105,10 @@ module bzm_req_visit
   logic [ENTRIES-1:0] drain_entries_r;  // the ones the drain waits for
   logic [WB_ENTRIES-1:0] clean_writes_r;  // write buffer entries of the walk before B
   logic [WB_ENTRIES-1:0] clean_writes_nxt;
+  logic [WB_ENTRIES-1:0] evictions_r;  // evictions of requests before B
+  logic [WB_ENTRIES-1:0] evictions_nxt;
+  logic [WB_ENTRIES-1:0] finish_writes_r;  // the ones the finish waits for
+  logic [WB_ENTRIES-1:0] finish_writes_nxt;
 
   // EVENTS, registered to keep the request port and the T2 decision off the counters
   logic accept_r;  // a write accepted
@@ -112,6 +117,8 @@ module bzm_req_visit
   logic done_gen_r;
   logic target_r;  // a write became a write target
   logic [ENTRY_W-1:0] target_entry_r;
+  logic evict_r;  // a request evicted a dirty line
+  logic [WB_W-1:0] evict_idx_r;
   step_e step_r;  // how the last clean visit moves the walk
   logic known_valid_r;  // the policy of a line in the current set is known
   logic [WAYS-1:0] known_pick_r;
@@ -149,6 +156,7 @@ module bzm_req_visit
   logic clean_act;
   logic clean_go;
   logic clean_visit;
+  logic second;
   logic same_known;
   logic learn;
   step_e step;
@@ -225,7 +233,7 @@ module bzm_req_visit
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_t1_advance && i_t1_clean) begin
+    if (i_advance && i_t1_clean) begin
       pick_r      <= t1_pick;
       pick_more_r <= (t1_eligible & ~t1_pick) != '0;
     end
@@ -254,10 +262,14 @@ module bzm_req_visit
   // line is first looked up and its policy kept, and written back when the next
   // visit finds the same tag in the same way. A line short of a write buffer entry
   // is visited again.
+  // The second visit of a way moves on whatever it finds there. A line replaced in
+  // between was written back by its eviction, and the line that replaced it was
+  // allocated after the drain, so it can only be dirty where the policy is still
+  // write-back. Looking at it again would let traffic hold the walk on one way.
   assign clean_visit = i_t2_decide && i_t2_clean;
-  assign same_known = known_valid_r && pick_r == known_pick_r && picked_same &&
-                      picked.tag == known_tag_r;
-  assign learn = clean_visit && picked_same && !same_known;
+  assign second = known_valid_r && pick_r == known_pick_r;
+  assign same_known = second && picked_same && picked.tag == known_tag_r;
+  assign learn = clean_visit && picked_same && !second;
   assign clean_act = clean_visit && same_known && known_leaves_r && picked_dirty != '0;
   assign clean_go = clean_act && (write_back == '0 || i_wb_free_count != '0);
 
@@ -266,7 +278,7 @@ module bzm_req_visit
       step = STEP_SET;
     end else if (clean_act && !clean_go) begin
       step = STEP_STAY;
-    end else if (!same_known) begin
+    end else if (!second) begin
       step = STEP_LOOK;
     end else if (pick_more_r) begin
       step = STEP_WAY;
@@ -341,6 +353,23 @@ module bzm_req_visit
     end
   end
 
+  // FINISH
+  // An eviction writes back the dirty sectors of its line like the walk would, so
+  // the finish also waits for every eviction allocated up to the last visit.
+  // Requests reach the vector a cycle late, from a register, to keep the T2 decision
+  // off it. Their B is never that early.
+  always_comb begin
+    evictions_nxt = evictions_r;
+    finish_writes_nxt = finish_writes_r;
+    if (i_b_valid) begin
+      evictions_nxt[i_b_idx] = 1'b0;
+      finish_writes_nxt[i_b_idx] = 1'b0;
+    end
+    if (evict_r) begin
+      evictions_nxt[evict_idx_r] = 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       scrub_count_r    <= '0;
@@ -359,6 +388,10 @@ module bzm_req_visit
       target_entries_r <= '0;
       drain_entries_r  <= '0;
       clean_writes_r   <= '0;
+      evictions_r      <= '0;
+      finish_writes_r  <= '0;
+      evict_r          <= 1'b0;
+      evict_idx_r      <= '0;
       accept_r         <= 1'b0;
       accept_gen_r     <= 1'b0;
       done_r           <= 1'b0;
@@ -379,6 +412,8 @@ module bzm_req_visit
       done_gen_r     <= i_write_done_gen;
       target_r       <= i_write_target_valid;
       target_entry_r <= i_write_target_entry;
+      evict_r        <= i_evict_valid;
+      evict_idx_r    <= i_wb_free_idx;
       if (clean_visit) begin
         step_r <= step;
       end
@@ -391,10 +426,12 @@ module bzm_req_visit
         known_leaves_r <= leaves_wb;
       end
       clean_left_r <= i_t2_decide && i_t2_clean;
-      if (clean_act && !clean_go) begin
-        clean_short_r <= 1'b1;
-      end else if (clean_go || trigger) begin
+      // The wait for a write buffer entry also ends when the line is gone by the
+      // next visit, which then moves on without one.
+      if (trigger) begin
         clean_short_r <= 1'b0;
+      end else if (clean_visit && !clean_stale_r) begin
+        clean_short_r <= step == STEP_STAY;
       end
 
       // scrubber
@@ -416,6 +453,8 @@ module bzm_req_visit
       end
       target_entries_r <= target_entries_nxt;
       clean_writes_r   <= clean_writes_nxt;
+      evictions_r      <= evictions_nxt;
+      finish_writes_r  <= finish_writes_nxt;
       if (i_freed_valid) begin
         drain_entries_r[i_freed] <= 1'b0;
       end
@@ -465,7 +504,8 @@ module bzm_req_visit
                   walk_way_r <= '0;
                   walk_set_r <= walk_set_r + 1'b1;
                   if (walk_set_r == SET_W'(SETS - 1)) begin
-                    state_r <= CLEAN_FINISH;
+                    state_r         <= CLEAN_FINISH;
+                    finish_writes_r <= clean_writes_nxt | evictions_nxt;
                   end
                 end
                 default: begin
@@ -474,7 +514,7 @@ module bzm_req_visit
             end
           end
           CLEAN_FINISH: begin
-            if (clean_writes_nxt == '0) begin
+            if (finish_writes_nxt == '0) begin
               state_r <= CLEAN_IDLE;
             end
           end
@@ -530,6 +570,37 @@ module bzm_req_visit
   cover property (@(posedge i_clk) disable iff (!i_rst_n) scrub_done && demote != '0);
   c_walk_restarted :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) trigger && state_r != CLEAN_IDLE);
+
+  // Walk time. A visit takes four counted cycles, and a set takes at most two
+  // visits of each way. Cycles in which the walk waits on something outside it are
+  // not counted: S0 not taking its visit, the pipeline holding a visit, a visit of
+  // a restarted walk, and the wait for a write buffer entry. The wait for B after
+  // the last set is not counted either.
+  localparam int unsigned WALK_BOUND = 4 * 2 * WAYS * SETS;
+  localparam int unsigned WALK_CNT_W = $clog2(WALK_BOUND + 1);
+  logic [WALK_CNT_W-1:0] walk_cycles_r;
+  logic clean_take;
+  logic clean_in_pipeline;
+  logic walk_held;
+  assign clean_take = i_visit_take && o_visit.clean;
+  assign clean_in_pipeline = clean_take || (clean_sent_r && !clean_left_r);
+  assign walk_held = (!clean_sent_r && !clean_take) || (clean_in_pipeline && !i_advance) ||
+                     (clean_sent_r && clean_stale_r) || clean_short_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r != CLEAN_WALK) begin
+      walk_cycles_r <= '0;
+    end else if (!walk_held && walk_cycles_r != WALK_CNT_W'(WALK_BOUND)) begin
+      walk_cycles_r <= walk_cycles_r + 1'b1;
+    end
+  end
+
+  a_walk_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == CLEAN_WALK |-> walk_cycles_r < WALK_CNT_W'(WALK_BOUND))
+  else $error("bzm_req_visit: walk past %0d counted cycles at set %0d", WALK_BOUND, walk_set_r);
+  c_way_replaced :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) clean_visit && second && !same_known);
 `endif
 
 endmodule
