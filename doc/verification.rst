@@ -180,6 +180,15 @@ agent.
 ``mode_change_in_flight`` holds a write in the replay queue while its region
 turns write-back, and an entry born closed in no-merge mode while the mode
 returns to scoped.
+``clean_walk_way_replaced`` pins 15 ways of a set with held fills, so that every
+allocation in the set replaces the sixteenth way, which holds a dirty line of a
+region that then leaves write-back. During the walk a stream of full-sector
+write-back writes to new lines of the set replaces that way again and again, in
+sets 0, 131 and 255 in turn. Each walk must end within 32,768 cycles, and the
+dirty line, written back by its eviction, must be in memory once CLEAN_BUSY
+reads 0. In set 255 the B of that eviction is held, and CLEAN_BUSY must stay set
+until it is released. The assertion ``a_walk_bounded`` checks the bound of the
+walk in its own counted cycles in every run.
 
 Every counter is compared with a count that the testbench forms itself:
 
