@@ -319,7 +319,8 @@ Requests are accepted and served throughout the walk:
   looked up has been evicted, and the eviction wrote back its dirty sectors, while
   a line allocated after the drain can be dirty only at an address that is still
   write-back. A set therefore takes at least one visit and at most two for each
-  of its 16 ways, whatever the traffic.
+  of its 16 ways, whatever the traffic, besides the visits repeated while a line
+  waits for a write buffer entry.
 * When a line to be written back finds every write buffer entry busy, S0 takes
   no request until the walk's next visit has taken the next entry to be freed,
   because write-through writes could otherwise keep the buffer full. The request
