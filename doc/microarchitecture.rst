@@ -213,10 +213,12 @@ Clean walk:
   the line it evicted may have been dirty at an address that left write-back.
   Later evictions are of lines in sets the walk has passed, so they are left
   out.
-* Walk time. ``a_walk_bounded`` counts the cycles of the walk that the bound
-  counts and fails at 32,768. It leaves out the cycles in which a due visit is
-  not taken, a visit in the pipeline does not move (``i_advance`` low), a visit
-  of a restarted walk is still in the pipeline, or ``clean_short_r`` is set.
+* Walk time. ``a_walk_bounded`` counts the four steps of each visit that the
+  bound counts (entering T1, leaving T1, the T2 decision and the cycle that moves
+  the walk) and fails at 32,768. Every other cycle of the walk is one the bound
+  does not count. Steps of a visit of a restarted walk and steps taken while
+  ``clean_short_r`` is set are left out, and the entry into T1 is seen a cycle
+  late, which moves no count past the walk's last cycle.
 * Restart. A trigger while the walk is busy returns it to the write drain with a
   flip owed and the position at set 0. A clean visit still in the pipeline then
   finishes its own write-back but does not move the walk.

@@ -135,13 +135,14 @@ module bzm_req
   logic                              decide_wb_alloc_valid;
   wb_alloc_t                         decide_wb_alloc;
   logic                              decide_poison_drop;
-  logic                              request_evict;
+  logic                              visit_t1_advance;
   logic                              visit_t1_clean;
   logic                              visit_decide;
   logic                              write_accept;
   logic                              write_done;
   logic                              write_target_valid;
   logic            [    ENTRY_W-1:0] write_target_entry;
+  logic                              request_evict;
 
   // T1
   tag_entry_t      [       WAYS-1:0] t1_entries;
@@ -355,9 +356,10 @@ module bzm_req
   );
 
   // SET VISITS
-  assign request_evict  = decide_wb_alloc_valid && decide_wb_alloc.evict;
-  assign visit_t1_clean = t1_visit_r && t1_visit_info_r.clean;
-  assign visit_decide   = decide && t2_visit_r;
+  assign visit_t1_advance = advance && t1_valid_r;
+  assign visit_t1_clean   = t1_visit_r && t1_visit_info_r.clean;
+  assign visit_decide     = decide && t2_visit_r;
+  assign request_evict    = decide_wb_alloc_valid && decide_wb_alloc.evict;
 
   bzm_req_visit u_visit (
       .i_clk                (i_clk),
@@ -373,7 +375,7 @@ module bzm_req
       .o_visit_hold         (visit_hold),
       .o_visit              (visit),
       .i_visit_take         (visit_take),
-      .i_advance            (advance),
+      .i_t1_advance         (visit_t1_advance),
       .i_t1_clean           (visit_t1_clean),
       .i_t1_way             (t1_visit_info_r.way),
       .i_t1_entries         (t1_entries),

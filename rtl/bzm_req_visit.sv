@@ -23,7 +23,7 @@ module bzm_req_visit
     input  logic   i_visit_take,
 
     // T1 AND T2
-    input  logic                           i_advance,          // the tag pipeline moves on
+    input  logic                           i_t1_advance,       // the T1 occupant moves to T2
     input  logic                           i_t1_clean,         // T1 holds a clean visit
     input  logic            [   WAY_W-1:0] i_t1_way,           // first way the visit looks at
     input  tag_entry_t      [    WAYS-1:0] i_t1_entries,
@@ -233,7 +233,7 @@ module bzm_req_visit
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_advance && i_t1_clean) begin
+    if (i_t1_advance && i_t1_clean) begin
       pick_r      <= t1_pick;
       pick_more_r <= (t1_eligible & ~t1_pick) != '0;
     end
@@ -571,33 +571,39 @@ module bzm_req_visit
   c_walk_restarted :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) trigger && state_r != CLEAN_IDLE);
 
-  // Walk time. A visit takes four counted cycles, and a set takes at most two
-  // visits of each way. Cycles in which the walk waits on something outside it are
-  // not counted: S0 not taking its visit, the pipeline holding a visit, a visit of
-  // a restarted walk, and the wait for a write buffer entry. The wait for B after
-  // the last set is not counted either.
+  // Walk time. The bound counts four steps of each visit: entering T1, leaving T1,
+  // the T2 decision and the cycle that moves the walk. A set takes at most two
+  // visits of each way. Steps of a visit of a restarted walk, and steps taken while
+  // a line waits for a write buffer entry, are not counted. Entering T1 is seen a
+  // cycle late, which moves no count past the end of the walk.
   localparam int unsigned WALK_BOUND = 4 * 2 * WAYS * SETS;
   localparam int unsigned WALK_CNT_W = $clog2(WALK_BOUND + 1);
-  logic [WALK_CNT_W-1:0] walk_cycles_r;
-  logic clean_take;
-  logic clean_in_pipeline;
-  logic walk_held;
-  assign clean_take = i_visit_take && o_visit.clean;
-  assign clean_in_pipeline = clean_take || (clean_sent_r && !clean_left_r);
-  assign walk_held = (!clean_sent_r && !clean_take) || (clean_in_pipeline && !i_advance) ||
-                     (clean_sent_r && clean_stale_r) || clean_short_r;
+  logic [WALK_CNT_W-1:0] walk_steps_r;
+  logic t1_stay_r;  // a clean visit stayed in T1
+  logic [2:0] walk_steps;
+  assign walk_steps = (clean_stale_r || clean_short_r) ? 3'd0 :
+                      3'(i_t1_clean && !t1_stay_r) + 3'(i_t1_clean && i_t1_advance) +
+                      3'(clean_visit) + 3'(clean_left_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      t1_stay_r <= 1'b0;
+    end else begin
+      t1_stay_r <= i_t1_clean && !i_t1_advance;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || state_r != CLEAN_WALK) begin
-      walk_cycles_r <= '0;
-    end else if (!walk_held && walk_cycles_r != WALK_CNT_W'(WALK_BOUND)) begin
-      walk_cycles_r <= walk_cycles_r + 1'b1;
+      walk_steps_r <= '0;
+    end else if (walk_steps_r < WALK_CNT_W'(WALK_BOUND)) begin
+      walk_steps_r <= walk_steps_r + WALK_CNT_W'(walk_steps);
     end
   end
 
   a_walk_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == CLEAN_WALK |-> walk_cycles_r < WALK_CNT_W'(WALK_BOUND))
+    state_r == CLEAN_WALK |-> walk_steps_r < WALK_CNT_W'(WALK_BOUND))
   else $error("bzm_req_visit: walk past %0d counted cycles at set %0d", WALK_BOUND, walk_set_r);
   c_way_replaced :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) clean_visit && second && !same_known);
