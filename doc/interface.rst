@@ -322,9 +322,9 @@ Requests are accepted and served throughout the walk:
   of its 16 ways, whatever the traffic, besides the visits repeated while a line
   waits for a write buffer entry.
 * When a line to be written back finds every write buffer entry busy, S0 takes
-  no request until the walk's next visit has taken the next entry to be freed,
-  because write-through writes could otherwise keep the buffer full. The request
-  port is not ready meanwhile.
+  no request until a later visit of the walk has taken the next entry to be freed
+  or found the line gone, because write-through writes could otherwise keep the
+  buffer full. The request port is not ready meanwhile.
 * Requests keep the policy they captured at acceptance. A write-back write
   accepted before the change is performed in the cache and is then written back
   by the walk. A request accepted after the change uses the new policy.
