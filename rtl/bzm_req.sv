@@ -142,6 +142,7 @@ module bzm_req
   logic                              write_done;
   logic                              write_target_valid;
   logic            [    ENTRY_W-1:0] write_target_entry;
+  logic                              request_evict;
 
   // T1
   tag_entry_t      [       WAYS-1:0] t1_entries;
@@ -358,6 +359,7 @@ module bzm_req
   assign visit_t1_advance = advance && t1_valid_r;
   assign visit_t1_clean   = t1_visit_r && t1_visit_info_r.clean;
   assign visit_decide     = decide && t2_visit_r;
+  assign request_evict    = decide_wb_alloc_valid && decide_wb_alloc.evict;
 
   bzm_req_visit u_visit (
       .i_clk                (i_clk),
@@ -389,6 +391,7 @@ module bzm_req
       .o_wb_alloc_valid     (visit_wb_alloc_valid),
       .o_wb_alloc           (visit_wb_alloc),
       .o_evt_poison_drop    (visit_poison_drop),
+      .i_evict_valid        (request_evict),
       .o_drain_gen          (drain_gen),
       .i_write_accept       (write_accept),
       .i_write_done         (write_done),
