@@ -60,10 +60,12 @@ coverage: $(TB_COV_BIN)
 uc1: $(TB_BIN)
 	$(TB_BIN) +test=uc1_stream_bw +seed=1 +cycles=400000
 
-# Every seed runs before the target fails, so one call gives the worst deviation of each.
+# Both loads run on every seed before the target fails, so one call gives the worst deviation of each.
 uc4: $(TB_BIN)
-	@status=0; for seed in 1 2 3 4 5; do \
-	  $(TB_BIN) +test=uc4_fairness +seed=$$seed +cycles=60000 || status=1; \
+	@status=0; for test in uc4_fairness uc4_fairness_all_groups; do \
+	  for seed in 1 2 3 4 5; do \
+	    $(TB_BIN) +test=$$test +seed=$$seed +cycles=60000 || status=1; \
+	  done; \
 	done; exit $$status
 
 uc5: $(TB_BIN)

@@ -425,16 +425,21 @@ void random_bytes(Harness& h, uint8_t* data) {
   for (int i = 0; i < kChunkBytes; ++i) data[i] = uint8_t(h.rng.next());
 }
 
-}  // namespace
-
 // USE CASE 4, HOT SPOT FAIRNESS
-// Even groups read eight hot lines at every scope, odd groups spread over 256 lines each, all in
-// the streaming region. Every requester holds a queue of ready reads and keeps six reads ready or
-// outstanding, and the port takes the head of the next non-empty queue in round-robin order over
-// the 64 requesters. Per 4,096-cycle window each group's CNT_ALLOC difference is compared with its
-// water-filled share. The counters are read one after another, so group g's window starts and
-// ends 2g cycles after group 0's, and its backlog is judged over the same cycles.
-BZM_TEST(uc4_fairness) {
+// Even groups read hot lines that they share, at every scope, and odd groups spread over 256 lines
+// each, all in the streaming region. Every requester holds a queue of ready reads and keeps six
+// reads ready or outstanding, and the port takes the head of the next non-empty queue in
+// round-robin order over the 64 requesters. Per 4,096-cycle window each group's CNT_ALLOC
+// difference is compared with its water-filled share. The counters are read one after another, so
+// group g's window starts and ends 2g cycles after group 0's, and its backlog is judged over the
+// same cycles.
+struct HotSpotLoad {
+  const char* label;
+  int hot_lines;  // shared by the even groups
+  bool every_group;  // a window fails unless every group is backlogged
+};
+
+void hot_spot_fairness(Harness& h, const HotSpotLoad& load) {
   standard_setup(h);
   if (!judge_self_check()) return;
   h.request_idle = 0.0;
@@ -445,7 +450,7 @@ BZM_TEST(uc4_fairness) {
   std::vector<uint64_t> hot;
   std::vector<uint64_t> spread[kGroups];
   std::map<uint64_t, int> spread_owner;
-  for (int i = 0; i < 8; ++i) {
+  for (int i = 0; i < load.hot_lines; ++i) {
     hot.push_back(line_of(kStreamBase) + 4096 + uint64_t(i) * 3);
     h.model.track_line(hot.back(), false);
   }
@@ -526,7 +531,7 @@ BZM_TEST(uc4_fairness) {
   uint64_t boundary = h.cycle + kWindow;
   uint32_t counts[windows + 1][kGroups];
   uint64_t ends[windows + 1][kGroups];
-  int failed = 0, crossed = 0, unjudged = 0;
+  int failed = 0, crossed = 0, unjudged = 0, short_of_groups = 0;
   uint64_t least_idle = kNever;
   double worst = 0;
   int worst_group = -1, worst_window = -1;
@@ -592,10 +597,17 @@ BZM_TEST(uc4_fairness) {
       TB_ERROR("window %d: no group backlogged, so the shares cannot differ from the allocations", k);
       ++unjudged;
     }
+    if (load.every_group && saturated < kGroups) {
+      std::string groups;
+      for (int g = 0; g < kGroups; ++g)
+        if (!backlogged[size_t(g)]) groups += " " + std::to_string(g);
+      TB_ERROR("window %d: groups%s not backlogged, but this load must keep every group waiting", k, groups.c_str());
+      ++short_of_groups;
+    }
 
     std::vector<ShareRow> rows = judge_window(backlogged, alloc);
-    std::printf("UC4 window %d (cycles %llu to %llu for group 0), %u allocations, %d groups backlogged\n", k,
-                (unsigned long long)ends[k - 1][0] + 1, (unsigned long long)ends[k][0], total, saturated);
+    std::printf("%s window %d (cycles %llu to %llu for group 0), %u allocations, %d groups backlogged\n",
+                load.label, k, (unsigned long long)ends[k - 1][0] + 1, (unsigned long long)ends[k][0], total, saturated);
     std::printf("  group  backlogged  idle cycles   share  allocs  deviation  allowed\n");
     for (int g = 0; g < kGroups; ++g) {
       const ShareRow& row = rows[size_t(g)];
@@ -614,13 +626,13 @@ BZM_TEST(uc4_fairness) {
     }
   }
   if (h.stop()) {
-    std::printf("UC4 fairness: not measured, the run stopped at cycle %llu\n", (unsigned long long)h.cycle);
+    std::printf("%s fairness: not measured, the run stopped at cycle %llu\n", load.label, (unsigned long long)h.cycle);
     return;
   }
   double cycles = double(std::max<uint64_t>(log.wait_cycles, 1));
-  std::printf("UC4 load: %.2f reads accepted per cycle, on average %.1f AXI reads in flight and %.1f reads "
+  std::printf("%s load: %.2f reads accepted per cycle, on average %.1f AXI reads in flight and %.1f reads "
               "waiting for an entry\n",
-              double(h.accepted - start_accepted) / double(h.cycle - start), double(log.flight_sum) / cycles,
+              load.label, double(h.accepted - start_accepted) / double(h.cycle - start), double(log.flight_sum) / cycles,
               double(log.wait_sum) / cycles);
   loading = false;
   h.drain();
@@ -642,17 +654,30 @@ BZM_TEST(uc4_fairness) {
 
   std::string per_window;
   for (int count : backlogged_counts) per_window += " " + std::to_string(count);
-  std::printf("UC4 backlogged groups per window:%s\n", per_window.c_str());
-  const char* verdict = failed ? "MISSED" : unjudged ? "NOT JUDGED" : "MET";
-  std::printf("UC4 fairness: %d of %d group windows outside 10%% of the fair share (rounded up), worst deviation "
+  std::printf("%s backlogged groups per window:%s\n", load.label, per_window.c_str());
+  const char* verdict = failed ? "MISSED" : unjudged || short_of_groups ? "NOT JUDGED" : "MET";
+  std::string short_text;
+  if (load.every_group)
+    short_text = std::to_string(short_of_groups) + " of " + std::to_string(windows) + " windows with a group not backlogged, ";
+  std::printf("%s fairness: %d of %d group windows outside 10%% of the fair share (rounded up), worst deviation "
               "%.1f%% of the share (group %d, window %d), worst excess over the allowance %u allocations, "
-              "%d of %d windows without a backlogged group, fewest idle cycles of a group in a window %llu "
+              "%d of %d windows without a backlogged group, %sfewest idle cycles of a group in a window %llu "
               "(target: none outside) %s\n",
-              failed, windows * kGroups, 100 * worst, worst_group, worst_window, worst_excess, unjudged, windows,
-              (unsigned long long)least_idle, verdict);
+              load.label, failed, windows * kGroups, 100 * worst, worst_group, worst_window, worst_excess, unjudged,
+              windows, short_text.c_str(), (unsigned long long)least_idle, verdict);
   if (failed) TB_ERROR("%d group windows outside 10%% of the fair share", failed);
   if (crossed) TB_ERROR("%d counter reads disagree with the ARs", crossed);
 }
+
+}  // namespace
+
+// The load of the reference document: eight hot lines, which AXI reads in flight cover for most
+// cycles, so only the odd groups are backlogged.
+BZM_TEST(uc4_fairness) { hot_spot_fairness(h, {"UC4", 8, false}); }
+
+// 64 hot lines at three scopes are more than the 128 entries can cover, so every even group
+// keeps a read waiting and all 16 groups are judged.
+BZM_TEST(uc4_fairness_all_groups) { hot_spot_fairness(h, {"UC4 all groups", 64, true}); }
 
 // FAIRNESS PERIODS WITH CREDITS OUTSTANDING
 // One entry is freed at a time, far enough apart that a period ends between two allocations and
