@@ -25,6 +25,48 @@ do not fail it.
 starts the longest cycle budgets first. The make targets pass ``JOBS`` to it and
 to the Verilator builds, and CI sets ``JOBS`` to the number of cores.
 
+Initial state
+~~~~~~~~~~~~~
+
+Every top-level run starts from a random initial state. The testbench hands
+``+verilator+rand+reset+2`` and ``+verilator+seed+N`` to the model after the
+command line, so a seed given there cannot replace N. Every register and every
+word of the macro models, which have no initial contents, then starts random.
+The simulator's build of the testbench takes the same two options. N is the
+run's initial-state seed and is separate from the test seed:
+
+* ``run_tests.sh`` draws a base seed from ``/dev/urandom`` for each regression
+  and prints it. Each run's N is derived from the base, the test name and the
+  test seed, so the runs of one regression start differently, and so do those of
+  the next regression.
+* A run started by hand, by ``make uc1``, ``uc4`` or ``uc5``, or by the mutant
+  runner draws its own N.
+
+Every log begins with ``initial state: random, seed N``. A run fails when the
+model does not report random reset with seed N, or when ``o_rsp_data`` is all
+zeros or all ones before the first clock edge, which is what a start from zeros
+or from ones gives (a random start sets about half of its 512 bits). Under
+``run_tests.sh`` a run also fails when its log does not show the seed it was
+given. A run is replayed as follows:
+
+* one run: ``Vbzm_top +test=NAME +seed=S +cycles=C +init_seed=N``, the line that
+  ``run_tests.sh`` prints under every failure and keeps beside the log
+  (``LOG.cmd``);
+* a whole regression: ``make test INIT_SEED=B`` (or ``make coverage``) with the
+  printed base seed B;
+* a use-case target: ``make uc4 INIT_SEED=N``, which gives every run that N.
+
+Replaying ``uc4_fairness_all_groups`` on seed 1 with N = 1154812641 gave the
+same log line for line (37,706 cycles), apart from the word that says the seed
+was given rather than drawn. A list of four runs replayed from its base seed gave
+identical logs. Different values of N changed nothing but the initial-state lines
+in ``plru_writeback_victim`` (N = 101 and 202) and in the first load of use case
+4, whose five runs with drawn seeds gave exactly the figures in the table below.
+
+The unit testbenches do not follow this. Their Verilator runs start from zeros,
+except the register block's, which starts random from its test seed, and their
+simulator runs start from X.
+
 Replacement
 ~~~~~~~~~~~
 

@@ -12,13 +12,22 @@ Harness::Harness(const Options& opts, int argc, char** argv)
   mem->set_seed(opts.seed);
   context_ = new VerilatedContext;
 
-  // random initial state of every register and memory bit
+  // RANDOM INITIAL STATE
+  // Every register and memory bit starts random, from a seed drawn per run unless +init_seed names
+  // one. The options go last, so a +verilator+seed on the command line cannot replace the seed.
+  bool drawn = options.init_seed == 0;
+  if (drawn) options.init_seed = std::random_device{}() % kInitSeedMax + 1;
   std::vector<std::string> args(argv, argv + argc);
   args.push_back("+verilator+rand+reset+2");
-  args.push_back("+verilator+seed+" + std::to_string(opts.seed % 0x7FFFFFFF + 1));
+  args.push_back("+verilator+seed+" + std::to_string(options.init_seed));
   std::vector<const char*> raw;
   for (auto& arg : args) raw.push_back(arg.c_str());
   context_->commandArgs(int(raw.size()), raw.data());
+  if (context_->randReset() != 2 || uint64_t(context_->randSeed()) != options.init_seed)
+    TB_ERROR("initial state not random: rand reset %d, seed %d, expected 2 and %llu", context_->randReset(),
+             context_->randSeed(), (unsigned long long)options.init_seed);
+  std::printf("initial state: random, seed %llu (%s; replay with +init_seed=%llu)\n",
+              (unsigned long long)options.init_seed, drawn ? "drawn" : "given", (unsigned long long)options.init_seed);
   top_ = new Vbzm_top(context_);
 
   top_->i_clk = 0;
@@ -31,6 +40,14 @@ Harness::Harness(const Options& opts, int argc, char** argv)
   top_->i_rsp_ready = 0;
   drive_request(current_, false);
   mem->drive_reset(*top_);
+
+  // Before the first edge o_rsp_data shows register contents, which a fixed start of zeros or ones
+  // leaves all clear or all set.
+  top_->eval();
+  int ones = 0;
+  for (int k = 0; k < 16; ++k) ones += __builtin_popcount(top_->o_rsp_data[k]);
+  std::printf("initial state: %d of 512 bits of o_rsp_data set before the first edge\n", ones);
+  if (ones == 0 || ones == 512) TB_ERROR("o_rsp_data is all %d before the first edge, so the start is not random", ones ? 1 : 0);
 }
 
 Harness::~Harness() {

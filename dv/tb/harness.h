@@ -13,10 +13,13 @@
 class Vbzm_top;
 class VerilatedContext;
 
+constexpr uint64_t kInitSeedMax = 0x7FFFFFFF;  // Verilator takes an int seed
+
 struct Options {
   std::string test;
   uint64_t seed = 1;
   uint64_t cycles = 200000;  // budget; the run fails past it
+  uint64_t init_seed = 0;  // seed of the random initial state; 0 draws one
   std::string coverage_file;
   bool stop_on_error = false;  // end the test at the first error
   int trace_id = -1;  // print every request and answer of this requester

@@ -26,11 +26,18 @@ int main(int argc, char** argv) {
     return 0;
   }
   if (!plusarg(argc, argv, "test", options.test)) {
-    std::fprintf(stderr, "usage: %s +test=NAME [+seed=N] [+cycles=N] [+cov=FILE] | +list=1\n", argv[0]);
+    std::fprintf(stderr, "usage: %s +test=NAME [+seed=N] [+init_seed=N] [+cycles=N] [+cov=FILE] | +list=1\n", argv[0]);
     return 2;
   }
   if (plusarg(argc, argv, "seed", value)) options.seed = std::strtoull(value.c_str(), nullptr, 0);
   if (plusarg(argc, argv, "cycles", value)) options.cycles = std::strtoull(value.c_str(), nullptr, 0);
+  if (plusarg(argc, argv, "init_seed", value)) {
+    options.init_seed = std::strtoull(value.c_str(), nullptr, 0);
+    if (options.init_seed == 0 || options.init_seed > kInitSeedMax) {
+      std::fprintf(stderr, "+init_seed must lie in 1 to %llu\n", (unsigned long long)kInitSeedMax);
+      return 2;
+    }
+  }
   plusarg(argc, argv, "cov", options.coverage_file);
   options.stop_on_error = plusarg(argc, argv, "stop_on_error", value);
   if (plusarg(argc, argv, "trace_id", value)) options.trace_id = std::atoi(value.c_str());

@@ -11,6 +11,7 @@ no_sim=0
 only=""
 jobs=$(nproc)
 wall=600
+init_base=""
 
 while [ $# -gt 0 ]; do
   case "$1" in
@@ -23,6 +24,7 @@ while [ $# -gt 0 ]; do
     --no-sim) no_sim=1; shift ;;
     --only) only="$2"; shift 2 ;;
     -j) jobs="$2"; shift 2 ;;
+    --init-seed) init_base="$2"; shift 2 ;;
     *) echo "run_tests.sh: unknown option $1" >&2; exit 2 ;;
   esac
 done
@@ -35,23 +37,42 @@ fi
 mkdir -p "$logs"
 [ -n "$coverage" ] && mkdir -p "$coverage"
 
+# INITIAL STATE SEEDS
+# Each run starts from its own random initial state. Its seed follows from the base seed, the
+# test and its seed, so --init-seed with the printed base replays the whole list.
+[ -n "$init_base" ] || init_base=$(od -An -N4 -tu4 /dev/urandom | tr -d ' ')
+echo "initial state base seed $init_base (replay with --init-seed $init_base)"
+init_seed() {
+  local sum
+  sum=$(printf '%s %s %s' "$init_base" "$1" "$2" | cksum | cut -d' ' -f1)
+  echo $(( sum % 2147483647 + 1 ))
+}
+
 # one test per line: name seed cycles [sim]
 run_one() {
   local name="$1" seed="$2" cycles="$3" flag="$4"
-  local exe="$bin" log="$logs/$name.$seed.log" extra=""
+  local exe="$bin" log="$logs/$name.$seed.log" extra="" init
   if [ "$flag" = "sim" ] && [ "$no_sim" = 0 ]; then
     exe="$sim_bin"
     log="$logs/$name.$seed.sim.log"
   fi
   [ -n "$coverage" ] && extra="+cov=$coverage/$name.$seed.dat"
+  init=$(init_seed "$name" "$seed")
+  echo "$exe +test=$name +seed=$seed +cycles=$cycles +init_seed=$init" > "$log.cmd"
   local start=$(date +%s)
   if [ -z "$exe" ] || [ ! -x "$exe" ]; then
     echo "no executable for $name ($flag)" > "$log"
     echo "1" > "$log.rc"
     return
   fi
-  timeout "$wall" "$exe" +test="$name" +seed="$seed" +cycles="$cycles" $extra > "$log" 2>&1
-  echo "$?" > "$log.rc"
+  timeout "$wall" "$exe" +test="$name" +seed="$seed" +cycles="$cycles" +init_seed="$init" $extra > "$log" 2>&1
+  local rc=$?
+  # a run that did not start from the seed it was given fails, whatever it reports
+  if [ "$rc" = 0 ] && ! grep -q "^initial state: random, seed $init (given" "$log"; then
+    echo "ERROR: the log does not show a random initial state from seed $init" >> "$log"
+    rc=1
+  fi
+  echo "$rc" > "$log.rc"
   echo "$(( $(date +%s) - start ))" > "$log.time"
 }
 
@@ -104,6 +125,7 @@ for i in "${!names[@]}"; do
     else
       failed=$((failed + 1))
       echo "FAIL  $name seed $seed ${flag:+($flag) }${secs}s  (log $log)"
+      echo "      replay: $(cat "$log.cmd" 2>/dev/null)"
     fi
     grep -E '^ERROR|no executable|wall-clock' "$log" 2>/dev/null | sed -E 's/^ERROR @[0-9]+: //; s/[0-9a-f]*[0-9][0-9a-f]*/N/g' \
       | sort | uniq -c | sort -rn | head -4 | cut -c1-160 | sed 's/^/      /'

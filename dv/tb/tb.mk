@@ -4,6 +4,9 @@ TB_HDRS     := $(wildcard $(TB_DIR)/*.h) include/bzm_regs.h
 TB_OUT      := $(BUILD)/tb
 TB_LIST     ?= dv/tests/cases/regress.list
 TB_KNOWN    ?= dv/tests/known_issues.list
+# INIT_SEED replays the initial states of a regression (its base seed) or of a use-case run.
+TB_INIT_BASE = $(if $(INIT_SEED),--init-seed $(INIT_SEED))
+TB_INIT_RUN  = $(if $(INIT_SEED),+init_seed=$(INIT_SEED))
 TB_RTL      := $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv)
 
 # Every generated file is compiled on its own, because the compiler takes far longer on the
@@ -43,30 +46,30 @@ $(TB_SIM_BIN): $(TB_SRCS) $(TB_HDRS) $(TB_RTL) $(RTL_SIM_F)
 # The regression list flags the tests that run on the simulator build.
 tb-test: $(TB_BIN) $(TB_SIM_BIN)
 	bash $(TB_DIR)/run_tests.sh --bin $(TB_BIN) --sim-bin $(TB_SIM_BIN) --list $(TB_LIST) \
-	  --known $(TB_KNOWN) --logs $(TB_OUT)/logs -j $(JOBS)
+	  --known $(TB_KNOWN) --logs $(TB_OUT)/logs -j $(JOBS) $(TB_INIT_BASE)
 
 tb-coverage: $(TB_COV_BIN)
 	bash $(TB_DIR)/run_tests.sh --bin $(TB_COV_BIN) --list $(TB_LIST) --known $(TB_KNOWN) \
-	  --logs $(TB_OUT)/cov-logs --coverage $(TB_OUT)/cov-data --no-sim -j $(JOBS)
+	  --logs $(TB_OUT)/cov-logs --coverage $(TB_OUT)/cov-data --no-sim -j $(JOBS) $(TB_INIT_BASE)
 
 # Line and branch coverage of rtl/ over the regression list. The macro models in rtl/macros/
 # and the C++ testbench carry no points (see coverage.vlt).
 coverage: $(TB_COV_BIN)
 	rm -rf $(TB_OUT)/cov-data
 	bash $(TB_DIR)/run_tests.sh --bin $(TB_COV_BIN) --list $(TB_LIST) --known $(TB_KNOWN) \
-	  --logs $(TB_OUT)/cov-logs --coverage $(TB_OUT)/cov-data --no-sim -j $(JOBS)
+	  --logs $(TB_OUT)/cov-logs --coverage $(TB_OUT)/cov-data --no-sim -j $(JOBS) $(TB_INIT_BASE)
 	bash $(TB_DIR)/coverage.sh $(TB_OUT)/cov-data $(BUILD)/coverage $(TB_COV_MIN)
 
 uc1: $(TB_BIN)
-	$(TB_BIN) +test=uc1_stream_bw +seed=1 +cycles=400000
+	$(TB_BIN) +test=uc1_stream_bw +seed=1 +cycles=400000 $(TB_INIT_RUN)
 
 # Both loads run on every seed before the target fails, so one call gives the worst deviation of each.
 uc4: $(TB_BIN)
 	@status=0; for test in uc4_fairness uc4_fairness_all_groups; do \
 	  for seed in 1 2 3 4 5; do \
-	    $(TB_BIN) +test=$$test +seed=$$seed +cycles=60000 || status=1; \
+	    $(TB_BIN) +test=$$test +seed=$$seed +cycles=60000 $(TB_INIT_RUN) || status=1; \
 	  done; \
 	done; exit $$status
 
 uc5: $(TB_BIN)
-	$(TB_BIN) +test=uc5_hit_rate +seed=1 +cycles=200000
+	$(TB_BIN) +test=uc5_hit_rate +seed=1 +cycles=200000 $(TB_INIT_RUN)
