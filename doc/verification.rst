@@ -362,6 +362,12 @@ and 15 in data paths, each with its fault from a fixed operator list and the tes
 that must catch it. They are deliberate test bugs: ``dv/mutants/run.sh`` applies
 each to a copy of the RTL and never to the product.
 
+Rows are only added later. ``draw.sh --add N`` collects the candidate lines of
+the present RTL, shuffles them with the same random stream, skips lines already
+in the table, places each new row in the class with fewer rows and numbers it
+after the highest id. Without ``--add`` the script refuses to touch an existing
+table.
+
 ``make mutants`` runs every row of the eight units. Rows run in parallel, each in
 its own copy of ``rtl/`` with its own build folder and one compile job
 (``MUTANT_JOBS`` rows at once, ``JOBS`` by default, so every core in CI). A row
@@ -412,16 +418,42 @@ Notes on them:
   interconnect is reset with the slice, so neither unit receives work while the
   reset value could matter. They are waived with these reasons in
   ``dv/mutants/waivers.tsv``. They are not proved equivalent: a proof needs the
-  whole slice, since each unit alone can see work right after reset.
+  whole slice, since each unit alone can see work right after reset. We ran
+  the equivalence checker on each unit alone from reset, the design against
+  the mutant after synthesis. It found a difference for both, and both
+  counterexamples use traffic that the slice never offers: for M24 an access
+  during reset and in the first cycle after it, which changes ``o_rdata``, and
+  for M23 R beats offered during reset, which change ``o_araddr`` three cycles
+  later. A check of the whole slice was not tried. A random initial state does
+  not reach them either, because the reset sets both registers, and both
+  survived ``rand_mixed`` from a random initial state in the run below.
 
 M10 (the condition under which the target slot count changes in
 ``bzm_mshr_slots``) left the table when a timing change replaced its line: the
 count now moves between registers held one below and one above it. The rule of
 the table lets a row leave only for that reason or a failed build, and a later
-draw only adds rows, so the table holds 29 rows until the next draw (14 in
-control logic, 15 in data paths).
+draw only adds rows, so M31 was drawn with ``draw.sh --add 1`` on the tree of
+its commit, in control logic to keep the halves even. It changes the read
+bypass of the target table in ``bzm_mshr`` to act when the read and write
+addresses differ (``table_raddr == table_waddr`` becomes ``!=``). The MSHR unit
+testbench kills it in cycle 67, where its reference sees a target walked out of
+order.
 
-The run now gives 27 killed and 2 waived of 29.
+Since the runs start from random initial states, the whole table was run again.
+Every row but M06 ended as before. M06 sets the valid bit of the data unit's
+head command at reset, and ``rand_mixed`` catches it only when the command that
+the head holds from the initial state does visible harm. On the simulator's
+build it survived from seed 470713116 in the table run. Of eight seeds we then
+tried it was killed from six (not from 11 and 470713116), against six of six on
+the Verilator build, whose random start differs for the same seed.
+``reset_mid_traffic`` killed it from all eight seeds on the simulator's build and
+all six on Verilator's. After a reset in mid-traffic the head holds the last
+real command, which the mutant issues again and so frees a write data slot
+twice. The row now names that test. For the other rows the kill was seen from
+one random initial state each, and from the fixed one of the earlier run; we did
+not measure whether it holds from every initial state.
+
+With this, the run gives 28 killed and 2 waived of 30.
 
 Run times
 ~~~~~~~~~
