@@ -420,11 +420,12 @@ Notes on them:
   ``dv/mutants/waivers.tsv``. They are not proved equivalent: a proof needs the
   whole slice, since each unit alone can see work right after reset. We ran
   the equivalence checker on each unit alone from reset, the design against
-  the mutant after synthesis. It found a difference for both, and both
-  counterexamples use traffic that the slice never offers: for M24 an access
-  during reset and in the first cycle after it, which changes ``o_rdata``, and
-  for M23 R beats offered during reset, which change ``o_araddr`` three cycles
-  later. A check of the whole slice was not tried. A random initial state does
+  the mutant after synthesis (``make mutant-equiv-M23`` and
+  ``make mutant-equiv-M24``, outside CI). It found a difference for both, and
+  both counterexamples use traffic that the slice never offers: for M24 an
+  access during reset and in the first cycle after it, which changes
+  ``o_rdata``, and for M23 R beats offered during reset, which change
+  ``o_araddr`` three cycles later. A check of the whole slice was not tried. A random initial state does
   not reach them either, because the reset sets both registers, and both
   survived ``rand_mixed`` from a random initial state in the run below.
 
