@@ -170,41 +170,6 @@ judge whether the even groups are held below a fair level. The load line of the
 test gives 0.65 reads accepted per cycle, about 123 AXI reads in flight and
 about 119 reads waiting for an entry on average.
 
-Every group backlogged
-~~~~~~~~~~~~~~~~~~~~~~
-
-A second load (``uc4_fairness_all_groups``) keeps all 16 groups backlogged, so
-the even groups are judged as well. It is the same test with one change: the
-even groups share 64 hot lines instead of 8, still at every scope. These are 192
-pairs of line and scope, more than the 128 entries can cover at once, so every
-even group always holds a read with no AXI read of its line in flight at its
-scope or wider, while reads of different groups still meet on the hot lines and
-merge. The windows are judged by the same code and rule as the first load. In
-addition, a window fails when any group in it is not backlogged, because the
-load exists to judge all 16.
-
-====  ===============  ==============  ==================  ======================
-seed  worst deviation  windows judged  backlogged groups   group windows outside
-      (of the share)                   per window          the allowance
-====  ===============  ==============  ==================  ======================
-1     12.5%            8 of 8          16                  4 of 128
-2     12.9%            8 of 8          16                  5 of 128
-3     12.2%            8 of 8          16                  3 of 128
-4     13.6%            8 of 8          16                  6 of 128
-5     10.4%            8 of 8          16                  0 of 128
-====  ===============  ==============  ==================  ======================
-
-The target is missed on seeds 1 to 4. Every group window outside its allowance
-belongs to an even group that allocated less than its share, by 15.1 to 19.4
-allocations where 15 are allowed. On every seed the even groups average 134 to
-135 allocations a window and the odd groups 151 to 152, so the credits do not
-hold the even groups within 10% of their share. On seed 5 the worst window is
-inside the allowance only because the allowance is rounded up. We count this as
-a fault of the admission, not of the rule or the load, and the test is listed in
-``dv/tests/known_issues.list`` until the admission is changed. The load gives
-0.60 reads accepted per cycle, about 123 AXI reads in flight and about 192 reads
-waiting for an entry on average.
-
 The definition of a group's demand was changed twice before this result, with
 the 10% target unchanged. The first form added to a group's allocations its
 reads outstanding at the window's end, which counted reads that already had an
@@ -241,6 +206,41 @@ Four directed tests free one entry at a time while every other entry is held:
   replay queue holds, and each run of four allocations must still take each
   group once. A write, a release and two acquires that wait at the port behind
   the reads must be answered.
+
+Every group backlogged
+~~~~~~~~~~~~~~~~~~~~~~
+
+A second load (``uc4_fairness_all_groups``) keeps all 16 groups backlogged, so
+the even groups are judged as well. It is the same test with one change: the
+even groups share 64 hot lines instead of 8, still at every scope. These are 192
+pairs of line and scope, more than the 128 entries can cover at once, so every
+even group always holds a read with no AXI read of its line in flight at its
+scope or wider, while reads of different groups still meet on the hot lines and
+merge. The windows and the counters are checked by the same code as under the
+first load. In addition, a window fails when any group in it is not
+backlogged, because the load exists to judge all 16.
+
+====  ===============  ==============  ==================  ======================
+seed  worst deviation  windows judged  backlogged groups   group windows outside
+      (of the share)                   per window          the allowance
+====  ===============  ==============  ==================  ======================
+1     12.5%            8 of 8          16                  4 of 128
+2     12.9%            8 of 8          16                  5 of 128
+3     12.2%            8 of 8          16                  3 of 128
+4     13.6%            8 of 8          16                  6 of 128
+5     10.4%            8 of 8          16                  0 of 128
+====  ===============  ==============  ==================  ======================
+
+The target is missed on seeds 1 to 4. Every group window outside its allowance
+belongs to an even group that allocated less than its share, by 15.1 to 19.4
+allocations where 15 are allowed. On every seed the even groups average 134 to
+135 allocations a window and the odd groups 151 to 152, so the credits do not
+hold the even groups within 10% of their share. On seed 5 the worst window is
+inside the allowance only because the allowance is rounded up. We count this as
+a fault of the admission, not of the rule or the load, and the test is listed in
+``dv/tests/known_issues.list`` until the admission is changed. The load gives
+0.60 reads accepted per cycle, about 123 AXI reads in flight and about 192 reads
+waiting for an entry on average.
 
 Mode changes and counters
 -------------------------
