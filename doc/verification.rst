@@ -25,6 +25,48 @@ do not fail it.
 starts the longest cycle budgets first. The make targets pass ``JOBS`` to it and
 to the Verilator builds, and CI sets ``JOBS`` to the number of cores.
 
+Initial state
+~~~~~~~~~~~~~
+
+Every top-level run starts from a random initial state. The testbench hands
+``+verilator+rand+reset+2`` and ``+verilator+seed+N`` to the model after the
+command line, so a seed given there cannot replace N. Every register and every
+word of the macro models, which have no initial contents, then starts random.
+The simulator's build of the testbench takes the same two options. N is the
+run's initial-state seed and is separate from the test seed:
+
+* ``run_tests.sh`` draws a base seed from ``/dev/urandom`` for each regression
+  and prints it. Each run's N is derived from the base, the test name and the
+  test seed, so the runs of one regression start differently, and so do those of
+  the next regression.
+* A run started by hand, by ``make uc1``, ``uc4`` or ``uc5``, or by the mutant
+  runner draws its own N.
+
+Every log begins with ``initial state: random, seed N``. A run fails when the
+model does not report random reset with seed N, or when ``o_rsp_data`` is all
+zeros or all ones before the first clock edge, which is what a start from zeros
+or from ones gives (a random start sets about half of its 512 bits). Under
+``run_tests.sh`` a run also fails when its log does not show the seed it was
+given. A run is replayed as follows:
+
+* one run: ``Vbzm_top +test=NAME +seed=S +cycles=C +init_seed=N``, the line that
+  ``run_tests.sh`` prints under every failure and keeps beside the log
+  (``LOG.cmd``);
+* a whole regression: ``make test INIT_SEED=B`` (or ``make coverage``) with the
+  printed base seed B;
+* a use-case target: ``make uc4 INIT_SEED=N``, which gives every run that N.
+
+Replaying ``uc4_fairness_all_groups`` on seed 1 with N = 1154812641 gave the
+same log line for line (37,706 cycles), apart from the word that says the seed
+was given rather than drawn. A list of four runs replayed from its base seed gave
+identical logs. Different values of N changed nothing but the initial-state lines
+in ``plru_writeback_victim`` (N = 101 and 202) and in the first load of use case
+4, whose five runs with drawn seeds gave exactly the figures in the table below.
+
+The unit testbenches do not follow this. Their Verilator runs start from zeros,
+except the register block's, which starts random from its test seed, and their
+simulator runs start from X.
+
 Replacement
 ~~~~~~~~~~~
 
@@ -104,7 +146,7 @@ backlogged, 130 allocations against 70 puts both groups outside and 110 against
 level of 50 puts 40 and 60 outside).
 
 ``make uc4`` runs the test on seeds 1 to 5 with a 60,000-cycle budget, eight
-windows each:
+windows each, and then the second load below on the same seeds:
 
 ====  ===============  ==============  ===================
 seed  worst deviation  windows judged  backlogged groups
@@ -164,6 +206,41 @@ Four directed tests free one entry at a time while every other entry is held:
   replay queue holds, and each run of four allocations must still take each
   group once. A write, a release and two acquires that wait at the port behind
   the reads must be answered.
+
+Every group backlogged
+~~~~~~~~~~~~~~~~~~~~~~
+
+A second load (``uc4_fairness_all_groups``) keeps all 16 groups backlogged, so
+the even groups are judged as well. It is the same test with one change: the
+even groups share 64 hot lines instead of 8, still at every scope. These are 192
+pairs of line and scope, more than the 128 entries can cover at once, so every
+even group always holds a read with no AXI read of its line in flight at its
+scope or wider, while reads of different groups still meet on the hot lines and
+merge. The windows and the counters are checked by the same code as under the
+first load. In addition, a window fails when any group in it is not
+backlogged, because the load exists to judge all 16.
+
+====  ===============  ==============  ==================  ======================
+seed  worst deviation  windows judged  backlogged groups   group windows outside
+      (of the share)                   per window          the allowance
+====  ===============  ==============  ==================  ======================
+1     12.5%            8 of 8          16                  4 of 128
+2     12.9%            8 of 8          16                  5 of 128
+3     12.2%            8 of 8          16                  3 of 128
+4     13.6%            8 of 8          16                  6 of 128
+5     10.4%            8 of 8          16                  0 of 128
+====  ===============  ==============  ==================  ======================
+
+The target is missed on seeds 1 to 4. Every group window outside its allowance
+belongs to an even group that allocated less than its share, by 15.1 to 19.4
+allocations where 15 are allowed. On every seed the even groups average 134 to
+135 allocations a window and the odd groups 151 to 152, so the credits do not
+hold the even groups within 10% of their share. On seed 5 the worst window is
+inside the allowance only because the allowance is rounded up. We count this as
+a fault of the admission, not of the rule or the load, and the test is listed in
+``dv/tests/known_issues.list`` until the admission is changed. The load gives
+0.60 reads accepted per cycle, about 123 AXI reads in flight and about 192 reads
+waiting for an entry on average.
 
 Mode changes and counters
 -------------------------
@@ -294,6 +371,12 @@ and 15 in data paths, each with its fault from a fixed operator list and the tes
 that must catch it. They are deliberate test bugs: ``dv/mutants/run.sh`` applies
 each to a copy of the RTL and never to the product.
 
+Rows are only added later. ``draw.sh --add N`` collects the candidate lines of
+the present RTL, shuffles them with the same random stream, skips lines already
+in the table, places each new row in the class with fewer rows and numbers it
+after the highest id. Without ``--add`` the script refuses to touch an existing
+table.
+
 ``make mutants`` runs every row of the eight units. Rows run in parallel, each in
 its own copy of ``rtl/`` with its own build folder and one compile job
 (``MUTANT_JOBS`` rows at once, ``JOBS`` by default, so every core in CI). A row
@@ -344,16 +427,43 @@ Notes on them:
   interconnect is reset with the slice, so neither unit receives work while the
   reset value could matter. They are waived with these reasons in
   ``dv/mutants/waivers.tsv``. They are not proved equivalent: a proof needs the
-  whole slice, since each unit alone can see work right after reset.
+  whole slice, since each unit alone can see work right after reset. We ran
+  the equivalence checker on each unit alone from reset, the design against
+  the mutant after synthesis (``make mutant-equiv-M23`` and
+  ``make mutant-equiv-M24``, outside CI). It found a difference for both, and
+  both counterexamples use traffic that the slice never offers: for M24 an
+  access during reset and in the first cycle after it, which changes
+  ``o_rdata``, and for M23 R beats offered during reset, which change
+  ``o_araddr`` three cycles later. A check of the whole slice was not tried. A random initial state does
+  not reach them either, because the reset sets both registers, and both
+  survived ``rand_mixed`` from a random initial state in the run below.
 
 M10 (the condition under which the target slot count changes in
 ``bzm_mshr_slots``) left the table when a timing change replaced its line: the
 count now moves between registers held one below and one above it. The rule of
 the table lets a row leave only for that reason or a failed build, and a later
-draw only adds rows, so the table holds 29 rows until the next draw (14 in
-control logic, 15 in data paths).
+draw only adds rows, so M31 was drawn with ``draw.sh --add 1`` on the tree of
+its commit, in control logic to keep the halves even. It changes the read
+bypass of the target table in ``bzm_mshr`` to act when the read and write
+addresses differ (``table_raddr == table_waddr`` becomes ``!=``). The MSHR unit
+testbench kills it in cycle 67, where its reference sees a target walked out of
+order.
 
-The run now gives 27 killed and 2 waived of 29.
+Since the runs start from random initial states, the whole table was run again.
+Every row but M06 ended as before. M06 sets the valid bit of the data unit's
+head command at reset, and ``rand_mixed`` catches it only when the command that
+the head holds from the initial state does visible harm. On the simulator's
+build it survived from seed 470713116 in the table run. Of eight seeds we then
+tried it was killed from six (not from 11 and 470713116), against six of six on
+the Verilator build, whose random start differs for the same seed.
+``reset_mid_traffic`` killed it from all eight seeds on the simulator's build and
+all six on Verilator's. After a reset in mid-traffic the head holds the last
+real command, which the mutant issues again and so frees a write data slot
+twice. The row now names that test. For the other rows the kill was seen from
+one random initial state each, and from the fixed one of the earlier run; we did
+not measure whether it holds from every initial state.
+
+With this, the run gives 28 killed and 2 waived of 30.
 
 Run times
 ~~~~~~~~~
