@@ -24,6 +24,8 @@ jobs="${MUTANT_JOBS:-$cores}"
 build_jobs="${MUTANT_BUILD_JOBS:-$(( cores / jobs ))}"
 [ "$build_jobs" -ge 1 ] 2>/dev/null || build_jobs=1
 results="$out/results.tsv"
+# every row starts its test from the same random initial state, so a kill repeats run to run
+init_seed="${MUTANT_INIT_SEED:-1}"
 
 # apply one row to a fresh copy, matching the old text nearest the recorded line
 apply() {
@@ -76,7 +78,8 @@ run_test() {
         "$root"/dv/tb/*.cpp) > "$log.build" 2>&1 || return 2
       local cycles
       cycles=$(awk -v n="$name" '$1 == n && $2 == 1 { print $3; exit }' dv/tests/cases/regress.list)
-      (cd "$dir" && timeout 900 ./build/Vbzm_top +test="$name" +seed=1 +cycles="${cycles:-60000}") > "$log" 2>&1
+      (cd "$dir" && timeout 900 ./build/Vbzm_top +test="$name" +seed=1 +cycles="${cycles:-60000}" \
+        +init_seed="$init_seed") > "$log" 2>&1
       ;;
     *)
       echo "unknown test kind $test" > "$log"
