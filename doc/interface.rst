@@ -21,6 +21,26 @@ Request port
 A request is transferred in a cycle where ``i_req_valid`` and ``o_req_ready`` are
 both high. The requester must hold a request stable while it waits for ready.
 
+The port ends in a staging register of two places, and ``o_req_ready`` is the
+output of a flop. It never depends on the request offered, on the response port or
+on APB in the same cycle. The ready rule is exact:
+
+* ``o_req_ready`` is high in cycle c when the tag clear walk had ended by cycle c-1
+  and the stage held at most one request at the end of cycle c-1, that is after
+  the acceptance and the departure of that cycle.
+* A request leaves the stage when S0 takes it, at the earliest in the cycle after
+  its acceptance.
+
+While S0 takes one request per cycle the stage holds at most one, so ready stays
+high and one request per cycle is accepted. When S0 takes none, ready falls one
+cycle after the second place fills and rises again in the cycle after a request
+leaves.
+
+Requests leave the stage in acceptance order, except that an ACQUIRE leaves ahead
+of an earlier request in the stage that is not an ACQUIRE. The policy of a request
+(see Policies) and the clean walk's count of writes are taken in its acceptance
+cycle, whatever time the request then spends in the stage.
+
 =================  =====  ===========================================================
 signal             width  meaning
 =================  =====  ===========================================================
@@ -63,7 +83,9 @@ APB and interrupt
 
 ``i_psel``, ``i_penable``, ``i_pwrite``, ``i_paddr[11:0]``, ``i_pwdata[31:0]``,
 ``o_prdata[31:0]``, ``o_pready``, ``o_pslverr`` follow APB with a setup and an
-access phase. ``o_pready`` is always high, so every access takes two cycles.
+access phase. ``o_pready`` is high from cycle 1 after reset on (see Reset), so
+every access takes two cycles. ``o_pslverr`` is high only in the access phase of
+a failing access. No APB output depends on an input of the same cycle.
 ``o_irq`` is high while any bit of ERR_STATUS is set whose IRQ_ENABLE bit is set.
 
 AXI4 master
@@ -162,9 +184,10 @@ answered with error. Releases of one requester are answered in the order they
 were accepted.
 
 A requester can have up to three releases outstanding (accepted and not yet
-answered). A fourth release of that requester waits at the request port, with
-``o_req_ready`` low, until one of them is answered. Those answers never wait for
-the request port.
+answered). A fourth release of that requester is accepted but waits in the port
+stage until one of them is answered, and the requests behind it wait too, except
+acquires. Ready falls once the stage is full. Those answers never wait for the
+request port.
 
 Epoch scrubber
 ~~~~~~~~~~~~~~
@@ -190,8 +213,8 @@ the next wrap of G to its own epoch without a visit in between.
 
 From the cycle after a visit becomes due, it takes S0 ahead of every other
 request at the first cycle S0 can take one, and passes T1 and T2 like a lookup of
-its set. S0 takes no request in that cycle or the next, so ``o_req_ready`` is low
-in both. While a visit is overdue, a DEVICE
+its set. S0 takes no request in that cycle or the next, and the port stage goes
+on accepting requests while it has room. While a visit is overdue, a DEVICE
 or SYSTEM acquire that reaches the point of order waits in the replay queue and
 is ordered after the visit. Only the requests already between S0 and T2, and one
 taken in the cycle the visit becomes due, can be ordered ahead of a due visit, so
@@ -440,12 +463,30 @@ Reset
 
 There is one clock domain, so a reset resets the whole slice. The downstream
 interconnect is reset together with it and transactions in flight are dropped.
-During reset every output valid is low. After reset the slice clears its tag
-array by a walk of 256 cycles, during which ``o_req_ready`` is low. The first
-request offered after the walk is accepted in the first cycle ``o_req_ready`` is
-high. APB and the registers are usable from the first cycle after reset. All
-registers return to their reset values, and counters, error status and the
+All registers return to their reset values, and counters, error status and the
 failed-write table are cleared.
+
+No port takes a transfer while ``i_rst_n`` is low: ``o_req_ready``, ``o_pready``,
+``o_rready`` and ``o_bready`` are low, and so is every output valid. We count the
+first cycle with ``i_rst_n`` high after reset as cycle 0.
+
+=========================  ==================================================
+port                       first cycle it takes a transfer
+=========================  ==================================================
+request (``o_req_ready``)  cycle 257
+APB (``o_pready``)         cycle 1, the access phase of a setup in cycle 0
+AXI R and B                cycle 1
+response                   no response is offered before a request is answered
+=========================  ==================================================
+
+The slice clears its tag array by a walk of 256 cycles (cycles 0 to 255), and
+``o_req_ready`` first rises in cycle 257, one cycle after the walk, because it is
+a register. A request offered from cycle 0 on is held by the requester under the
+valid/ready rule and accepted in cycle 257. An acquire accepted then, with no
+fill pending, is answered in cycle 262 while the response port is free.
+
+An APB access whose setup phase falls in reset completes after reset and has no
+effect (a read returns zero).
 
 Registers
 ---------
