@@ -25,3 +25,15 @@ fi
 
 grep 'FLOW-040' "$log"
 cat "$SYNTH_OUT/units.rpt"
+
+# Input to output paths: one line per output port, or the timer's own words for none.
+through="$SYNTH_OUT/through.rpt"
+if grep -q '^no path is found' "$through"; then
+  echo "synth: no path from an input port to an output port"
+elif grep -q '^Endpoint ' "$through" && ! grep -v -q -e '^Endpoint ' -e '^$' "$through"; then
+  echo "synth: $(grep -c '^Endpoint ' "$through") output ports reached from an input port:"
+  cat "$through"
+else
+  echo "synth: could not read $through"
+  exit 1
+fi

@@ -77,6 +77,11 @@ report_check_types > $out/design_rules.rpt
 report_checks -path_count 5 -format full > $out/paths.rpt
 report_checks -path_count 100 -format end > $out/endpoints.rpt
 
+# Paths from an input port to an output port with no register between them
+set data_inputs [all_inputs -no_clocks]
+report_checks -from $data_inputs -to [all_outputs] -path_count 1000 -format end > $out/through.rpt
+report_checks -from $data_inputs -to [all_outputs] -path_count 10 -format full > $out/through_paths.rpt
+
 # WORST SLACK PER UNIT
 # Each endpoint (register data pin, macro input or output port) counts for the unit
 # that captures it, so a path between two units is charged to the receiving one.
