@@ -391,9 +391,13 @@ module bzm_req_visit
         known_leaves_r <= leaves_wb;
       end
       clean_left_r <= i_t2_decide && i_t2_clean;
-      if (clean_act && !clean_go) begin
+      // A restart clears the hold, and a visit of the walk before it takes none, since no
+      // visit follows it to take the entry while the new walk drains.
+      if (trigger) begin
+        clean_short_r <= 1'b0;
+      end else if (clean_act && !clean_go && state_r == CLEAN_WALK && !clean_stale_r) begin
         clean_short_r <= 1'b1;
-      end else if (clean_go || trigger) begin
+      end else if (clean_go) begin
         clean_short_r <= 1'b0;
       end
 
