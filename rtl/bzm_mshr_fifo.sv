@@ -6,7 +6,7 @@ module bzm_mshr_fifo #(
 ) (
     input  logic             i_clk,
     input  logic             i_rst_n,
-    input  logic             i_write,  // store i_data at the tail
+    input  logic             i_write,  // i_data is a word to keep, checked against the room
     input  logic             i_push,   // keep the stored word, with i_write
     input  logic [WIDTH-1:0] i_data,
     input  logic             i_pop,
@@ -15,9 +15,10 @@ module bzm_mshr_fifo #(
 );
 
   // STORAGE
-  // The slot is written on i_write alone and kept only by i_push, so a late push
-  // decision reaches only the tail pointer. Each pointer carries a lap bit, so
-  // empty and full come from a compare and no count is kept.
+  // The tail slot takes i_data in every cycle the queue has room, and the word is
+  // kept only by i_push, so neither the late write nor the late push decision reaches
+  // the slot enables. Each pointer carries a lap bit, so empty and full come from a
+  // compare and no count is kept.
   logic [  WIDTH-1:0] slot_r     [DEPTH];
   logic [INDEX_W-1:0] head_r;
   logic [INDEX_W-1:0] tail_r;
@@ -41,7 +42,7 @@ module bzm_mshr_fifo #(
       head_lap_r <= 1'b0;
       tail_lap_r <= 1'b0;
     end else begin
-      if (i_write) begin
+      if (!full || i_pop) begin
         slot_r[tail_r] <= i_data;
       end
       if (i_push) begin

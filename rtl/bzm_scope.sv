@@ -90,6 +90,8 @@ module bzm_scope
   // pending_r[s] counts the unfilled entries of scope s or wider.
   logic [ENTRY_CNT_W-1:0] pending_r[SCOPES];
   logic [ENTRY_CNT_W-1:0] pending_nxt[SCOPES];
+  logic [ENTRY_CNT_W-1:0] pending_kept[SCOPES];  // after this cycle's fill alone
+  logic [ENTRY_CNT_W-1:0] pending_grown[SCOPES];  // after the fill and an allocation
   logic [SCOPES-1:0] alloc_in_scope;
   logic [SCOPES-1:0] fill_in_scope;
   logic [EPOCH_W-1:0] epoch_r;
@@ -257,12 +259,15 @@ module bzm_scope
   end
 
   // UNFILLED ENTRY COUNTS
+  // The allocation comes late from the T2 decision, so both sums are formed ahead of it
+  // and it only selects one.
   always_comb begin
     for (int s = 0; s < SCOPES; s++) begin
       alloc_in_scope[s] = i_alloc_valid && i_alloc_scope >= scope_e'(s);
-      fill_in_scope[s] = i_fill_done_valid && i_fill_done.scope >= scope_e'(s);
-      pending_nxt[s]    = pending_r[s] + ENTRY_CNT_W'(alloc_in_scope[s])
-                        - ENTRY_CNT_W'(fill_in_scope[s]);
+      fill_in_scope[s]  = i_fill_done_valid && i_fill_done.scope >= scope_e'(s);
+      pending_kept[s]   = pending_r[s] - ENTRY_CNT_W'(fill_in_scope[s]);
+      pending_grown[s]  = pending_r[s] + ENTRY_CNT_W'(1) - ENTRY_CNT_W'(fill_in_scope[s]);
+      pending_nxt[s]    = alloc_in_scope[s] ? pending_grown[s] : pending_kept[s];
     end
   end
 
