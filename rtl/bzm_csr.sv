@@ -94,7 +94,8 @@ module bzm_csr
   logic [COUNT_W-1:0] wr_bytes_hi_r;
   region_t [REGIONS-1:0] regions_r;
   logic [APB_DATA_W-1:0] prdata_r;
-  logic pslverr_r;
+  logic pslverr_r;  // high in the access phase of a failing access only
+  logic pready_r;  // low in reset, so no access completes then
 
   // per group and per region
   logic [GROUPS-1:0][COUNT_W-1:0] alloc_count_r;
@@ -213,7 +214,8 @@ module bzm_csr
 
   // APB PHASES
   // Read data and PSLVERR are decoded in the setup phase and registered, so the access
-  // phase drives them from flops with no path from the APB inputs.
+  // phase drives them from flops with no path from the APB inputs. PSLVERR is cleared
+  // after the access phase instead of being gated by it for the same reason.
   logic setup;
   logic write_setup;
 
@@ -341,6 +343,7 @@ module bzm_csr
       regions_r            <= '0;
       prdata_r             <= '0;
       pslverr_r            <= 1'b0;
+      pready_r             <= 1'b0;
       alloc_count_r        <= '0;
       base_stage_r         <= '0;
       limit_stage_r        <= '0;
@@ -414,9 +417,10 @@ module bzm_csr
       end
 
       // read data, and the HI snapshot taken with the LO word
+      pready_r  <= 1'b1;
+      pslverr_r <= setup && (!mapped || (i_pwrite && !writable));
       if (setup) begin
-        prdata_r  <= i_pwrite ? '0 : read_value;
-        pslverr_r <= !mapped || (i_pwrite && !writable);
+        prdata_r <= i_pwrite ? '0 : read_value;
         if (!i_pwrite && i_paddr == CNT_RD_BYTES_LO_OFFSET) begin
           rd_bytes_hi_r <= rd_bytes[BYTE_COUNT_W-1:COUNT_W];
         end
@@ -429,8 +433,8 @@ module bzm_csr
 
   // OUTPUTS
   assign o_prdata         = prdata_r;
-  assign o_pready         = 1'b1;
-  assign o_pslverr        = i_psel && i_penable && pslverr_r;
+  assign o_pready         = pready_r;
+  assign o_pslverr        = pslverr_r;
   assign o_irq            = |(err_status_r & irq_enable_r);
   assign o_regions        = regions_r;
   assign o_default_policy = default_policy_r;
@@ -445,12 +449,20 @@ module bzm_csr
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic                access;
+  events_t             events_known;  // without the group, defined only with an allocation
   logic                controls_known;
   logic                address_known;
   logic [APB_ADDR_W:0] request_r;
 
   assign access         = i_psel && i_penable;
-  assign controls_known = !$isunknown({i_psel, i_events});
+
+  always_comb begin
+    events_known             = i_events;
+    events_known.alloc_group = '0;
+  end
+
+  assign controls_known = !$isunknown({i_psel, events_known}) &&
+                          (!i_events.alloc || !$isunknown(i_events.alloc_group));
   assign address_known  = !$isunknown({i_penable, i_pwrite, i_paddr});
 
   always_ff @(posedge i_clk) begin

@@ -301,6 +301,7 @@ class Bench {
     last_prdata_ = top_->o_prdata;
     last_pslverr_ = top_->o_pslverr;
 
+    last_edge_reset_ = reset;
     if (reset) {
       model_.reset();
       out_of_reset_ = true;
@@ -355,7 +356,8 @@ class Bench {
 
   void check_outputs(bool access, bool pwrite) {
     const Model& m = model_;
-    expect(top_->o_pready == 1, "PREADY high");
+    // PREADY is a flop, low through reset and in the first cycle after it
+    expect(top_->o_pready == !last_edge_reset_, "PREADY", top_->o_pready, !last_edge_reset_);
     if (access) {
       expect(top_->o_pslverr == expect_err_, "PSLVERR", top_->o_pslverr, expect_err_);
       if (!pwrite) expect(top_->o_prdata == expect_rdata_, "PRDATA", top_->o_prdata, expect_rdata_);
@@ -417,6 +419,7 @@ class Bench {
   std::function<void(Events&)> events_ = [](Events&) {};
   unsigned open_ = 0;  // acquires accepted and not answered in the events driven so far
   bool out_of_reset_ = false;  // state before the first reset edge is not defined
+  bool last_edge_reset_ = false;
   bool expect_err_ = false;
   uint32_t expect_rdata_ = 0;
   uint32_t last_prdata_ = 0;
