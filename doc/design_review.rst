@@ -97,7 +97,9 @@ First review
      - high
      - An acquire with an empty wait is answered at T2 without a slot, fences
        at the head of the port enter S0 ahead of replays, and the hold gives
-       way to anything but the same kind of miss.
+       way to anything but the same kind of miss. Since the port stage was
+       added, an acquire in it also leaves ahead of an earlier request that is
+       not an acquire.
      - ``uc2_acquire_latency``, ``acquire_stream_long_fill``,
        ``acquire_past_held_miss``
    * - 10

@@ -1,8 +1,8 @@
 Microarchitecture and unit interfaces
 =====================================
 
-The slice is one clock domain. Requests pass a front-end stage (S0) and a two-stage
-tag pipeline (T1, T2). T2 is the point of order: every decision about a request is
+The slice is one clock domain. Requests pass the port stage, a front-end stage (S0)
+and a two-stage tag pipeline (T1, T2). T2 is the point of order: every decision about a request is
 taken there, in one cycle, and takes effect at the end of that cycle. The unit
 records passed between the units are defined in ``bzm_pkg`` and the wiring is in
 ``bzm_top``.
@@ -10,10 +10,12 @@ records passed between the units are defined in ``bzm_pkg`` and the wiring is in
 Pipeline timing
 ---------------
 
-* S0: ``bzm_req`` picks one request (a set visit, then a fence at the head of the
-  request port, then a replay from ``bzm_fair``, then the request port), looks up
-  its region, writes write data into the write data buffer and reads the tag
-  array for its set.
+* Port stage (``bzm_req_port``): two places that take the request port into
+  flops. The region lookup and the drain generation are made here, in the
+  acceptance cycle, and kept with the request.
+* S0: ``bzm_req`` picks one request (a set visit, then a fence from the port
+  stage, then a replay from ``bzm_fair``, then the port stage), writes write data
+  into the write data buffer and reads the tag array for its set.
 * T1: tag array out, 16-way compare. ``bzm_req`` drives ``lookup`` with the
   request that will sit in T2 in the next cycle. ``bzm_mshr``, ``bzm_fair`` and
   ``bzm_wb`` register their compare results for it.
@@ -43,9 +45,9 @@ Request record and decisions (bzm_req)
 --------------------------------------
 
 ``req_t`` carries the raw op, scope, line address, half (address bit 6), byte
-mask, write data buffer slot, requester id, tag, and the policy and colour
-captured at acceptance (the colour a write counts against, or the colour a
-release waits on). ``need`` is the set of sectors the mask touches and ``full``
+mask, write data buffer slot, requester id, tag, the policy captured at
+acceptance and the colour taken in S0 (the colour a write counts against, or the
+colour a release waits on). ``need`` is the set of sectors the mask touches and ``full``
 those it covers whole.
 
 The tag entry of a way holds a line-valid bit, the tag, per-sector valid, dirty
@@ -110,12 +112,25 @@ request of its group in the queue, or an earlier queued write of any group, goes
 to the queue behind it (``t2_order_block``); a replay ignores this check because
 it left the queue only when it was at the head of its order.
 
-S0 takes a request from the request port only while the tag clear walk is
-finished, the replay queue has room for it and every request in S0 to T2, the
-data unit has room for their data commands (``dcmd_room``), for a write, a
-write data buffer slot is free, and for a release, its requester has room for
-another outstanding release (``rel_room``). Writes are counted and releases take
-their colour at acceptance (``wr_accept``, ``rel_accept``).
+The port stage holds up to two accepted requests. Its ready is a flop, set when
+the tag clear walk is finished and at most one place is taken after the cycle's
+acceptance and departure, so no input reaches ``o_req_ready`` and a request per
+cycle passes while S0 takes one per cycle. The stage offers its older request to
+S0, or the younger one when that is an ACQUIRE and the older one is not. An
+acquire must not wait behind a write short of a data buffer slot, a release short
+of release room or a request held back by replays, because its 8-cycle answer is
+counted from acceptance. Only acquires pass, since a release that passed a write
+of its requester would not count it.
+
+S0 takes the offered request only while the replay queue has room for it and
+every request in S0 to T2, the data unit has room for their data commands
+(``dcmd_room``), for a write, a write data buffer slot is free, and for a
+release, its requester has room for another outstanding release (``rel_room``).
+Writes are counted for releases and releases take their colour when S0 takes
+them (``wr_accept``, ``rel_accept``). The stage keeps the acceptance order of
+writes and releases, so a release still counts exactly the writes of its
+requester accepted before it. The clean walk counts writes at acceptance
+instead, with the drain generation they carry.
 
 Set visits (bzm_req_visit)
 --------------------------
@@ -141,7 +156,7 @@ Scrubber:
   subtraction, and is low while a visit is overdue; ``bzm_scope`` then sends wide
   acquires to the replay queue on ``WAKE_SCRUB``. The due flag that offers the
   visit is registered, one cycle behind G, because the offer reaches
-  ``o_req_ready``.
+  the ready of the port stage towards S0.
 * A visit of set ``scrub_count_r[7:0]`` is offered while one is due and none is in
   the pipeline. In T2 every way whose line is valid, whose scope is wider than
   DIE and whose epoch differs from G gets scope DIE in one tag write.
@@ -161,10 +176,10 @@ Clean walk:
   write is accepted after reset, so programming the region table at start-up
   costs no walk.
 * Drain of writes. Every request carries ``drain_gen``, the drain generation at
-  acceptance. Two counters count the writes of each generation between
+  acceptance into the port stage, and writes are counted in that cycle. Two counters count the writes of each generation between
   acceptance and their final pass of T2 (a pass that does not requeue). Writes
   of every policy are counted, because the policy comes out of the region lookup
-  too late in the acceptance cycle. A trigger owes a generation flip, which is
+  too late in the acceptance cycle to decide the count. A trigger owes a generation flip, which is
   made once the other generation's count is zero, and the drain ends when the
   count of the generation before the last flip is zero.
 * The acceptance, the final pass of T2 and a new write target reach the counters

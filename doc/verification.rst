@@ -311,14 +311,15 @@ M24    data    reset value of a bank pipeline flag    waived
 
 Notes on them:
 
-* M11 makes the held miss give way to any request waiting at the port, not only
-  to a fence. A fence therefore still passes at once, and
+* M11 makes the held miss give way to any request waiting in the port stage, not
+  only to a fence. A fence therefore still passes at once, and
   ``acquire_past_held_miss`` (a DEVICE acquire offered behind a miss that holds
   T2 for an entry and a second miss, answered within 8 cycles of its acceptance)
   passes on the mutant as on the design. It stays in the regression as a check
   of use case 2. The mutant is caught by ``held_miss_takes_freed_entry``. With
   every entry waiting on a held fill, a miss holds T2 with misses behind it in
-  T1, S0 and at the port, and the request at the port must not be accepted
+  T1, S0, both places of the port stage and at the port, and the request at the
+  port must not be accepted
   before the R beat that frees the entry the held miss takes. The same test
   checks that the held miss is issued first, within 10 cycles of that beat (the
   entry-lifetime budget of use case 1), and that the misses behind follow in

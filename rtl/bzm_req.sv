@@ -109,6 +109,13 @@ module bzm_req
   logic            [   RQ_CNT_W-1:0] upstream_in_flight;
   logic            [DCMD_ROOM_W-1:0] in_flight;
 
+  // PORT STAGE
+  logic                              port_valid;
+  logic                              port_ready;
+  req_t                              port_req;
+  logic            [ CHUNK_BITS-1:0] port_data;
+  logic                              port_write_accept;
+
   // S0
   logic                              s0_valid;
   logic                              s0_replay;
@@ -214,23 +221,38 @@ module bzm_req
   // array's own forwarding, and the T1 to T2 merge carries no visit term.
   assign open = walk_done && !early_hold && i_dcmd_room > in_flight && !(t1_valid_r && t1_visit_r);
 
+  bzm_req_port u_port (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_req_valid     (i_req_valid),
+      .o_req_ready     (o_req_ready),
+      .i_req_op        (i_req_op),
+      .i_req_scope     (i_req_scope),
+      .i_req_addr      (i_req_addr),
+      .i_req_mask      (i_req_mask),
+      .i_req_data      (i_req_data),
+      .i_req_id        (i_req_id),
+      .i_req_tag       (i_req_tag),
+      .i_regions       (i_regions),
+      .i_default_policy(i_default_policy),
+      .i_drain_gen     (drain_gen),
+      .i_walk_done     (walk_done),
+      .o_write_accept  (port_write_accept),
+      .o_valid         (port_valid),
+      .i_ready         (port_ready),
+      .o_req           (port_req),
+      .o_data          (port_data)
+  );
+
   bzm_req_front u_front (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_req_valid       (i_req_valid),
-      .o_req_ready       (o_req_ready),
-      .i_req_op          (i_req_op),
-      .i_req_scope       (i_req_scope),
-      .i_req_addr        (i_req_addr),
-      .i_req_mask        (i_req_mask),
-      .i_req_data        (i_req_data),
-      .i_req_id          (i_req_id),
-      .i_req_tag         (i_req_tag),
-      .i_regions         (i_regions),
-      .i_default_policy  (i_default_policy),
+      .i_req_valid       (port_valid),
+      .o_req_ready       (port_ready),
+      .i_req             (port_req),
+      .i_req_data        (port_data),
       .i_colours         (i_colours),
       .i_rel_room        (i_rel_room),
-      .i_drain_gen       (drain_gen),
       .i_visit_valid     (visit_valid),
       .i_visit_hold      (visit_hold),
       .i_visit           (visit),
@@ -402,9 +424,10 @@ module bzm_req
   );
 
   // WRITE DRAIN
-  // Every write is counted, whatever its policy, to keep the region lookup off the
-  // counters. A write is done with once it leaves T2 without going back to the queue.
-  assign write_accept = o_wr_accept_valid;
+  // Every write is counted at the port, whatever its policy, to keep the region lookup
+  // off the counters. A write is done with once it leaves T2 without going back to the
+  // queue.
+  assign write_accept = port_write_accept;
   assign write_target_valid = (o_mshr_alloc_valid && o_mshr_alloc.target.is_write) ||
                               (o_mshr_merge_valid && o_mshr_merge.target.is_write);
   assign write_target_entry = o_mshr_alloc_valid ? i_mshr_free_entry : o_mshr_merge.entry;
@@ -545,7 +568,7 @@ module bzm_req
 `ifndef SYNTHESIS
   a_not_ready_in_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !walk_done |-> !o_req_ready && !o_replay_ready)
+    !walk_done |-> !o_req_ready && !port_ready && !o_replay_ready)
   else $error("bzm_req: request port ready during the tag clear walk");
   a_visit_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) t2_valid_r && t2_visit_r |-> !t1_valid_r)

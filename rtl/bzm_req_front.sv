@@ -1,27 +1,19 @@
-// Request acceptance, region lookup, write data buffer slots and S0 arbitration.
+// S0 arbitration of staged requests, replays and set visits, and the write data buffer slots.
 module bzm_req_front
   import bzm_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
 
-    // REQUEST PORT
+    // STAGED REQUEST
     input  logic                  i_req_valid,
     output logic                  o_req_ready,
-    input  logic [           2:0] i_req_op,
-    input  logic [           1:0] i_req_scope,
-    input  logic [    ADDR_W-1:0] i_req_addr,
-    input  logic [    MASK_W-1:0] i_req_mask,
+    input  req_t                  i_req,
     input  logic [CHUNK_BITS-1:0] i_req_data,
-    input  logic [  REQ_ID_W-1:0] i_req_id,
-    input  logic [ TXN_TAG_W-1:0] i_req_tag,
 
-    // REGISTERS AND RELEASE COLOURS
-    input region_t [   REGIONS-1:0] i_regions,
-    input policy_e                  i_default_policy,
+    // RELEASE COLOURS
     input colour_t [REQUESTERS-1:0] i_colours,
-    input logic    [REQUESTERS-1:0] i_rel_room,        // another release may be accepted
-    input logic                     i_drain_gen,       // clean walk generation of new writes
+    input logic    [REQUESTERS-1:0] i_rel_room, // another release may be accepted
 
     // SET VISITS
     input  logic   i_visit_valid,
@@ -60,43 +52,36 @@ module bzm_req_front
   // SKID
   // A request taken in a cycle where T2 decides to hold waits here, and S0 takes
   // nothing else until it has moved on. This keeps the late hold off both ready outputs.
-  logic                                skid_valid_r;
-  logic                                skid_replay_r;
-  replay_t                             skid_r;
-  logic                                skid_visit_r;
-  visit_t                              skid_visit_info_r;
+  logic                      skid_valid_r;
+  logic                      skid_replay_r;
+  replay_t                   skid_r;
+  logic                      skid_visit_r;
+  visit_t                    skid_visit_info_r;
 
   // UPSTREAM DECODE
-  logic    [ADDR_W-REGION_GRAIN_W-1:0] page;
-  policy_e                             policy;
-  logic                                port_fence;
-  logic                                port_write;
-  logic                                port_release;
-  logic                                port_bad;
-  replay_t                             port_entry;
+  logic                      port_fence;
+  logic                      port_write;
+  logic                      port_release;
+  logic                      port_bad;
+  replay_t                   port_entry;
 
   // WRITE DATA BUFFER SLOTS
-  logic    [          WDB_ENTRIES-1:0] wdb_free_r;  // one bit per free slot
-  logic    [          WDB_ENTRIES-1:0] wdb_free_nxt;
-  logic    [                WDB_W-1:0] wdb_slot;
-  logic                                wdb_any;
+  logic    [WDB_ENTRIES-1:0] wdb_free_r;  // one bit per free slot
+  logic    [WDB_ENTRIES-1:0] wdb_free_nxt;
+  logic    [      WDB_W-1:0] wdb_slot;
+  logic                      wdb_any;
 
   // HANDSHAKES
-  logic                                open;
-  logic                                release_ok;
-  logic                                port_ok;
-  logic                                port_take;
-  logic                                replay_take;
+  logic                      open;
+  logic                      release_ok;
+  logic                      port_ok;
+  logic                      port_take;
+  logic                      replay_take;
 
-  assign page = i_req_addr[ADDR_W-1:REGION_GRAIN_W];
-
-  assign policy = region_policy(i_regions, i_default_policy, page);
-
-  assign port_fence = i_req_op == OP_ACQUIRE || i_req_op == OP_RELEASE;
-  assign port_bad = i_req_op > OP_RELEASE || i_req_scope == 2'd3 ||
-                    ((i_req_op == OP_READ || i_req_op == OP_WRITE) && i_req_mask == '0);
-  assign port_write = i_req_op == OP_WRITE && !port_bad;
-  assign port_release = i_req_op == OP_RELEASE && !port_bad;
+  assign port_fence = i_req.op == OP_ACQUIRE || i_req.op == OP_RELEASE;
+  assign port_bad = i_req.bad;
+  assign port_write = i_req.op == OP_WRITE && !port_bad;
+  assign port_release = i_req.op == OP_RELEASE && !port_bad;
 
   always_comb begin
     wdb_slot = '0;
@@ -110,19 +95,10 @@ module bzm_req_front
   assign wdb_any = |wdb_free_r;
 
   always_comb begin
-    port_entry               = '0;
-    port_entry.req.op        = i_req_op;
-    port_entry.req.scope     = scope_e'(i_req_scope);
-    port_entry.req.line      = i_req_addr[ADDR_W-1:OFFSET_W];
-    port_entry.req.half      = i_req_addr[OFFSET_W-1];
-    port_entry.req.mask      = i_req_mask;
-    port_entry.req.wdb       = port_write ? wdb_slot : '0;
-    port_entry.req.id        = i_req_id;
-    port_entry.req.tag       = i_req_tag;
-    port_entry.req.policy    = policy;
-    port_entry.req.colour    = i_colours[i_req_id];
-    port_entry.req.bad       = port_bad;
-    port_entry.req.drain_gen = i_drain_gen;
+    port_entry            = '0;
+    port_entry.req        = i_req;
+    port_entry.req.wdb    = port_write ? wdb_slot : '0;
+    port_entry.req.colour = i_colours[i_req.id];
   end
 
   // ARBITRATION
@@ -132,7 +108,7 @@ module bzm_req_front
   // Replays pass it.
   assign o_visit_take   = i_open && !skid_valid_r && i_visit_valid;
   assign open           = i_open && !skid_valid_r && !i_visit_valid && !i_visit_hold;
-  assign release_ok     = !port_release || i_rel_room[i_req_id];
+  assign release_ok     = !port_release || i_rel_room[i_req.id];
   assign port_ok        = open && i_port_room && (!port_write || wdb_any) && release_ok;
   assign o_req_ready    = port_ok && (port_fence || !i_replay_valid);
   assign o_replay_ready = open && !(i_req_valid && port_fence && port_ok);
@@ -198,11 +174,11 @@ module bzm_req_front
   assign o_wdb_wr_valid     = port_take && port_write;
   assign o_wdb_wr.idx       = wdb_slot;
   assign o_wdb_wr.data      = i_req_data;
-  assign o_wdb_wr.mask      = i_req_mask;
+  assign o_wdb_wr.mask      = i_req.mask;
   assign o_wr_accept_valid  = port_take && port_write;
-  assign o_wr_accept_id     = i_req_id;
+  assign o_wr_accept_id     = i_req.id;
   assign o_rel_accept_valid = port_take && port_release;
-  assign o_rel_accept_id    = i_req_id;
+  assign o_rel_accept_id    = i_req.id;
 
   always_comb begin
     wdb_free_nxt = wdb_free_r;
@@ -226,22 +202,12 @@ module bzm_req_front
 `ifndef SYNTHESIS
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_req_valid && !o_req_ready |=> i_req_valid && $stable(
-      i_req_op
-  ) && $stable(
-      i_req_scope
-  ) && $stable(
-      i_req_addr
-  ) && $stable(
-      i_req_mask
+    i_req_valid && !o_req_ready |=> i_req_valid && (i_req.op == OP_ACQUIRE || $stable(
+      i_req
   ) && $stable(
       i_req_data
-  ) && $stable(
-      i_req_id
-  ) && $stable(
-      i_req_tag
-  ))
-  else $error("bzm_req_front: request withdrawn or changed before it was accepted");
+  )))
+  else $error("bzm_req_front: staged request withdrawn or changed before it was taken");
   a_replay_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_replay_valid && !o_replay_ready |=> i_replay_valid)
@@ -267,7 +233,7 @@ module bzm_req_front
   else $error("bzm_req_front: release of requester %0d accepted without room", o_rel_accept_id);
   c_release_held :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_req_valid && port_release && !i_rel_room[i_req_id]);
+    i_req_valid && port_release && !i_rel_room[i_req.id]);
   a_one_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {port_take, replay_take, o_visit_take}

@@ -185,8 +185,9 @@ BZM_TEST(counters_alloc_merge) {
 }
 
 // RELEASES
-// Three releases of one requester may be outstanding. A fourth waits at the request port until
-// the first is answered, and releases are answered in acceptance order.
+// Three releases of one requester may be outstanding. A fourth is accepted into the port stage
+// and waits there until the first is answered, with the read behind it, and releases are
+// answered in acceptance order.
 BZM_TEST(release_limit) {
   standard_setup(h);
   h.mem->config.fixed_latency = true;
@@ -211,9 +212,9 @@ BZM_TEST(release_limit) {
     for (int i = 0; i < 3; ++i)
       if (h.accept_cycle[Harness::key(id, tags[i])] >= first_answer)
         TB_ERROR("release %d accepted only after the first was answered", i + 1);
-    // an answer and an acceptance in one cycle never leave four outstanding
-    if (h.accept_cycle[Harness::key(id, tags[3])] < first_answer)
-      TB_ERROR("a fourth release accepted while three were outstanding");
+    // the read behind the fourth release enters the pipeline only after that release
+    if (h.answer_cycle[Harness::key(40, other)] <= first_answer)
+      TB_ERROR("the read behind a fourth release answered before the first release was");
     for (int i = 1; i < 4; ++i)
       if (h.answer_cycle[Harness::key(id, tags[i])] <= h.answer_cycle[Harness::key(id, tags[i - 1])])
         TB_ERROR("release %d answered before release %d", i + 1, i);

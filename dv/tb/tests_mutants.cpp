@@ -278,8 +278,8 @@ BZM_TEST(acquire_past_held_miss) {
   h.drain();
 }
 
-// Every entry waits on a held fill and a miss holds T2 with misses behind it in T1, in S0 and at
-// the port. One fill is let go so that its entry frees while the miss still holds T2. The entry
+// Every entry waits on a held fill and a miss holds T2 with misses behind it in T1, in S0, in both
+// places of the port stage and at the port. One fill is let go so that its entry frees while the miss still holds T2. The entry
 // must go to that miss, and until then the pipeline behind it is full, so the request at the port
 // is not accepted before the R beat that frees the entry. The held miss is issued first, within
 // the entry-lifetime budget of use case 1 after that beat (5 cycles to free the entry, 3 to
@@ -290,7 +290,7 @@ BZM_TEST(held_miss_takes_freed_entry) {
   h.request_idle = 0.0;
   h.mem->config.fixed_latency = true;
   h.mem->config.fixed_cycles = 40;
-  const int behind = 3;
+  const int behind = 5;
   std::vector<uint64_t> held;
   std::vector<std::pair<int, int>> reads;
   hold_every_entry(h, held, reads);
@@ -314,9 +314,9 @@ BZM_TEST(held_miss_takes_freed_entry) {
     }
     while (!h.accept_cycle.count(Harness::key(sent[0].first, sent[0].second)) && !h.stop()) h.tick();
 
-    // The miss reaches T2 two cycles after acceptance, and its entry frees within the 8 cycles
+    // The miss reaches T2 three cycles after acceptance, and its entry frees within the 8 cycles
     // it may hold there.
-    h.run(uint64_t(2 + round % 2));
+    h.run(uint64_t(3 + round % 2));
     uint64_t beats = h.mem->r_beats;
     uint64_t ar_seen = h.mem->ar_count;
     h.mem->release_line(held[next_release++]);
