@@ -11,45 +11,93 @@ make a path pass.
 Latest run
 ----------
 
-The last ``make synth SYNTH_THREADS=3`` on the current RTL gives 327,333 cells
-(65,744 registers) and these worst slacks per unit at 2.5 ns, slow corner, netlist
-view. All rows are from that one run, and no endpoint fails.
+The last ``make synth SYNTH_THREADS=3`` on the current RTL gives 330,949 cells
+(66,861 registers) and these worst slacks per unit at 2.5 ns, slow corner, netlist
+view. All rows are from that one run, and no endpoint fails. The layout estimate
+of the same run meets the clock with 48 ps to spare, on a path from the tag
+array's deferred write into the CAM stage of ``bzm_mshr``.
 
 =========  ===========  =================  ==================================
 unit       worst (ps)   failing endpoints  worst endpoint
 =========  ===========  =================  ==================================
-bzm_req    +15.3        0                  T2 tag entries, from the T1 record
-bzm_mshr   +164.0       0                  ``ar_line_r``
-bzm_scope  +59.0        0                  ``pending_r``
-bzm_fair   +43.1        0                  ``order_block_r``
-bzm_data   +290.6       0                  command queue
-bzm_wb     +107.0       0                  ``fwt_line_r``
-bzm_axi    +89.1        0                  AR address
-bzm_csr    +510.8       0                  read data register
-ports      +26.3        0                  ``o_req_ready``
+bzm_req    +18.5        0                  T2 tag entries, from the T1 record
+bzm_mshr   +158.6       0                  CAM stage 2 registers
+bzm_scope  +116.5       0                  fence slot fields
+bzm_fair   +3.2         0                  ``grant_group_r``
+bzm_data   +307.7       0                  command queue
+bzm_wb     +119.2       0                  ``fwt_line_r``
+bzm_axi    +133.5       0                  ``arlen_r``
+bzm_csr    +500.7       0                  ``alloc_count_r``
+ports      +995.9       0                  ``o_bready``
 =========  ===========  =================  ==================================
 
 The five worst paths of the run:
 
-=  ========================  ===============================  ==========
-#  start                     end                              slack (ps)
-=  ========================  ===============================  ==========
-1  ``u_req.t1_r``            ``u_req.t2_entries_r``           +15.3
-2  ``i_req_id``              ``o_req_ready``                  +26.3
-3  ``u_req.t1_r``            ``u_req.t2_entries_r``           +32.0
-4  ``u_req.t1_r``            ``u_req.t2_entries_r``           +36.4
-5  ``u_req.t1_r``            ``u_req.t2_entries_r``           +39.3
-=  ========================  ===============================  ==========
+=  ========================  ===============================  ==========  =====
+#  start                     end                              slack (ps)  cells
+=  ========================  ===============================  ==========  =====
+1  ``u_fair.valid_r``        ``u_fair.grant_group_r``         +3.2        34
+2  ``u_fair.valid_r``        ``u_fair.grant_group_r``         +4.1        35
+3  ``u_req.t1_r``            ``u_req.t2_entries_r``           +18.5       31
+4  ``u_req.t1_r``            ``u_req.t2_entries_r``           +18.5       31
+5  ``u_req.t1_r``            ``u_req.t2_entries_r``           +18.5       31
+=  ========================  ===============================  ==========  =====
 
-The run before it, on the same tree without the change to the T1 to T2 merge
-described under the set visits, gave ``bzm_req`` -260.9 ps with 899 failing
-endpoints, ``bzm_data`` -7.1 ps and ``bzm_axi`` -13.5 ps, all on paths through the
-T2 decision. The other units of that run passed.
+Paths 1 and 2 are the admission arbiter's choice of group from the queue's valid
+bits. Paths 3 to 5 are the T1 to T2 merge described under the set visits. Both
+pass by less than the spread between netlists that the next section describes.
 
-The layout estimate of this run misses the clock by 6.9 ps, on the path from
-``i_req_id[3]`` to ``o_req_ready``, which passes by 26.3 ps in the netlist view.
-The register stage at the request port described under the failing paths would
-remove it.
+Three changes came with the request port stage, because the runs on the way
+failed on paths that the stage did not touch:
+
+* ``bzm_mshr`` read-issue queue (-63.8 ps at 301 endpoints): the T2 allocation
+  reached the write enables of the 128 queue slots. The tail slot now takes its
+  word in every cycle the queue has room, and the allocation moves only the tail
+  pointer.
+* ``bzm_scope`` unfilled entry counts (-146.3 ps): the T2 allocation ran into the
+  counter adders. Both sums are now formed ahead of it and it selects one.
+* The run in between also failed by up to 91.9 ps in ``bzm_req``, ``bzm_mshr``
+  and ``bzm_axi`` on T2 decision paths that share one trunk with the counts
+  above. The run with both changes passes them.
+
+A run with a fan-out limit of 20 on the design was tried as well and failed by up
+to 198.8 ps, so no such limit is set.
+
+Port paths
+----------
+
+Every port of ``bzm_top`` is registered on its way out, so no input reaches an
+output through logic alone. We check this with the synthesis timer itself:
+``make synth`` reports every path from an input port other than the clock to an
+output port (``through.rpt``), and the latest run finds none. The report was
+checked on a small design with a gate from an input to an output, where it shows
+that path.
+
+=================  ==========================================================
+port               outputs and the flops that drive them
+=================  ==========================================================
+request            ``o_req_ready``, the room flag of the port stage
+response           ``o_rsp_*``, the output registers of the response queue
+APB                ``o_prdata`` and ``o_pslverr``, decoded in the setup phase;
+                   ``o_pready``, low in reset; ``o_irq``, from the error status
+                   and enable registers
+AXI AW, AR         valid, address and burst fields of the issue registers
+AXI W              ``o_wvalid`` and ``o_wlast`` from the beat registers,
+                   ``o_wdata`` and ``o_wstrb`` from the write buffer's macro
+AXI B, R           ``o_bready`` and ``o_rready`` registers
+=================  ==========================================================
+
+Two input-to-output paths were removed:
+
+* ``i_req_*`` to ``o_req_ready``, through the write data slot check, the release
+  room of the requester and the fence priority. The request port now ends in a
+  staging register of two places, and its ready is a flop (interface
+  specification, section "Request port"). The layout estimate had missed the
+  clock by 6.9 ps on this path.
+* ``i_psel`` and ``i_penable`` to ``o_pslverr``, through one gate. PSLVERR is now
+  a flop that is high only in the access phase.
+
+No input-to-output path remains, so none is listed with a reason.
 
 Repeatability
 -------------
@@ -465,9 +513,10 @@ compare against the region base and limit as a chain of about 17 cells. It faile
 by 12.0 ps in one run with superseding, by 115.2 ps in a run of the RTL just
 before superseding, and by 66.4 ps in a run made for the fixes above. The
 compares are now formed in four parts of 9 bits and joined by part. The path
-passes in the latest run, where no endpoint of ``bzm_req`` is below +15.3 ps.
-The port register stage is not built, so ``o_req_ready`` still depends on the
-request fields.
+passed in the run before the port stage, where no endpoint of ``bzm_req`` was
+below +15.3 ps. The port stage is now built (see Port paths). The region look-up
+stays in the acceptance cycle and ends in the stage's own registers, so it keeps
+its input budget but no longer passes the S0 selection.
 
 Not covered here
 ----------------
