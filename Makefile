@@ -11,7 +11,7 @@ RTL_SIM_F   := rtl/bzm_sim.f
 MACRO_MODELS := $(addprefix rtl/,$(shell cat rtl/bzm_macros.f))
 TOP         := bzm_top
 
-.PHONY: all lint lint-verilator lint-slang elab test unit-test tb-test model mutants formal clean
+.PHONY: all lint lint-verilator lint-slang elab test unit-test tb-test model mutants formal gates clean
 
 all: lint elab test
 
@@ -63,6 +63,25 @@ formal-%:
 	TMPDIR=/tmp $(SBY) -f --prefix $(FORMAL_DIR)/$* dv/formal/$*.sby > $(FORMAL_DIR)/$*.log 2>&1 \
 	  || (tail -30 $(FORMAL_DIR)/$*.log; exit 1)
 	@grep -E "summary: (Elapsed clock|engine)|DONE" $(FORMAL_DIR)/$*.log
+
+# GATE-LEVEL CHECKS
+# The netlist of make synth runs one top-level test with the kit's cell models, and a
+# four-state run from unknown values must leave reset with every control output known.
+GATES_DIR     := $(BUILD)/gates
+GATES_NETLIST := $(SYNTH_DIR)/$(TOP).v
+GATES_TEST    ?= smoke
+GATES_SEED    ?= 1
+GATES_CYCLES  ?= 20000
+
+$(GATES_NETLIST): $(wildcard rtl/*.sv rtl/*.f) $(SYNTH_SDC)
+	$(MAKE) synth
+
+gates: $(GATES_NETLIST) $(TB_SRCS) $(TB_HDRS) dv/gates/x_reset_tb.sv
+	@SIM="$(SIM)" SIM_VERILATE="$(SIM_VERILATE)" GATES_OUT="$(GATES_DIR)" GATES_NETLIST="$(GATES_NETLIST)" \
+	  GATES_CELLS="$(ASAP7_DIR)/verilog/stdcell" GATES_MACROS="$(MACRO_MODELS)" GATES_PKG=rtl/bzm_pkg.sv \
+	  GATES_TB_FLAGS='$(TB_VFLAGS)' GATES_TB_SRCS="$(abspath $(TB_SRCS))" GATES_TEST=$(GATES_TEST) \
+	  GATES_SEED=$(GATES_SEED) GATES_CYCLES=$(GATES_CYCLES) GATES_X_TB=dv/gates/x_reset_tb.sv \
+	  GATES_X_TOP=x_reset_tb sh tools/gates.sh
 
 # PROTOCOL MODELS
 model:

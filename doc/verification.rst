@@ -319,11 +319,10 @@ Notes on them:
   of use case 2. The mutant is caught by ``held_miss_takes_freed_entry``. With
   every entry waiting on a held fill, a miss holds T2 with misses behind it in
   T1, S0, both places of the port stage and at the port, and the request at the
-  port must not be accepted
-  before the R beat that frees the entry the held miss takes. The same test
-  checks that the held miss is issued first, within 10 cycles of that beat (the
-  entry-lifetime budget of use case 1), and that the misses behind follow in
-  acceptance order. ``uc1_stream_bw`` on the mutant gave 0.927 of the read
+  port must not be accepted before the R beat that frees the entry the held miss
+  takes. The same test checks that the held miss is issued first, within 10
+  cycles of that beat (the entry-lifetime budget of use case 1), and that the
+  misses behind follow in acceptance order. ``uc1_stream_bw`` on the mutant gave 0.927 of the read
   bandwidth against 0.950 on the design, still above its target, so the fault
   costs bandwidth but no stated figure.
 * M27 is caught by a read of a dirty line whose write-back waits for B: in
@@ -438,3 +437,44 @@ only of accepted writes, releases at T2 in acceptance order with their colour,
 allocations into free entries and fills of valid entries, and marks and wait
 masks as the MSHR file sets them. Fills are otherwise free, and
 ``i_rsp_ready`` may stay low.
+
+Gate-level checks
+-----------------
+
+``make gates`` checks the netlist of ``make synth`` and runs outside the
+per-landing CI, with ``make pnr``. It synthesizes first when the netlist is older
+than the RTL. The netlist is simulated with the RVT cell models of the ASAP7
+platform and the project's own macro models, with zero cell delays and the
+timing checks off, so the runs check function, not timing.
+
+* The top-level C++ testbench is built against the netlist and runs ``smoke``
+  (seed 1). The harness sets every flop of the netlist to a random value before
+  reset, as it does for the RTL.
+* The simulator runs the netlist in four states from unknown values
+  (``dv/gates/x_reset_tb.sv``). Reset is held for four cycles, and the control
+  outputs (``o_req_ready``, ``o_rsp_valid``, ``o_pready``, ``o_pslverr``,
+  ``o_irq``, ``o_awvalid``, ``o_wvalid``, ``o_wlast``, ``o_bready``,
+  ``o_arvalid`` and ``o_rready``) must be known from the first edge in reset and
+  in each of the 400 cycles after it, with no ready or valid high in reset. The
+  same run checks the reset rules of the interface specification (section
+  "Reset"): ``o_req_ready`` first high in cycle 257, an ACQUIRE offered from
+  cycle 0 accepted then and answered within 8 cycles, and ID read in cycles 0
+  and 1.
+
+Data outputs (read data, addresses, write data) are not checked for unknown
+values, since they are defined only with their valid. The run from unknown values
+drives no AXI traffic, so the fill and write-back paths are exercised only by the
+C++ test. Planting a missing reset on the port stage's ready flag in a copy of the
+RTL made the second check report unknown control outputs from the first cycle.
+
+=====================================  ====================  ==========
+run                                    result                wall clock
+=====================================  ====================  ==========
+netlist testbench build                built                 138 s
+``smoke`` on the netlist               PASS                  7 s
+run from unknown values                PASS                  5 s
+``make gates``, all of it              PASS                  151 s
+=====================================  ====================  ==========
+
+The times were measured on the shared 8-core machine with a load average near
+30, on a netlist of 330,949 cells.
