@@ -27,14 +27,13 @@ on APB in the same cycle. The ready rule is exact:
 
 * ``o_req_ready`` is high in cycle c when the tag clear walk had ended by cycle c-1
   and the stage held at most one request at the end of cycle c-1, that is after
-  the acceptance and the departure of that cycle.
+  the acceptance and the departure of that cycle. It is low otherwise.
 * A request leaves the stage when S0 takes it, at the earliest in the cycle after
   its acceptance.
 
 While S0 takes one request per cycle the stage holds at most one, so ready stays
-high and one request per cycle is accepted. When S0 takes none, ready falls one
-cycle after the second place fills and rises again in the cycle after a request
-leaves.
+high and one request per cycle is accepted. When S0 takes none, ready is low from
+the cycle after the second place fills until the cycle after a request leaves.
 
 Requests leave the stage in acceptance order, except that an ACQUIRE leaves ahead
 of an earlier request in the stage that is not an ACQUIRE. The policy of a request
