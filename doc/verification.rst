@@ -467,14 +467,18 @@ drives no AXI traffic, so the fill and write-back paths are exercised only by th
 C++ test. Planting a missing reset on the port stage's ready flag in a copy of the
 RTL made the second check report unknown control outputs from the first cycle.
 
-=====================================  ====================  ==========
+=====================================  ====================  ==============
 run                                    result                wall clock
-=====================================  ====================  ==========
-netlist testbench build                built                 138 s
-``smoke`` on the netlist               PASS                  7 s
-run from unknown values                PASS                  5 s
-``make gates``, all of it              PASS                  151 s
-=====================================  ====================  ==========
+=====================================  ====================  ==============
+netlist testbench build                built                 47 s and 138 s
+``smoke`` on the netlist               PASS                  2 s and 7 s
+run from unknown values                PASS                  4 s and 5 s
+``make gates`` on an existing netlist  PASS                  151 s
+``make gates`` with synthesis          PASS                  609 s
+=====================================  ====================  ==============
 
-The times were measured on the shared 8-core machine with a load average near
-30, on a netlist of 330,949 cells.
+The times were measured in two runs on the shared 8-core machine with a load
+average near 30, on a netlist of 330,949 cells. The second run synthesized the
+netlist first and gave the same figures as the run recorded in the synthesis
+notes. The netlist testbench also passed ``rand_mixed`` (seed 1, 41,782 cycles,
+7,732 responses checked) in 273 s, run by hand and not part of ``make gates``.
