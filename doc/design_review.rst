@@ -101,7 +101,7 @@ First review
        added, an acquire in it also leaves ahead of an earlier request that is
        not an acquire.
      - ``uc2_acquire_latency``, ``acquire_stream_long_fill``,
-       ``acquire_past_held_miss``
+       ``acquire_past_held_miss``, ``acquire_passes_staged_release``
    * - 10
      - Device reads of the two halves of a line allocate two entries for the
        same line, scope and epoch.

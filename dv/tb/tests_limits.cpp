@@ -222,6 +222,40 @@ BZM_TEST(release_limit) {
   }
 }
 
+// A fourth release of one requester waits in the port stage for release room while an acquire
+// of another requester is accepted behind it. The acquire has nothing to wait for, so it must
+// leave the stage ahead of the release and be answered within 8 cycles of its acceptance, long
+// before the first release is answered.
+BZM_TEST(acquire_passes_staged_release) {
+  standard_setup(h);
+  h.mem->config.fixed_latency = true;
+  h.mem->config.fixed_cycles = 300;
+  h.mem->config.aw_ready = 1.0;
+  h.mem->config.w_ready = 1.0;
+  h.response_stall = 0.0;
+  h.request_idle = 0.0;
+  for (int round = 0; round < 2 && !h.stop(); ++round) {
+    const int id = 12 + round;
+    const int acquirer = 40 + round;
+    uint64_t line = line_of(kWtBase) + 40 + uint64_t(round);
+    h.model.track_line(line, false);
+    transact(h, kOpWrite, kScopeDevice, line_addr(line), ~0ull, id);
+    int releases[4];
+    for (int i = 0; i < 4; ++i) releases[i] = post(h, kOpRelease, kScopeDevice, 0, 0, id);
+    int acquire = post(h, kOpAcquire, round == 0 ? kScopeDevice : kScopeSystem, 0, 0, acquirer);
+    expect_error(result(h, acquirer, acquire), false, "acquire");
+    for (int i = 0; i < 4; ++i) result(h, id, releases[i]);
+    uint64_t first_answer = h.answer_cycle[Harness::key(id, releases[0])];
+    uint64_t acquire_accept = h.accept_cycle[Harness::key(acquirer, acquire)];
+    if (acquire_accept >= first_answer)
+      TB_ERROR("round %d: the acquire was accepted only after the first release was answered", round);
+    if (latency_of(h, acquirer, acquire) > 8)
+      TB_ERROR("round %d: acquire behind a fourth release answered %llu cycles after acceptance, above 8",
+               round, (unsigned long long)latency_of(h, acquirer, acquire));
+    h.drain();
+  }
+}
+
 // FULL QUEUES
 // Twenty-four DEVICE acquires wait for a held DEVICE fill, more than the 16 fence slots. A SYSTEM
 // acquire with nothing to wait for is still answered within 8 cycles, and releases without
