@@ -47,7 +47,7 @@ Paths 1 and 2 are the admission arbiter's choice of group from the queue's valid
 bits. Paths 3 to 5 are the T1 to T2 merge described under the set visits. Both
 pass by less than the spread between netlists that the next section describes.
 
-Three changes came with the request port stage, because the runs on the way
+Two changes came with the request port stage, because the runs on the way
 failed on paths that the stage did not touch:
 
 * ``bzm_mshr`` read-issue queue (-63.8 ps at 301 endpoints): the T2 allocation
@@ -56,9 +56,10 @@ failed on paths that the stage did not touch:
   pointer.
 * ``bzm_scope`` unfilled entry counts (-146.3 ps): the T2 allocation ran into the
   counter adders. Both sums are now formed ahead of it and it selects one.
-* The run in between also failed by up to 91.9 ps in ``bzm_req``, ``bzm_mshr``
-  and ``bzm_axi`` on T2 decision paths that share one trunk with the counts
-  above. The run with both changes passes them.
+
+The run with only the first change also failed by up to 91.9 ps in ``bzm_req``,
+``bzm_mshr`` and ``bzm_axi``, on T2 decision paths that share one trunk with the
+counts above. The run with both changes passes them.
 
 A run with a fan-out limit of 20 on the design was tried as well and failed by up
 to 198.8 ps, so no such limit is set.
