@@ -14,10 +14,15 @@ invariant or deadlock, and on a run longer than five minutes.
   one way, the MSHR table, the per-scope counts of unfilled entries, one fence
   slot with its counter and wait masks, and the replay queue as level wake
   conditions. It has exactly the bypasses stated in the microarchitecture:
-  changes made while a lookup is in T1 or T2 are forwarded to it. Superseding
-  follows the RTL: a fill of both sectors arrives in two beats, an entry whose
-  first beat has arrived is not superseded, and a superseded entry is closed
-  and takes a copy of the sectors it does not fetch into its fill buffer line.
+  changes made while a lookup is in T1 or T2 are forwarded to it. Line 0 is
+  write-through and line 1 write-back, with dirty sectors, write targets and
+  the eviction of a dirty line. Superseding follows the RTL: a fill of both
+  sectors arrives in two beats, every beat goes to the entry's fill buffer
+  line and, until the entry is superseded, to the way, and an entry can be
+  superseded before, between or after its beats. A superseded entry is closed,
+  takes a copy of the sectors it does not fetch and of its write-target
+  sectors into its fill buffer line, and hands its write targets to the new
+  entry, whose fill keeps them and leaves them dirty.
 
 Each model names, at the top of its file, what it leaves out. Rules that the
 microarchitecture leaves open are switches (constants) in the model. The
@@ -115,11 +120,14 @@ M7     ``scope_msg CONFIG=3 OPS=4 SUP_ARRAY=0``               target without dat
 P1     ``pipeline FWD_EPOCH=0``                               stale read                        1,076,774
 P2     ``pipeline FWD_S0=0``                                  victim way pinned                 80,463
 P3     ``pipeline FWD_FILL=0``                                fence counter against wait masks  79,693
-P4     ``pipeline SUP_STARTED=0``                             target without data               735,468
+P4     ``pipeline FB_ALL=0``                                  target without data               631,875
+P5     ``pipeline SUP_WT=0``                                  stale read                        1,498,637
+P6     ``pipeline SUP_WT_COPY=0``                             target without data               1,580,097
 =====  =====================================================  ================================  =========
 
 P1 to P3 were reproduced before the pipeline model gained fill beats and the
-superseding rules, and have not been run again since.
+superseding rules, and have not been run again since. P4 to P6 were found with
+the model in its present form, which has write-back line 1.
 
 Each trace lists requests at the point where they are ordered. R0 to R2 are
 requesters (one per group), E0 and E1 are MSHR entries, and line 0 is the data
@@ -208,13 +216,36 @@ P3: a fill in the cycle of a fence's T2 (``pipeline FWD_FILL=0``)
   fill has already passed. The counter invariant fails, and the acquire would
   never be answered.
 
-P4: superseded after its first beat (``pipeline SUP_STARTED=0``)
+P4: superseded after its first beat (``pipeline FB_ALL=0``)
   The way is empty. R1 reads line 0 sector 0 at DIE and allocates E0, which
   fetches both sectors. R0 reads sector 1 at DEVICE. E0's first beat (sector 0)
-  arrives and is written into the way. R0 reaches T2, cannot merge into the DIE
-  entry, allocates E1 and supersedes E0. E0's last beat goes to its fill buffer
-  line, and its walk answers R1 for sector 0 from a fill buffer sector that was
-  never written. This is the fifth case of the second design review.
+  arrives and is written into the way only. R0 reaches T2, cannot merge into
+  the DIE entry, allocates E1 and supersedes E0. E0's last beat goes to its
+  fill buffer line, and its walk answers R1 for sector 0 from a fill buffer
+  sector that was never written. This is the fifth case of the second design
+  review. The earlier rule made R0 wait for E0 (``SUP_WAIT=1``). We now write
+  every beat of an allocating entry into its fill buffer line as well, so the
+  read allocates at once.
+
+P5: write targets left behind by the new entry (``pipeline SUP_WT=0``)
+  The way is empty and line 1 is write-back. R0 writes part of line 1 sector 0,
+  which allocates E0 at DIE with the write as its write target, and the write's
+  bytes go into the way. R1 reads sector 0 at DEVICE, allocates E1 and
+  supersedes E0. E0 fills into its fill buffer line and its walk acknowledges
+  R0's write. R0 then reads sector 0 at DIE. E1's fill writes memory's version
+  over the write's bytes, and the read hits the newly filled line and returns
+  the value from before the acknowledged write. The new entry must take the
+  write-target mask of the entries it supersedes, keep those bytes in its
+  fill and leave their sectors dirty.
+
+P6: write-target sectors missing from the supersede copy (``pipeline SUP_WT_COPY=0``)
+  As in P5, R0's partial write allocates E0 on line 1 and R1's DEVICE read
+  supersedes it with E1, which takes E0's write targets. E0 fills and
+  acknowledges the write. R0 reads sector 0 at SYSTEM, allocates E2 and
+  supersedes E1. Beats never write the write-target bytes of the fill buffer
+  line, and the copy for E1 left out its write-target sector, so E1's walk
+  answers R1 from a fill buffer sector that was never written. The copy must
+  include every write-target sector of the line.
 
 Claims that the models confirm
 ------------------------------
@@ -260,17 +291,18 @@ is a rule below.
   review). A read that merged into it would be answered from its fill buffer
   line, without the bytes of a write target that joined the newer entry or of
   a write performed after the copy.
-* An entry whose first beat has arrived is not superseded, and a read that
-  would supersede it waits for it (P4). We chose this over writing every beat
-  of an allocating fill into the fill buffer as well, because the wait lasts
-  only for the rest of one burst and the data path keeps one destination per
-  beat. A beat in the cycle of the supersede counts after it and goes to the
-  fill buffer.
-* A read waits instead of allocating while its line has write targets, because
-  only the array holds their bytes.
+* Every beat of an allocating entry goes to its fill buffer line as well as to
+  the way, so an entry can be superseded whether or not its fill has begun, and
+  the read that supersedes it never waits (P4). A beat in the cycle of the
+  supersede counts after it and goes to the fill buffer line alone. Beats
+  already in the way stay there, in sectors that are still invalid, until the
+  new entry's fill overwrites them.
+* A read allocates also while its line has write targets. The new entry takes
+  over the write-target sectors and byte mask of the entry it supersedes, and
+  the copy into the older entry's fill buffer line includes its write-target
+  sectors, whose beats never write those bytes (P5, P6).
 * A write-target write joins only the newest unfilled, not superseded,
-  allocating entry of its line, whether or not that entry is closed. No new
-  allocating entry is made on a line while it has pending write targets.
+  allocating entry of its line, whether or not that entry is closed.
 * A write to a write-through, streaming or uncached region does not wait for a
   pending no-allocate entry, because such a fill never writes the array.
   Instead it closes every open no-allocate entry that covers its sectors (M3).
@@ -318,12 +350,14 @@ Read merging into a superseded entry (case 4)
   requesters (a DEVICE read, a SYSTEM read that supersedes its entry, a write,
   a SYSTEM acquire that leaves the DEVICE entry open, and a DEVICE read), so at
   the routine bounds the switch explores the same states as the default and
-  finds nothing. The case is left to the directed test.
+  finds nothing. The case is left to the directed test. The model has had
+  write targets since then, and ``SUP_CLOSE=0`` has not been run again.
 
 Entry superseded during its fill (case 5)
   An entry whose first beats are already in the array would answer them from a
-  fill buffer line that lacks them (P4). No entry is superseded once a beat has
-  arrived, and the read waits for it.
+  fill buffer line that lacks them (P4). The first fix made the read wait for
+  the older fill. Every beat now goes to the fill buffer line as well, and the
+  read supersedes the entry at once.
 
 Interleaved R beats and the fill buffer (case 3)
   Neither model counts fill buffer slots. Both assume that an R beat is never
@@ -370,13 +404,17 @@ specification.
    of the same line that reaches T2 waits behind it in the replay queue,
    whatever the region's policy, and neither merges nor allocates.
 #. A write-back write joins only the newest unfilled, not superseded,
-   allocating entry of its line as a write target. No allocating entry is made
-   on a line while it has pending write targets.
+   allocating entry of its line as a write target. A read that allocates on
+   such a line supersedes that entry and takes over its write targets, whose
+   bytes its fill keeps and whose sectors it leaves dirty (P5). The older
+   entry's fill buffer line receives a copy of those sectors (P6).
 #. When a region leaves write-back, requests that captured the old policy
    drain first, then every dirty sector of the region is written back and
    marked clean, and the change is reported complete after the last B. Remote
    agents may write the region only after that.
 #. No merge into an entry once its last beat is written. The last array read
    of a walk is ordered ahead of any T2 access in the same cycle.
-#. No merge into a superseded entry. No entry whose first beat has arrived is
-   superseded, and no entry is superseded while its line has write targets.
+#. No merge into a superseded entry. An entry can be superseded before, during
+   or after its beats, because every beat is also in its fill buffer line (P4),
+   and a superseded entry writes nothing to the array from the cycle it is
+   superseded.

@@ -4,8 +4,14 @@
 --   * One set with one way, two lines in it, two sectors per line: the
 --     smallest cache in which a miss must take a way from the other line.
 --     The way starts empty or holding line 0.
---   * Write-through lines only. Write-back dirty data, write targets and
---     no-allocate entries are covered by the message-level model.
+--   * Line 0 is write-through and line 1 write-back. Line 1 is written and
+--     read in sector 0 only, so it has dirty data, write targets and an
+--     eviction without a second data line. No-allocate entries are covered
+--     by the message-level model.
+--   * A write-back write to an invalid sector is partial: it allocates an
+--     entry with itself as the write target, whose fill merges around it.
+--     Write targets and fill merges are kept per sector, so the version of a
+--     written sector stands for the write's bytes and the fill's other bytes.
 --   * Target table and fill buffer sizes, the response port arbitration and
 --     the bank scheduler. Responses leave in the cycle they are made.
 --   * The T2 hold for a free entry and the fairness credits. Admission is
@@ -40,7 +46,15 @@ const
 
   -- Superseding switches. 1 is the settled rule.
   SUP_CLOSE: 1;    -- 0: a superseded entry stays open to merges
-  SUP_STARTED: 1;  -- 0: an entry whose first beat has arrived can be superseded
+  SUP_WAIT: 0;     -- 1: a read waits for a started fill or for write targets
+                   -- on its line instead of superseding
+  FB_ALL: 1;       -- 0: only the beats of a superseded or no-allocate entry go
+                   -- to the fill buffer line
+  SUP_WT: 1;       -- 0: the new entry does not take over the write-target
+                   -- sectors of the entries it supersedes
+  SUP_WT_COPY: 1;  -- 0: the supersede copy leaves out write-target sectors
+  WAIT_SUP: 1;     -- 0: a write waits neither for the fill of a superseded entry
+                   -- nor for the write targets of a filled one
 
   -- 1: the way may start with a clean valid sector next to an invalid one, a
   -- state that whole-line fills never leave behind
@@ -97,6 +111,7 @@ type
     tv: boolean;
     tag: line_t;
     vld: mask_t;
+    dty: mask_t;
     sc: scope_t;
     ep: epoch_t;
   end;
@@ -121,8 +136,10 @@ type
     fetch: mask_t;
     st: est_t;
     started: boolean; -- the first of two beats has arrived
-    data: vals_t;     -- R data, and the fill buffer line of a superseded entry
+    data: vals_t;     -- R data
+    fb: vals_t;       -- fill buffer line
     fbv: mask_t;      -- sectors written into the fill buffer line
+    wt: mask_t;       -- write-target sectors, kept by its fill
     nt: tcnt_t;
     tgt: array [tidx_t] of req_t;
     wait: boolean;    -- bit of the one fence slot
@@ -135,6 +152,7 @@ type
     ln: line_t;
     m: mask_t;
     val: vals_t;
+    ev: boolean;      -- eviction of dirty sectors, counted for no requester
     req: req_t;
   end;
 
@@ -171,7 +189,7 @@ function fresh_in(w: way_rec; l: line_t; s: sect_t; sc: scope_t; g: epoch_t): bo
 begin
   if !w.tv then return false; endif;
   if w.tag != l | !w.vld[s] then return false; endif;
-  return sc = DIE | (w.sc >= sc & w.ep = g);
+  return w.dty[s] | sc = DIE | (w.sc >= sc & w.ep = g);
 end;
 
 function free_entry(): boolean;
@@ -297,6 +315,127 @@ end;
 -- The lookup uses its S0 tag data and T1 freshness unless a change was
 -- forwarded, in which case it sees the way and G as they are now.
 
+-- Allocation of an entry on line l for read or write r. The caller has
+-- checked the merge, the wait rules and a free entry.
+procedure allocate(r: req_t; look: way_rec; g: epoch_t; var changed: boolean);
+var l: line_t;
+    view: way_rec;
+    sc: scope_t;
+    e: ent_t;
+    nsc: scope_t;
+    ours: boolean;
+    wr: boolean;
+    nw: wb_t;
+begin
+  l := rq[r].ln;
+  view := look;
+  wr := rq[r].op = WR;
+  if wr then sc := DIE; else sc := rq[r].sc; endif;
+  ours := view.tv & view.tag = l;
+  for x: ent_t do
+    if !ent[x].v then e := x; endif;
+  endfor;
+
+  nsc := sc;
+  if ours & exists s: sect_t do view.vld[s] endexists &
+     (view.sc = DIE | view.ep = g) & view.sc > sc then
+    nsc := view.sc;
+  endif;
+
+  -- tag write; a dirty victim goes to the write buffer
+  if ours then
+    assert way.tv & way.tag = l "allocation on a way that holds another line";
+  else
+    assert !exists x: ent_t do ent[x].v & way.tv & ent[x].ln = way.tag endexists
+      "victim way is pinned by a pending entry";
+    if way.tv & exists s: sect_t do way.dty[s] endexists then
+      for x: wb_t do
+        if !wb[x].v then nw := x; endif;
+      endfor;
+      wb[nw].v := true;
+      wb[nw].ln := way.tag;
+      wb[nw].ev := true;
+      undefine wb[nw].req;
+      for s: sect_t do
+        wb[nw].m[s] := way.dty[s];
+        if way.dty[s] then wb[nw].val[s] := arr[s]; else undefine wb[nw].val[s]; endif;
+      endfor;
+    endif;
+    way.tv := true;
+    way.tag := l;
+    for s: sect_t do
+      way.vld[s] := false;
+      way.dty[s] := false;
+      undefine arr[s];
+    endfor;
+    way.sc := DIE;
+    way.ep := G;
+    view := way;
+    changed := true;
+  endif;
+
+  -- close the open entries of the line and scope
+  for x: ent_t do
+    if ent[x].v & ent[x].ln = l & ent[x].sc = nsc then ent[x].closed := true; endif;
+  endfor;
+
+  undefine ent[e];
+  ent[e].v := true;
+  ent[e].ln := l;
+  ent[e].sc := nsc;
+  ent[e].ep := G;
+  ent[e].closed := false;
+  ent[e].sup := false;
+  ent[e].st := E_NEW;
+  ent[e].started := false;
+  for s: sect_t do
+    ent[e].fbv[s] := false;
+    ent[e].wt[s] := wr & rq[r].m[s];
+  endfor;
+  ent[e].nt := 0;
+  ent[e].wait := false;
+  for x: req_t do ent[e].older[x] := false; endfor;
+  for x: wb_t do ent[e].wbseen[x] := false; endfor;
+  for s: sect_t do
+    -- fetch what is not fresh at the entry's scope, by the lookup's view
+    ent[e].fetch[s] := !fresh_in(view, l, s, nsc, g);
+  endfor;
+  add_target(e, r);
+  unf[nsc] := unf[nsc] + 1;
+  if wr then
+    -- the write's bytes go into the way now, and its fill merges around them
+    nextv[l] := nextv[l] + 1;
+    rq[r].ver := nextv[l];
+    for s: sect_t do
+      if rq[r].m[s] then arr[s] := rq[r].ver; endif;
+    endfor;
+  endif;
+
+  -- supersede older pending entries of the line. A newly superseded entry
+  -- is closed and takes a copy of the valid sectors it does not fetch and
+  -- of its write-target sectors; the new entry takes over its fetch and its
+  -- write targets.
+  for x: ent_t do
+    if x != e & ent[x].v & ent[x].ln = l & !filled(x) then
+      assert !wr "a write allocation supersedes";
+      if !ent[x].sup then
+        for s: sect_t do
+          if (!ent[x].fetch[s] & way.vld[s]) | (SUP_WT_COPY = 1 & ent[x].wt[s]) then
+            ent[x].fb[s] := arr[s];
+            ent[x].fbv[s] := true;
+          endif;
+        endfor;
+      endif;
+      ent[x].sup := true;
+      if SUP_CLOSE = 1 then ent[x].closed := true; endif;
+      for s: sect_t do
+        if ent[x].fetch[s] & !way.dty[s] then ent[e].fetch[s] := true; endif;
+        if SUP_WT = 1 & ent[x].wt[s] then ent[e].wt[s] := true; endif;
+      endfor;
+    endif;
+  endfor;
+end;
+
 procedure t2_read(var lk: look_rec; var changed: boolean);
 var r: req_t;
     l: line_t;
@@ -307,7 +446,6 @@ var r: req_t;
     found: boolean;
     ok: boolean;
     e: ent_t;
-    nsc: scope_t;
     ours: boolean;
     g: epoch_t;
 begin
@@ -355,10 +493,11 @@ begin
     return;
   endif;
 
-  -- allocate, unless the fill of the line's pending entry has begun
-  if SUP_STARTED = 1 then
+  -- the rule before this release: wait for a started fill or write targets
+  if SUP_WAIT = 1 then
     for x: ent_t do
-      if ent[x].v & ent[x].ln = l & !ent[x].sup & !filled(x) & ent[x].started then
+      if ent[x].v & ent[x].ln = l & !ent[x].sup & !filled(x) &
+         (ent[x].started | exists s: sect_t do ent[x].wt[s] endexists) then
         queue_named(r, x);
         return;
       endif;
@@ -376,103 +515,127 @@ begin
         return;
       endif;
     endfor;
-  endif;
-  for x: ent_t do
-    if !ent[x].v then e := x; endif;
-  endfor;
-
-  nsc := sc;
-  if ours & exists s: sect_t do view.vld[s] endexists &
-     (view.sc = DIE | view.ep = g) & view.sc > sc then
-    nsc := view.sc;
-  endif;
-
-  -- tag write
-  if ours then
-    assert way.tv & way.tag = l "allocation on a way that holds another line";
-  else
-    assert !exists x: ent_t do ent[x].v & way.tv & ent[x].ln = way.tag endexists
-      "victim way is pinned by a pending entry";
-    way.tv := true;
-    way.tag := l;
-    for s: sect_t do
-      way.vld[s] := false;
-      undefine arr[s];
-    endfor;
-    way.sc := DIE;
-    way.ep := G;
-    view := way;
-    changed := true;
-  endif;
-
-  -- close the open entries of the line and scope
-  for x: ent_t do
-    if ent[x].v & ent[x].ln = l & ent[x].sc = nsc then ent[x].closed := true; endif;
-  endfor;
-
-  undefine ent[e];
-  ent[e].v := true;
-  ent[e].ln := l;
-  ent[e].sc := nsc;
-  ent[e].ep := G;
-  ent[e].closed := false;
-  ent[e].sup := false;
-  ent[e].st := E_NEW;
-  ent[e].started := false;
-  for s: sect_t do ent[e].fbv[s] := false; endfor;
-  ent[e].nt := 0;
-  ent[e].wait := false;
-  for x: req_t do ent[e].older[x] := false; endfor;
-  for x: wb_t do ent[e].wbseen[x] := false; endfor;
-  for s: sect_t do
-    -- fetch what is not fresh at the entry's scope, by the lookup's view
-    ent[e].fetch[s] := !fresh_in(view, l, s, nsc, g);
-  endfor;
-  add_target(e, r);
-  unf[nsc] := unf[nsc] + 1;
-
-  -- supersede older pending entries of the line; a newly superseded entry
-  -- is closed and takes a copy of the sectors it does not fetch
-  for x: ent_t do
-    if x != e & ent[x].v & ent[x].ln = l & !filled(x) then
-      if !ent[x].sup then
-        for s: sect_t do
-          if !ent[x].fetch[s] & way.vld[s] then
-            ent[x].data[s] := arr[s];
-            ent[x].fbv[s] := true;
-          endif;
-        endfor;
-      endif;
-      ent[x].sup := true;
-      if SUP_CLOSE = 1 then ent[x].closed := true; endif;
-      for s: sect_t do
-        if ent[x].fetch[s] then ent[e].fetch[s] := true; endif;
-      endfor;
+    if exists s: sect_t do view.dty[s] endexists & !free_wb() then
+      queue(r, W_WB);
+      return;
     endif;
-  endfor;
+  endif;
+  allocate(r, view, g, changed);
 end;
 
-procedure t2_write(var lk: look_rec);
+-- The newest unfilled entry of line l that is not superseded, which takes
+-- write targets.
+function writer(l: line_t; var w: ent_t): boolean;
+var found: boolean;
+begin
+  found := false;
+  for x: ent_t do
+    if ent[x].v & ent[x].ln = l & !ent[x].sup & !filled(x) then
+      assert !found "two writers on one line";
+      found := true;
+      w := x;
+    endif;
+  endfor;
+  return found;
+end;
+
+procedure t2_write(var lk: look_rec; var changed: boolean);
 var r: req_t;
     l: line_t;
     view: way_rec;
     w: wb_t;
+    x: ent_t;
+    blk: boolean;
+    rdhit: boolean;
+    ours: boolean;
+    g: epoch_t;
 begin
   r := lk.r;
   l := rq[r].ln;
-  if lk.fwd then view := way; else view := lk.snap; endif;
+  if lk.fwd then
+    view := way;
+    g := G;
+  else
+    view := lk.snap;
+    g := lk.g1;
+  endif;
+  ours := view.tv & view.tag = l;
 
-  -- a pending fill or a read target of the sector
-  for x: ent_t do
-    if ent[x].v & ent[x].ln = l then
-      if (!filled(x) & overlap(ent[x].fetch, rq[r].m)) |
-         (!ent[x].sup &
-          exists t: tidx_t do t < ent[x].nt & overlap(rq[ent[x].tgt[t]].m, rq[r].m) endexists) then
-        queue_named(r, x);
-        return;
+  -- a pending fill, a read target or a write target of the sector
+  blk := false;
+  rdhit := false;
+  for y: ent_t do
+    if ent[y].v & ent[y].ln = l then
+      if (!filled(y) & (WAIT_SUP = 1 | !ent[y].sup) & overlap(ent[y].fetch, rq[r].m)) |
+         ((WAIT_SUP = 1 | !filled(y)) & overlap(ent[y].wt, rq[r].m)) then
+        blk := true;
+        x := y;
+      endif;
+      if !ent[y].sup &
+         exists t: tidx_t do t < ent[y].nt & rq[ent[y].tgt[t]].op = RD &
+                             overlap(rq[ent[y].tgt[t]].m, rq[r].m) endexists then
+        blk := true;
+        rdhit := true;
+        x := y;
       endif;
     endif;
   endfor;
+
+  if l = 1 then
+    -- write-back: join the line's writer as a write target, or wait
+    if blk then
+      if !rdhit & writer(l, x) then
+        nextv[l] := nextv[l] + 1;
+        rq[r].ver := nextv[l];
+        for s: sect_t do
+          if rq[r].m[s] then
+            assert way.tv & way.tag = l "write target on a way that does not hold its line";
+            arr[s] := rq[r].ver;
+            ent[x].wt[s] := true;
+          endif;
+        endfor;
+        add_target(x, r);
+      else
+        queue_named(r, x);
+      endif;
+      return;
+    endif;
+    if ours & forall s: sect_t do !rq[r].m[s] | view.vld[s] endforall then
+      -- write hit
+      nextv[l] := nextv[l] + 1;
+      rq[r].ver := nextv[l];
+      for s: sect_t do
+        if rq[r].m[s] then
+          assert way.tv & way.tag = l & way.vld[s] "write hit on a way that does not hold its line";
+          arr[s] := rq[r].ver;
+          way.dty[s] := true;
+        endif;
+      endfor;
+      changed := true;
+      respond(r, WR);
+      return;
+    endif;
+    -- a partial write to an invalid sector allocates
+    if !free_entry() then
+      queue(r, W_ENTRY);
+      return;
+    endif;
+    if !ours & view.tv then
+      for y: ent_t do
+        if ent[y].v & ent[y].ln = view.tag then
+          queue_named(r, y);
+          return;
+        endif;
+      endfor;
+    endif;
+    allocate(r, view, g, changed);
+    return;
+  endif;
+
+  if blk then
+    queue_named(r, x);
+    return;
+  endif;
 
   if !free_wb() then
     queue(r, W_WB);
@@ -493,8 +656,8 @@ begin
       assert arr[s] = rq[r].ver "write misses a valid sector of its line";
     endif;
   endfor;
-  for x: wb_t do
-    if !wb[x].v then w := x; endif;
+  for y: wb_t do
+    if !wb[y].v then w := y; endif;
   endfor;
   wb[w].v := true;
   wb[w].ln := l;
@@ -502,6 +665,7 @@ begin
   for s: sect_t do
     if rq[r].m[s] then wb[w].val[s] := rq[r].ver; else undefine wb[w].val[s]; endif;
   endfor;
+  wb[w].ev := false;
   wb[w].req := r;
   rq[r].wcnt := rq[r].wcnt + 1;
   respond(r, WR);
@@ -576,24 +740,31 @@ procedure fill(e: ent_t; var changed: boolean);
 var l: line_t;
 begin
   l := ent[e].ln;
-  if !ent[e].sup then
-    assert way.tv & way.tag = l "fill of a way that does not hold its line";
-    for s: sect_t do
-      if ent[e].fetch[s] then
-        way.vld[s] := true;
+  -- the beats after the first: the way unless superseded, and the fill
+  -- buffer line, both around the write-target sectors
+  for s: sect_t do
+    if ent[e].fetch[s] & !(ent[e].started & s = first_fetched(e)) & !ent[e].wt[s] then
+      if !ent[e].sup then
+        assert way.tv & way.tag = l "fill of a way that does not hold its line";
         arr[s] := ent[e].data[s];
+      endif;
+      if FB_ALL = 1 | ent[e].sup then
+        ent[e].fb[s] := ent[e].data[s];
+        ent[e].fbv[s] := true;
+      endif;
+    endif;
+  endfor;
+  if !ent[e].sup then
+    for s: sect_t do
+      if ent[e].fetch[s] then way.vld[s] := true; endif;
+      if ent[e].wt[s] then
+        way.vld[s] := true;
+        way.dty[s] := true;
       endif;
     endfor;
     way.sc := ent[e].sc;
     way.ep := ent[e].ep;
     changed := true;
-  else
-    -- the beats after the supersede go to the fill buffer line
-    for s: sect_t do
-      if ent[e].fetch[s] & !(ent[e].started & s = first_fetched(e)) then
-        ent[e].fbv[s] := true;
-      endif;
-    endfor;
   endif;
   undefine ent[e].started;
   ent[e].st := E_WALK;
@@ -621,11 +792,14 @@ begin
   t := ent[e].tgt[0];
   l := ent[e].ln;
   assert rq[t].ph = R_TARGET "walk answers a requester that is not a target";
+  if rq[t].op = WR then
+    respond(t, WR);
+  else
   for s: sect_t do
     if rq[t].m[s] then
       if ent[e].sup then
         assert ent[e].fbv[s] "superseded entry answers from a fill buffer sector never written";
-        d[s] := ent[e].data[s];
+        d[s] := ent[e].fb[s];
       else
         assert way.tv & way.tag = l & way.vld[s] "walk reads a way that does not hold its line";
         d[s] := arr[s];
@@ -635,6 +809,7 @@ begin
     endif;
   endfor;
   read_data(t, d);
+  endif;
   if ent[e].nt = 2 then ent[e].tgt[0] := ent[e].tgt[1]; endif;
   undefine ent[e].tgt[ent[e].nt - 1];
   ent[e].nt := ent[e].nt - 1;
@@ -699,6 +874,8 @@ begin
     way.tag := 0;
     way.vld[0] := v0;
     way.vld[1] := v1;
+    way.dty[0] := false;
+    way.dty[1] := false;
     way.sc := ws;
     way.ep := 0;
     if v0 then arr[0] := 0; endif;
@@ -884,7 +1061,7 @@ ruleset f: 0..NENT; w: 0..NENT; s0: 0..NREQ do
       if changed then t2.fwd := true; endif;
       switch rq[t2.r].op
       case RD: t2_read(t2, changed);
-      case WR: t2_write(t2);
+      case WR: t2_write(t2, changed);
       case ACQ: t2_acquire(t2, gmoved, fill_now, fe);
       case REL: t2_release(t2);
       endswitch;
@@ -894,7 +1071,7 @@ ruleset f: 0..NENT; w: 0..NENT; s0: 0..NREQ do
 
     -- T1: freshness compare on the S0 data with the G of this cycle
     if t1.v then
-      if rq[t1.r].op = RD then t1.g1 := g0; endif;
+      t1.g1 := g0;
       if changed | (FWD_EPOCH = 1 & gmoved) then t1.fwd := true; endif;
       t2 := t1;
       undefine t1;
@@ -959,11 +1136,15 @@ ruleset e: ent_t do
   ==>
   begin
     ent[e].started := true;
-    if ent[e].sup then
-      ent[e].fbv[0] := true;
-    else
-      assert way.tv & way.tag = ent[e].ln "beat into a way that does not hold its line";
-      arr[0] := ent[e].data[0];
+    if !ent[e].wt[0] then
+      if !ent[e].sup then
+        assert way.tv & way.tag = ent[e].ln "beat into a way that does not hold its line";
+        arr[0] := ent[e].data[0];
+      endif;
+      if FB_ALL = 1 | ent[e].sup then
+        ent[e].fb[0] := ent[e].data[0];
+        ent[e].fbv[0] := true;
+      endif;
     endif;
   end;
 endruleset;
@@ -979,7 +1160,9 @@ ruleset x: wb_t do
         mem[wb[x].ln][s] := wb[x].val[s];
       endif;
     endfor;
-    rq[wb[x].req].wcnt := rq[wb[x].req].wcnt - 1;
+    if !wb[x].ev then
+      rq[wb[x].req].wcnt := rq[wb[x].req].wcnt - 1;
+    endif;
     undefine wb[x];
     wb[x].v := false;
   end;
@@ -1008,10 +1191,20 @@ end;
 
 -- The finished state toggles a flag so that the deadlock check, which
 -- flags a state whose every successor is itself, passes over it.
+-- The newest acknowledged write of every sector is in the way or in memory.
+function holds_acked(): boolean;
+begin
+  return forall l: line_t do forall s: sect_t do
+    (way.tv & way.tag = l & way.vld[s] & arr[s] >= acked[l][s]) |
+    (!(way.tv & way.tag = l & way.dty[s]) & mem[l][s] >= acked[l][s])
+  endforall endforall;
+end;
+
 rule "quiet"
   quiet() & left = 0
 ==>
 begin
+  assert holds_acked() "an acknowledged write is lost";
   tick := !tick;
 end;
 
