@@ -374,23 +374,15 @@ The outcome of every meeting seen at the ports:
   at most one downstream read per line, scope and acquire epoch.
 * A read that misses and finds no open pending entry of its line at its scope
   or wider that holds its sectors starts a new downstream read of the line,
-  also while an older one is outstanding. In a write-back or write-through
-  region the new entry takes over the cache update from every older pending
-  entry of the line and fetches their sectors as well, so the cache ends with
-  the newest data whatever the order of the R responses. An older entry's
-  reads are answered with its own fetched data, and the sectors it did not
-  fetch with the cache contents at the point where the new entry was ordered.
+  also while an older one is outstanding. The new entry is made at the read's
+  point of order and its AR is not held back by the older fill. In a
+  write-back or write-through region the new entry takes over the cache
+  update from the older pending entries of the line, as set out in
+  Superseding below, so the cache ends with the newest data whatever the
+  order of the R responses.
 * A read never merges into an entry that a newer entry of its line has taken
   over. A read that follows its own requester's write-back write, which joined
   the newer entry, therefore sees that write.
-* Two exceptions keep a read waiting instead of starting a second downstream
-  read. The read waits while a write-back write that joined a pending entry of
-  the line is not yet answered, because the write's bytes are only in the
-  cache. It also waits while the newest pending entry of a write-back or
-  write-through line has received some R beats but not its last, until that
-  entry has answered its reads. The beats already received are in the cache
-  and not in the entry's own data, so the entry cannot be taken over, and the
-  wait is short because the rest of its burst follows.
 * Evictions and write-through writes to one line reach memory in the order the
   slice issued them. A downstream read waits for the B of every write to its
   line that the slice issued before the read's entry was queued for issue, or is
@@ -406,6 +398,50 @@ The outcome of every meeting seen at the ports:
   issued as usual.
 * A fence and an earlier request of its requester: the fence does not wait for
   reads; the release waits for writes as above.
+
+Superseding
+~~~~~~~~~~~
+
+Superseding applies when a read in a write-back or write-through region
+allocates an entry N while its line has an older allocating entry O whose
+last R beat has not yet been taken and which no other entry has taken over.
+This happens, for example, when a DEVICE read misses on a line whose DIE
+fill is pending. N takes over O at N's point of order. The rule is the same
+whether O has taken none, some or all but the last of its R beats, and
+whether or not the line has write-back writes waiting in O as write targets.
+
+* N fetches every sector that O fetches, except sectors that are dirty in the
+  line, together with its own sectors. Its AR is issued as for any new entry.
+* O is closed at once. Its own targets, which all joined O before N's point of
+  order, are answered by O when O's last beat is taken, in list order. A read
+  target of O receives, for each sector O fetched, O's R data, except bytes
+  written by a write-back write that joined O or an older entry of the line as
+  a write target before N's point of order, which it receives as written. For
+  every other sector it receives the line's contents at N's point of order.
+  A write target of O is answered with WRITE_ACK.
+* From N's point of order on, O writes nothing to the cache. R beats of O
+  taken before then may already be in the cache, but their sectors stay
+  invalid until a fill completes. N's fill writes every sector it fetches,
+  keeping the bytes of every write target of the line, and its completion sets
+  the line's scope and epoch from N, makes the fetched sectors valid and the
+  sectors holding write-target bytes dirty. O's completion changes neither the
+  tag state nor the data of the line. Either fill can end first, and the line
+  holds N's data with the write-target bytes in both orders.
+* Dirty sectors are fetched by neither entry and keep their data. O's targets
+  receive them as they were at N's point of order, and later writes to them do
+  not wait for O.
+* A later write-back write to a sector that either entry fetches joins N as a
+  write target, unless a read target of N covers that sector, in which case
+  it waits as any write does for a pending read of its sector.
+* An acquire ordered before N's point of order still waits for O's fill, and
+  one ordered after it waits for both when both are of its scope or wider.
+* SLVERR or DECERR on O gives every target of O an error response and poisons
+  nothing. SLVERR or DECERR on N gives every target of N an error response and
+  poisons every sector N fetched, including the sectors holding write-target
+  bytes of O. A write target of O is answered with O's error status, whatever
+  happens to N.
+* A third entry that supersedes N takes over N in the same way, and with it
+  the write-target bytes that N took over from O.
 
 Errors
 ------
@@ -544,7 +580,5 @@ encodings to software and to the testbench.
 Limits of this release
 ----------------------
 
-The features of the requirements are built. A read at scope S that finds only a
-narrower entry of its line whose fill has started waits for that fill to end
-before it allocates its own entry. The README's known-issues list tracks the
-remaining misses of the stated figures.
+The features of the requirements are built. The README's known-issues list
+tracks the remaining misses of the stated figures.
