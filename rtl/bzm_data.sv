@@ -345,28 +345,31 @@ module bzm_data
   bzm_data_fill #(
     .PEND_W(PEND_W)
   ) u_fill (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_merge_valid(i_dcmd_valid && i_dcmd.kind == DCMD_WRITE && i_dcmd.wt),
-    .i_merge_entry(i_dcmd.entry),
-    .i_merge_half (i_dcmd.half),
-    .i_merge_mask (i_dcmd.mask),
-    .i_fill_valid (i_fill_valid),
-    .i_fill       (i_fill),
-    .o_fill_ready (o_fill_ready),
-    .i_fill_info  (i_fill_info),
-    .i_pending_nxt(pending_nxt),
-    .i_head_done  (d_done),
-    .i_issue      (f_go),
-    .o_keep       (fill_keep),
-    .o_valid      (fill_valid),
-    .o_beat       (fill_beat),
-    .o_info       (fill_info),
-    .o_ahead      (fill_ahead),
-    .o_array      (f_array),
-    .o_rmw        (f_rmw),
-    .o_banks      (f_banks),
-    .o_kept_bytes (fill_kept)
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_merge_valid   (i_dcmd_valid && i_dcmd.kind == DCMD_WRITE && i_dcmd.wt),
+    .i_merge_entry   (i_dcmd.entry),
+    .i_merge_half    (i_dcmd.half),
+    .i_merge_mask    (i_dcmd.mask),
+    .i_handover_valid(i_dcmd_valid && i_dcmd.kind == DCMD_NA_COPY && i_dcmd.wt_handover),
+    .i_handover_from (i_dcmd.entry),
+    .i_handover_to   (i_dcmd.wt_heir),
+    .i_fill_valid    (i_fill_valid),
+    .i_fill          (i_fill),
+    .o_fill_ready    (o_fill_ready),
+    .i_fill_info     (i_fill_info),
+    .i_pending_nxt   (pending_nxt),
+    .i_head_done     (d_done),
+    .i_issue         (f_go),
+    .o_keep          (fill_keep),
+    .o_valid         (fill_valid),
+    .o_beat          (fill_beat),
+    .o_info          (fill_info),
+    .o_ahead         (fill_ahead),
+    .o_array         (f_array),
+    .o_rmw           (f_rmw),
+    .o_banks         (f_banks),
+    .o_kept_bytes    (fill_kept)
   );
 
   // WALK STAGE
@@ -496,14 +499,16 @@ module bzm_data
   // Each source offers its oldest step. Steps issue in arrival order, and a step
   // issues only when every older step issues in the same cycle without sharing a
   // bank, the response slot or a fill buffer slot with it. An older command
-  // still queued behind the head stops the fill and walk stages. A copy into the
-  // fill buffer lands two cycles after issue, so fill buffer beats and reads wait
-  // for copies in flight.
+  // still queued behind the head stops the fill and walk stages. Every kept beat
+  // writes the fill buffer, also when it writes the array. A copy into the fill
+  // buffer lands two cycles after issue, so fill buffer beats and reads wait for
+  // copies in flight.
   assign d_ok = dhead_valid_r && (d_banks & ~ready_d) == '0 && (!d_stage.rsp || rsp_credit);
 
   assign f_ok = fill_valid
              && (fill_ahead == '0 || (fill_ahead == PEND_W'(1) && dhead_valid_r))
-             && (f_array ? ready_f[fill_beat.sector] : ps1_r.fb_copy == '0 && ps2_r.fb_copy == '0);
+             && (!f_array || ready_f[fill_beat.sector])
+             && ps1_r.fb_copy == '0 && ps2_r.fb_copy == '0;
 
   assign w_ok = walk_valid_r
              && (walk_ahead_r == '0 || (walk_ahead_r == PEND_W'(1) && dhead_valid_r))
@@ -511,10 +516,10 @@ module bzm_data
              && (w_banks & ~ready_w) == '0
              && !(w_fb && (ps1_r.fb_copy != '0 || ps2_r.fb_copy != '0));
 
-  assign conflict_df = (d_banks & f_banks) != '0 || (d_stage.fb_copy != '0 && !f_array);
+  assign conflict_df = (d_banks & f_banks) != '0 || d_stage.fb_copy != '0;
   assign conflict_dw = (d_banks & w_banks) != '0 || d_stage.rsp || (d_stage.fb_copy != '0 && w_fb);
   assign conflict_fw = (f_banks & w_banks) != '0
-                    || (!f_array && w_fb && fill_beat.entry == walk_r.entry
+                    || (w_fb && fill_beat.entry == walk_r.entry
                         && fill_beat.sector[1] == walk_r.target.half);
 
   assign older_fd = fill_valid && dhead_valid_r && fill_ahead == '0;
@@ -629,7 +634,8 @@ module bzm_data
     .i_walk_read       (walk_valid_r && w_fb),
     .i_walk_half       (walk_r.target.half),
     .i_walk_entry      (walk_r.entry),
-    .i_fill_write      (f_go && !f_array),
+    .i_fill_write      (f_go),
+    .i_fill_kept       (fill_kept),
     .i_fill_sector     (fill_beat.sector),
     .i_fill_entry      (fill_beat.entry),
     .i_fill_data       (fill_beat.data),

@@ -10,6 +10,9 @@ module bzm_data_fill
   input  logic       [     ENTRY_W-1:0] i_merge_entry,
   input  logic                          i_merge_half,
   input  logic       [      MASK_W-1:0] i_merge_mask,
+  input  logic                          i_handover_valid,
+  input  logic       [     ENTRY_W-1:0] i_handover_from,
+  input  logic       [     ENTRY_W-1:0] i_handover_to,
   input  logic                          i_fill_valid,
   input  fill_beat_t                    i_fill,
   output logic                          o_fill_ready,
@@ -54,6 +57,23 @@ module bzm_data_fill
   logic [LINE_MASK_W-1:0] wt_wmask;
   logic [LINE_MASK_W-1:0] wt_place;
   logic [LINE_MASK_W-1:0] wt_rdata;
+  logic wt_we;
+  logic [ENTRY_W-1:0] wt_waddr;
+  logic [LINE_MASK_W-1:0] wt_word;
+  logic [LINE_MASK_W-1:0] wt_word_mask;
+  logic wt_re;
+  logic [ENTRY_W-1:0] wt_raddr;
+
+  // MASK HANDOVER
+  logic hand_read_r;  // the older entry's word is read in this cycle
+  logic [ENTRY_W-1:0] hand_read_from_r;
+  logic [ENTRY_W-1:0] hand_read_to_r;
+  logic hand_write_r;  // the word is written to the new entry in this cycle
+  logic [ENTRY_W-1:0] hand_write_to_r;
+  logic hand_write_stored_r;
+  logic hand_write_fwd_r;
+  logic [LINE_MASK_W-1:0] hand_fwd_word_r;
+  logic [LINE_MASK_W-1:0] hand_word;
 
   // FILL STAGE
   logic fill_take;
@@ -69,6 +89,17 @@ module bzm_data_fill
   logic [SECTOR_BYTES-1:0] fill_wt_r;
   logic [SECTOR_BYTES-1:0] f_wt;
   logic f_array;
+
+  // bytes of a sector in the handover word being written
+  function automatic logic [SECTOR_BYTES-1:0] hand_bits(input logic [ENTRY_W-1:0] entry,
+                                                        input logic [SECTOR_W-1:0] sector);
+    logic [SECTOR_BYTES-1:0] bits;
+    bits = '0;
+    if (hand_write_r && hand_write_to_r == entry) begin
+      bits = hand_word[sector*SECTOR_BYTES+:SECTOR_BYTES];
+    end
+    return bits;
+  endfunction
 
   // WRITE-TARGET MASKS
   // The mask is merged at the command's arrival, in T2 order. A clear valid bit
@@ -110,6 +141,8 @@ module bzm_data_fill
           wt_valid_r[e] <= 1'b0;
         end else if (wt_wr_r.valid && wt_wr_r.entry == ENTRY_W'(e)) begin
           wt_valid_r[e] <= 1'b1;
+        end else if (hand_write_r && hand_write_to_r == ENTRY_W'(e)) begin
+          wt_valid_r[e] <= 1'b1;
         end
       end
     end
@@ -119,23 +152,59 @@ module bzm_data_fill
   assign wt_wdata = wt_valid_r[wt_wr_r.entry] ? '1 : wt_place;
   assign wt_wmask = wt_valid_r[wt_wr_r.entry] ? wt_place : '1;
 
+  // MASK HANDOVER
+  // A superseding entry takes the older entry's mask word, so that its fill keeps
+  // those bytes too. The copy is registered from the command, reads the word in
+  // the next cycle, when the read port is kept from fill beats, and writes it one
+  // cycle later. The request pipeline makes no write target in the cycle after a
+  // handover, so that write never meets a merge. The copy written in the cycle of
+  // the read is forwarded, because a third entry can take over the second at once.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hand_read_r  <= 1'b0;
+      hand_write_r <= 1'b0;
+    end else begin
+      hand_read_r  <= i_handover_valid;
+      hand_write_r <= hand_read_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    hand_read_from_r    <= i_handover_from;
+    hand_read_to_r      <= i_handover_to;
+    hand_write_to_r     <= hand_read_to_r;
+    hand_write_stored_r <= wt_valid_r[hand_read_from_r];
+    hand_write_fwd_r    <= hand_write_r && hand_write_to_r == hand_read_from_r;
+    hand_fwd_word_r     <= hand_word;
+  end
+
+  assign hand_word = hand_write_fwd_r ? hand_fwd_word_r :
+      (hand_write_stored_r ? wt_rdata : '0);
+
+  assign wt_we        = wt_wr_r.valid || hand_write_r;
+  assign wt_waddr     = hand_write_r ? hand_write_to_r : wt_wr_r.entry;
+  assign wt_word      = hand_write_r ? hand_word : wt_wdata;
+  assign wt_word_mask = hand_write_r ? '1 : wt_wmask;
+  assign wt_re        = hand_read_r || i_fill_valid;
+  assign wt_raddr     = hand_read_r ? hand_read_from_r : i_fill.entry;
+
   bzm_ram_1r1w #(
     .DEPTH(ENTRIES),
     .WIDTH(LINE_MASK_W)
   ) u_wt (
     .i_clk  (i_clk),
-    .i_re   (i_fill_valid),
-    .i_raddr(i_fill.entry),
+    .i_re   (wt_re),
+    .i_raddr(wt_raddr),
     .o_rdata(wt_rdata),
-    .i_we   (wt_wr_r.valid),
-    .i_waddr(wt_wr_r.entry),
-    .i_wdata(wt_wdata),
-    .i_wmask(wt_wmask)
+    .i_we   (wt_we),
+    .i_waddr(wt_waddr),
+    .i_wdata(wt_word),
+    .i_wmask(wt_word_mask)
   );
 
   // FILL STAGE
   // Beats outside the fetch mask are taken and dropped here.
-  assign o_fill_ready = i_rst_n && (!fill_valid_r || i_issue);
+  assign o_fill_ready = i_rst_n && (!fill_valid_r || i_issue) && !hand_read_r;
   assign fill_take    = i_fill_valid && o_fill_ready;
   assign fill_keep    = fill_take && i_fill_info.in_fetch;
 
@@ -163,7 +232,8 @@ module bzm_data_fill
       fill_r          <= i_fill;
       fill_info_r     <= i_fill_info;
       fill_wt_valid_r <= wt_valid_r[i_fill.entry] && !fill_clear_hit;
-      fill_fwd_r      <= fill_clear_hit ? '0 : wt_bits(wt_wr_r, i_fill.entry, i_fill.sector);
+      fill_fwd_r      <= fill_clear_hit ? '0 : wt_bits(wt_wr_r, i_fill.entry, i_fill.sector)
+          | hand_bits(i_fill.entry, i_fill.sector);
     end
     fill_wt_r <= f_wt;
   end
@@ -198,6 +268,10 @@ module bzm_data_fill
       {i_fill.entry, i_fill.sector, i_fill.last, i_fill_info}
   ))
   else $error("bzm_data: fill beat taken without its entry state");
+
+  a_handover_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(hand_write_r && wt_wr_r.valid))
+  else $error("bzm_data: write-target merge in the cycle of a mask handover write");
 `endif
 
 endmodule

@@ -11,6 +11,7 @@ module bzm_data_out
   input  logic                                               i_walk_half,
   input  logic           [     ENTRY_W-1:0]                  i_walk_entry,
   input  logic                                               i_fill_write,
+  input  logic           [SECTOR_BYTES-1:0]                  i_fill_kept,
   input  logic           [    SECTOR_W-1:0]                  i_fill_sector,
   input  logic           [     ENTRY_W-1:0]                  i_fill_entry,
   input  logic           [ SECTOR_BITS-1:0]                  i_fill_data,
@@ -54,6 +55,8 @@ module bzm_data_out
   logic [SECTORS-1:0] fb_we;
   logic [ENTRY_W-1:0] fb_waddr[SECTORS];
   logic [SECTOR_BITS-1:0] fb_wdata[SECTORS];
+  logic [SECTOR_BITS-1:0] fb_wmask[SECTORS];
+  logic [SECTOR_BITS-1:0] fill_take_bits;
   logic [SECTOR_BITS-1:0] fb_rdata[SECTORS];
   logic [CHUNK_BITS-1:0] fb_chunk_r;
 
@@ -70,7 +73,14 @@ module bzm_data_out
 
   // FILL BUFFER
   // Walk reads are issued whenever a walk op waits, and the data of the issuing
-  // one is caught in the next cycle.
+  // one is caught in the next cycle. A beat leaves the write-target bytes of its
+  // entry's line alone, as in the array.
+  always_comb begin
+    for (int i = 0; i < SECTOR_BYTES; i++) begin
+      fill_take_bits[i*8+:8] = {8{!i_fill_kept[i]}};
+    end
+  end
+
   always_comb begin
     for (int s = 0; s < SECTORS; s++) begin
       logic fill_here;
@@ -79,6 +89,7 @@ module bzm_data_out
       fb_we[s]    = i_copy[s] || fill_here;
       fb_waddr[s] = i_copy[s] ? i_copy_entry : i_fill_entry;
       fb_wdata[s] = i_copy[s] ? i_bank_rdata[s] : i_fill_data;
+      fb_wmask[s] = i_copy[s] ? '1 : fill_take_bits;
     end
   end
 
@@ -94,7 +105,7 @@ module bzm_data_out
       .i_we   (fb_we[s]),
       .i_waddr(fb_waddr[s]),
       .i_wdata(fb_wdata[s]),
-      .i_wmask('1)
+      .i_wmask(fb_wmask[s])
     );
   end
 

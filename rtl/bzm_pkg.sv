@@ -336,8 +336,10 @@ package bzm_pkg;
     logic                 to_wb;
     logic [WB_W-1:0]      wb;
     logic                 free_wdb;
-    // no-allocate copy
+    // no-allocate copy, and the supersede copy into the older entry's line
     logic [SECTORS-1:0]   copy_sectors;
+    logic                 wt_handover;  // the write-target mask of entry moves to wt_heir
+    logic [ENTRY_W-1:0]   wt_heir;
     // answer
     logic                 rsp;
     rsp_op_e              rsp_op;
