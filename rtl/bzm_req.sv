@@ -135,6 +135,7 @@ module bzm_req
   logic                              decide_wb_alloc_valid;
   wb_alloc_t                         decide_wb_alloc;
   logic                              decide_poison_drop;
+  logic                              handover_busy_r;
   logic                              visit_t1_advance;
   logic                              visit_t1_clean;
   logic                              visit_decide;
@@ -328,6 +329,7 @@ module bzm_req
       .i_t2_fwt_hit        (i_t2_fwt_hit),
       .i_wb_free_count     (i_wb_free_count),
       .i_wb_free_idx       (i_wb_free_idx),
+      .i_handover_busy     (handover_busy_r),
       .o_dcmd_valid        (decide_dcmd_valid),
       .o_dcmd              (decide_dcmd),
       .o_mshr_alloc_valid  (o_mshr_alloc_valid),
@@ -521,6 +523,16 @@ module bzm_req
     end else begin
       t2_fresh_r   <= !late_hold;
       hold_count_r <= hold_count_r == 4'(HOLD_CYCLES) ? hold_count_r : hold_count_r + 1'b1;
+    end
+  end
+
+  // The data unit writes a handed-over write-target mask two cycles after the
+  // command, so the T2 after a handover records no write-target bytes.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      handover_busy_r <= 1'b0;
+    end else begin
+      handover_busy_r <= decide_dcmd_valid && decide_dcmd.kind == DCMD_NA_COPY && decide_dcmd.wt_handover;
     end
   end
 

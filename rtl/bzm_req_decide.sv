@@ -28,6 +28,7 @@ module bzm_req_decide
     input logic                             i_t2_fwt_hit,
     input logic          [    WB_CNT_W-1:0] i_wb_free_count,
     input logic          [        WB_W-1:0] i_wb_free_idx,
+    input logic                             i_handover_busy,  // a mask handover was issued last cycle
 
     // COMMANDS
     output logic                      o_dcmd_valid,
@@ -146,7 +147,7 @@ module bzm_req_decide
 
   // SUPERSEDING
   logic                     supersede;
-  logic                     writer_busy;
+  logic                     handover;
   logic       [SECTORS-1:0] supersede_fetch;
   logic       [SECTORS-1:0] supersede_copy;
 
@@ -245,16 +246,19 @@ module bzm_req_decide
 
   // SUPERSEDING
   // A new allocating entry takes over the array writes of the line's unfilled
-  // allocating entry and fetches its sectors too. The older entry keeps its own
-  // sectors in its fill buffer line, and the sectors it does not fetch are copied
-  // there now, so its walk never reads the array. A read waits instead while the
-  // line has write targets, whose bytes only the array holds, or while the older
-  // fill has begun to write the array.
-  assign writer_busy     = i_mshr_t2.wt_sectors != '0
-                        || (i_mshr_t2.writer_valid && i_mshr_t2.writer_started);
+  // allocating entry and fetches its sectors too. Every beat of the older entry is
+  // in its fill buffer line, so the valid sectors it does not fetch are copied
+  // there now and its walk never reads the array. Sectors with write targets are
+  // copied as well, because their bytes are only in the array, and the new entry
+  // takes the write-target mask so that its fill keeps them.
   assign supersede       = allocating && i_mshr_t2.writer_valid;
+  assign handover        = supersede && i_mshr_t2.wt_sectors != '0;
   assign supersede_fetch = supersede ? i_mshr_t2.writer_fetch & ~dirty : '0;
-  assign supersede_copy  = supersede ? valid & ~i_mshr_t2.writer_fetch : '0;
+  assign supersede_copy  = supersede ? (valid & ~i_mshr_t2.writer_fetch) | i_mshr_t2.wt_sectors : '0;
+
+  // Whether the writer's fill has begun no longer changes the decision.
+  logic unused_started;
+  assign unused_started = i_mshr_t2.writer_started;
 
   // DECISION
   always_comb begin
@@ -287,10 +291,6 @@ module bzm_req_decide
           wake.kind      = WAKE_TARGET;
           short_of_entry = 1'b1;
         end
-      end else if (writer_busy) begin
-        outcome    = DO_REQUEUE;
-        wake.kind  = WAKE_NAMED;
-        wake.entry = i_mshr_t2.writer_valid ? i_mshr_t2.writer_entry : i_mshr_t2.line_entry;
       end else if (allocating && !way_ok) begin
         outcome    = DO_REQUEUE;
         wake.kind  = WAKE_NAMED;
@@ -312,7 +312,10 @@ module bzm_req_decide
     end else if (is_write) begin
       if (conflict != '0) begin
         if (req.policy == POLICY_WB && i_mshr_t2.alloc_entry_valid && (need & i_mshr_t2.read_sectors) == '0) begin
-          if (target_ok) begin
+          if (i_handover_busy) begin
+            outcome   = DO_REQUEUE;
+            wake.kind = WAKE_ORDER;
+          end else if (target_ok) begin
             outcome = DO_WRITE_TARGET;
           end else begin
             outcome   = DO_REQUEUE;
@@ -351,6 +354,9 @@ module bzm_req_decide
       end else if (!target_ok) begin
         outcome   = DO_REQUEUE;
         wake.kind = WAKE_TARGET;
+      end else if (i_handover_busy) begin
+        outcome   = DO_REQUEUE;
+        wake.kind = WAKE_ORDER;
       end else begin
         outcome = DO_ALLOC_WRITE;
       end
@@ -392,7 +398,7 @@ module bzm_req_decide
     o_mshr_alloc.copied      = allocating ? '0 : need & fresh;
     o_mshr_alloc.group       = id_group(req.id);
     o_mshr_alloc.supersede   = supersede;
-    o_mshr_alloc.wt_sectors  = is_write ? need : '0;
+    o_mshr_alloc.wt_sectors  = is_write ? need : (supersede ? i_mshr_t2.wt_sectors : '0);
     o_mshr_alloc.target.is_write = is_write;
     o_mshr_alloc.target.id   = req.id;
     o_mshr_alloc.target.tag  = req.tag;
@@ -463,6 +469,8 @@ module bzm_req_decide
               o_dcmd.kind         = DCMD_NA_COPY;
               o_dcmd.entry        = i_mshr_t2.writer_entry;
               o_dcmd.copy_sectors = supersede_copy;
+              o_dcmd.wt_handover  = handover;
+              o_dcmd.wt_heir      = i_mshr_free_entry;
             end
             if (install) begin
               o_tag_write.valid           = 1'b1;
@@ -680,10 +688,24 @@ module bzm_req_decide
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mshr_alloc_valid && o_mshr_alloc.supersede |-> !o_mshr_alloc.target.is_write)
   else $error("bzm_req_decide: a write allocation supersedes, with no copy for the older entry");
-  a_supersede_idle_writer :
+  a_supersede_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mshr_alloc_valid && o_mshr_alloc.supersede |-> !writer_busy)
-  else $error("bzm_req_decide: superseding an entry whose fill has begun");
+    o_mshr_alloc_valid && o_mshr_alloc.supersede &&
+    ((valid & ~i_mshr_t2.writer_fetch) | i_mshr_t2.wt_sectors) != '0 |->
+    o_dcmd_valid && o_dcmd.kind == DCMD_NA_COPY && o_dcmd.entry == i_mshr_t2.writer_entry &&
+    (((valid & ~i_mshr_t2.writer_fetch) | i_mshr_t2.wt_sectors) & ~o_dcmd.copy_sectors) == '0)
+  else $error("bzm_req_decide: the older entry's fill buffer line misses a sector it answers from");
+  a_supersede_takes_over :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mshr_alloc_valid && o_mshr_alloc.supersede |->
+    (i_mshr_t2.writer_fetch & ~dirty & ~o_mshr_alloc.fetch) == '0 &&
+    (i_mshr_t2.wt_sectors & ~o_mshr_alloc.wt_sectors) == '0 &&
+    (i_mshr_t2.wt_sectors == '0 || o_dcmd.wt_handover && o_dcmd.wt_heir == i_mshr_free_entry))
+  else $error("bzm_req_decide: superseding entry does not take over the older fetch or write targets");
+  a_handover_no_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_decide && i_handover_busy |-> !(o_dcmd_valid && o_dcmd.wt))
+  else $error("bzm_req_decide: write target in the cycle after a mask handover");
   a_fetch_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mshr_alloc_valid |-> o_mshr_alloc.fetch != '0)
