@@ -391,10 +391,11 @@ module bzm_req_visit
         known_leaves_r <= leaves_wb;
       end
       clean_left_r <= i_t2_decide && i_t2_clean;
-      if (clean_act && !clean_go) begin
-        clean_short_r <= 1'b1;
-      end else if (clean_go || trigger) begin
+      // A restart drops the retry, so a short visit in the trigger's cycle sets no hold.
+      if (trigger || clean_go) begin
         clean_short_r <= 1'b0;
+      end else if (clean_act) begin
+        clean_short_r <= 1'b1;
       end
 
       // scrubber
