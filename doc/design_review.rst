@@ -172,11 +172,13 @@ Second review
        line, and its walk answers the earlier sectors from that line, which
        never received them.
      - high
-     - An entry whose first beat has arrived is not superseded, and the read
-       waits for it. A beat in the cycle of the supersede counts after it and
-       goes to the fill buffer.
-     - ``superseded_mid_fill``, unit test of the MSHR file; protocol model
-       counterexample P4
+     - Every beat of an allocating entry is written into its fill buffer line
+       as well as into the way, so the entry can be superseded at any point of
+       its fill and the read allocates at once. A beat in the cycle of the
+       supersede counts after it and goes to the fill buffer line alone. The
+       first fix made the read wait for the older fill.
+     - protocol model counterexample P4; ``superseded_mid_fill`` still checks
+       the wait of the first fix and fails on the present rule
    * - S6
      - A write-back line with one acknowledged dirty sector is evicted, and
        its write waits for B. A read of the line parks behind the write, and
@@ -214,7 +216,10 @@ P1     epoch advance while a lookup is in T1            no test: the freshness c
 P2     tag write in the lookup's S0 cycle               ``back_to_back_one_free_way``
 P3     fill in the cycle of a fence's T2                ``acquire_at_fill_return``,
                                                         ``acquire_around_fill_return``
-P4     entry superseded after its first beat            ``superseded_mid_fill``
+P4     entry superseded after its first beat            ``superseded_mid_fill`` (checks the
+                                                        earlier rule, fails on this one)
+P5     write targets left behind by the new entry       no directed test yet
+P6     write-target sector missing from the copy        no directed test yet
 =====  ===============================================  ==================================
 
 In the slice as built, a write-through, streaming or uncached write waits for a

@@ -37,7 +37,7 @@ same cycle:
 * an entry freed in the cycle T2 names it for a wake-up counts as freed for that
   wake-up;
 * a supersede of entry E in the cycle a beat of E is taken counts ahead of the
-  beat, which goes to E's fill buffer line.
+  beat, which goes to E's fill buffer line alone.
 
 Request record and decisions (bzm_req)
 --------------------------------------
@@ -76,18 +76,22 @@ T2 outcomes:
   for streaming, dirty for uncached) are copied into the entry's fill buffer
   slot by ``DCMD_NA_COPY`` and the rest is fetched.
 * Superseding: while the line has an unfilled allocating entry that is not
-  superseded (``writer_valid``), a read that allocates a way sets ``supersede``.
-  The new entry also fetches the sectors of that entry (``writer_fetch``), dirty
-  ones excepted, and ``DCMD_NA_COPY`` copies the valid sectors the older entry
-  does not fetch into its fill buffer line, so its walk never reads the array.
-  The line is present in this case, so the data command carries no victim
-  capture. A no-allocate read allocates past such an entry and supersedes
-  nothing.
-* A read that cannot merge waits for a named entry (``WAKE_NAMED``) instead of
-  allocating while the line has write targets (``wt_sectors``), because only the
-  array holds their bytes, or while the line's writer has taken a fill beat
-  (``writer_started``), because that beat is already in the array and not in the
-  writer's fill buffer line.
+  superseded (``writer_valid``), a read that allocates a way sets ``supersede``,
+  whether or not that entry's fill has begun and whether or not the line has
+  write targets. The new entry also fetches the sectors of that entry
+  (``writer_fetch``), dirty ones excepted, and takes the line's
+  ``wt_sectors`` as its own. ``DCMD_NA_COPY`` copies into the older entry's fill
+  buffer line the valid sectors it does not fetch and every write-target
+  sector, so its walk never reads the array. The older entry's beats fill the
+  rest of its line. With write targets on the line the command also sets
+  ``wt_handover``, and the data unit copies the older entry's write-target mask
+  to the new entry (``wt_heir``). The line is present in this case, so the data
+  command carries no victim capture. A no-allocate read allocates past such an
+  entry and supersedes nothing.
+* The mask copy uses the write port of the mask RAM two cycles after the
+  command, so a write that would record write-target bytes (a write target or
+  a write allocation) in the T2 cycle right after a handover goes to the replay
+  queue on ``WAKE_ORDER`` instead (``handover_busy_r`` in ``bzm_req``).
 * Write to sectors that a pending entry will fill or whose read targets will read
   from the array: in a write-back region, when an open allocating entry of the
   line exists and no read target covers the sectors, the write becomes a write
@@ -237,7 +241,8 @@ registered, so ``o_t2`` leaves registers.
                                         one of them
 ``writer_valid``, ``writer_entry``      the unfilled allocating entry of the line that is
                                         not superseded
-``writer_started``, ``writer_fetch``    it has taken a fill beat, and its fetch sectors
+``writer_started``, ``writer_fetch``    it has taken a fill beat (no longer used by the
+                                        decision), and its fetch sectors
 ======================================  ==================================================
 
 * A line has at most one merge-open entry per scope and at most one writer, so
@@ -248,8 +253,10 @@ registered, so ``o_t2`` leaves registers.
   takes the allocation fields in every cycle, and only its valid bit waits for
   the T2 decision. An allocation closes every other open entry of its line and
   scope. With ``supersede`` it also marks every unfilled allocating entry of
-  the line superseded. A superseded entry counts as closed, so a read never
-  merges into an entry that no longer writes the array.
+  the line superseded, at any point of its fill. A superseded entry counts as
+  closed, so a read never merges into an entry that no longer writes the array.
+  Its write-target sectors stay with it for the conflict checks of later
+  writes, and the new entry carries them too, so its fill leaves them dirty.
 * A merge is registered and written into its entry and the target table one
   cycle later. The CAM, read issue, tag fill and walk read the entry through
   views that include the registered merge. When the walk reads the slot that the
@@ -409,11 +416,21 @@ Data path (bzm_data)
   slot. ``DCMD_RESP`` only answers. ``free_wdb`` frees the write data buffer slot
   once read. A victim capture writes the victim's sectors into its write buffer
   entry and signals ``wb_capture``.
-* Fill beats: a beat whose sector is not in the fetch mask is dropped. An
-  allocating entry that is not superseded writes the array, keeping the bytes
-  under its write-target mask. Other entries write their fill buffer slot. The
+* Fill beats: a beat whose sector is not in the fetch mask is dropped. Every
+  kept beat writes the entry's fill buffer line, and a beat of an allocating
+  entry that is not superseded also writes the array, in the same issue
+  cycle. Both writes keep the bytes under the entry's write-target mask. The
   fill buffer has one line slot per MSHR entry, so every R beat always has a
-  place and the read channel can never block on slots.
+  place and the read channel can never block on slots. A beat waits while a
+  copy into the fill buffer is in flight, because the copy takes the same
+  write port two cycles after its issue.
+* Write-target masks: one 128-bit word per entry in a 1R1W RAM, read as a beat
+  is taken and merged at the arrival of each write-target command. A handover
+  is registered at the command's arrival, reads the older entry's word in the
+  next cycle, when the read channel is held for that cycle, and writes it to
+  the new entry one cycle later. A beat of the new entry in that cycle takes
+  the word from the forwarding path, and a handover from the new entry in the
+  cycle after its own reads the word being written.
 * Walk: write targets are answered with ``WRITE_ACK``, read targets with the
   half read from the way or from the fill buffer slot, with the entry's error.
 * Responses: fence acknowledgments first, then the other sources.

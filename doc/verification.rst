@@ -240,12 +240,18 @@ test                              checks                                        
 ``read_merges_past_superseded``   A writer's DIE read next to a superseded entry      passes
                                   returns its write, and the DEVICE read allocates a
                                   second entry at once.
-``superseded_mid_fill``           A read waits for an entry stopped after 1 to 3 of   passes
-                                  its 4 beats. Swept around the first beat, a read
-                                  supersedes the entry when accepted 4 or more
-                                  cycles before it and waits from 3 cycles after
+``superseded_mid_fill``           A read waits for an entry stopped after 1 to 3 of   fails: checks
+                                  its 4 beats. Swept around the first beat, a read    the earlier wait;
+                                  supersedes the entry when accepted 4 or more        its data checks
+                                  cycles before it and waits from 3 cycles after      pass
                                   it. The older entry's targets get its whole fill,
                                   and the newer data stays in the array.
+``supersede_write_targets``       A partial write-back write allocates E0, held or    passes
+                                  stopped after 0 to 3 beats. A DEVICE read
+                                  allocates E1 at once and takes over the write
+                                  target, and in half of the rounds a SYSTEM read
+                                  supersedes E1 too. Every read returns the
+                                  write's bytes, in both fill orders.
 ``scrub_under_full_rate``         65,536 DEVICE acquires under all-hit traffic. Each  passes
                                   acquire is answered within 8 cycles, no hit line
                                   is fetched, and lines left alone over the epoch
