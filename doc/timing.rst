@@ -11,25 +11,42 @@ make a path pass.
 Latest run
 ----------
 
-The last ``make synth SYNTH_THREADS=3`` on the current RTL gives 327,333 cells
-(65,744 registers) and these worst slacks per unit at 2.5 ns, slow corner, netlist
-view. All rows are from that one run, and no endpoint fails.
+The last ``make synth SYNTH_THREADS=3`` on the current RTL, after superseding was
+allowed at any point of the older fill, gives 327,974 cells (65,766 registers) and
+these worst slacks per unit at 2.5 ns, slow corner, netlist view. All rows are from
+that one run. Two units fail in the netlist view.
 
-=========  ===========  =================  ==================================
+=========  ===========  =================  ==========================================
 unit       worst (ps)   failing endpoints  worst endpoint
-=========  ===========  =================  ==================================
-bzm_req    +15.3        0                  T2 tag entries, from the T1 record
-bzm_mshr   +164.0       0                  ``ar_line_r``
-bzm_scope  +59.0        0                  ``pending_r``
-bzm_fair   +43.1        0                  ``order_block_r``
-bzm_data   +290.6       0                  command queue
-bzm_wb     +107.0       0                  ``fwt_line_r``
-bzm_axi    +89.1        0                  AR address
-bzm_csr    +510.8       0                  read data register
-ports      +26.3        0                  ``o_req_ready``
-=========  ===========  =================  ==================================
+=========  ===========  =================  ==========================================
+bzm_req    +29.3        0                  tag array read enable, from ``i_req_id``
+bzm_mshr   -167.2       25                 CAM ``t2_r``, from the tag unit's
+                                           ``deferred_r``
+bzm_scope  +77.8        0                  ``werror_r``
+bzm_fair   +76.2        0                  ``grant_group_r``
+bzm_data   +147.9       0                  command queue
+bzm_wb     -13.3        1                  ``rd_held_r``, from ``i_rst_n``
+bzm_axi    +82.2        0                  AR address
+bzm_csr    +526.5       0                  region registers
+ports      +22.6        0                  ``o_req_ready``
+=========  ===========  =================  ==========================================
 
-The five worst paths of the run:
+The failing ``bzm_mshr`` paths run from the tag unit's forwarding state through
+``early_hold`` and the lookup select of ``bzm_req`` into the CAM compare and its
+picks, a structure that this change left alone. In this netlist the lookup
+select is driven by an unsized inverter with 41 loads (336 ps), where the
+previous netlist had a large one. A run of the previous RTL on the same machine
+reproduced the previous figures below exactly. The input cone of the ``bzm_wb``
+endpoint holds the data unit's fill issue, which reaches it through the R
+channel ready. The layout estimate of this run, which buffers such nets, misses
+the clock by 9 ps on the request port path (7 ps before the change) and names no
+path of either unit, which points to sizing in the netlist view rather than to
+logic depth. Neither failure is fixed yet.
+
+The run before this change gave 327,333 cells (65,744 registers) and passed in
+every unit: ``bzm_req`` +15.3, ``bzm_mshr`` +164.0, ``bzm_scope`` +59.0,
+``bzm_fair`` +43.1, ``bzm_data`` +290.6, ``bzm_wb`` +107.0, ``bzm_axi`` +89.1,
+``bzm_csr`` +510.8 and the ports +26.3 ps. Its five worst paths follow.
 
 =  ========================  ===============================  ==========
 #  start                     end                              slack (ps)
@@ -41,7 +58,7 @@ The five worst paths of the run:
 5  ``u_req.t1_r``            ``u_req.t2_entries_r``           +39.3
 =  ========================  ===============================  ==========
 
-The run before it, on the same tree without the change to the T1 to T2 merge
+The run before that, on the same tree without the change to the T1 to T2 merge
 described under the set visits, gave ``bzm_req`` -260.9 ps with 899 failing
 endpoints, ``bzm_data`` -7.1 ps and ``bzm_axi`` -13.5 ps, all on paths through the
 T2 decision. The other units of that run passed.
