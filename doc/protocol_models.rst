@@ -80,8 +80,9 @@ run (``run.sh`` arguments)                   states     rules fired  time (s)  r
 ``scope_msg CONFIG=2`` (routine)             764,893    2,075,323    62        no error
 ``scope_msg CONFIG=3`` (routine)             1,004,379  3,249,780    100       no error
 ``scope_msg CONFIG=4 NREQ=3`` (routine)      969,717    2,917,743    112       no error
-``pipeline`` (routine)                       1,730,605  4,283,563    125       no error
+``pipeline`` (routine)                       1,594,687  3,887,377    133       no error
 ``pipeline SUP_CLOSE=0``                     1,730,605  4,283,563    201       no error
+``pipeline WAIT_SUP=0 WAIT_WT=0``            1,350,000  2,840,309    300       stopped at the time limit
 ``scope_msg CONFIG=1 NREQ=3``                1,312,986  4,111,150    168       no error
 ``scope_msg CONFIG=4 NREQ=3 NA_WAIT=1``      1,807,566  5,896,176    227       no error
 ``scope_msg CONFIG=4 NREQ=3 WRITE_FIRST=0``  969,717    2,917,743    121       no error
@@ -92,8 +93,20 @@ run (``run.sh`` arguments)                   states     rules fired  time (s)  r
 ``pipeline FWD_EPOCH=0 START_PARTIAL=0``     1,052,045  2,381,920    73        no error
 ===========================================  =========  ===========  ========  =========================
 
-The two ``pipeline`` rows above were measured after the superseding rules
-were added to the model. The other rows predate that change.
+The routine ``pipeline`` row and the ``WAIT_SUP=0 WAIT_WT=0`` row were measured
+with the model in its present form, which has write-back line 1 and the
+superseding rules of this release. ``pipeline SUP_CLOSE=0`` was measured before
+write-back line 1 was added, and the other rows predate the superseding rules.
+The routine ``pipeline`` run took 133 seconds on a lightly loaded machine. With
+the machine loaded about four times over, the same run, the same state count,
+took 591 seconds of exploration and passed only with ``MODEL_TIMEOUT=900``, and
+``scope_msg CONFIG=4 NREQ=3`` stopped at the 300-second limit. The time limit
+counts wall-clock seconds, so a routine run must be repeated on a quiet machine
+before it counts.
+
+``WAIT_SUP=0 WAIT_WT=0`` tries the relaxation in which a write waits neither for
+the fill of a superseded entry nor for the write targets of a filled one. It
+stopped undecided at the time limit, so the slice keeps both waits.
 
 The routine runs use three requests in all (``OPS=3``). The message model has
 three MSHR entries and two write buffer entries, and the pipeline model two

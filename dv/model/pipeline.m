@@ -53,8 +53,9 @@ const
   SUP_WT: 1;       -- 0: the new entry does not take over the write-target
                    -- sectors of the entries it supersedes
   SUP_WT_COPY: 1;  -- 0: the supersede copy leaves out write-target sectors
-  WAIT_SUP: 1;     -- 0: a write waits neither for the fill of a superseded entry
-                   -- nor for the write targets of a filled one
+  WAIT_SUP: 1;     -- 0: a write does not wait for the fill of a superseded entry
+  WAIT_WT: 1;      -- 0: a write does not wait for the write targets of a
+                   -- filled entry
 
   -- 1: the way may start with a clean valid sector next to an invalid one, a
   -- state that whole-line fills never leave behind
@@ -567,7 +568,7 @@ begin
   for y: ent_t do
     if ent[y].v & ent[y].ln = l then
       if (!filled(y) & (WAIT_SUP = 1 | !ent[y].sup) & overlap(ent[y].fetch, rq[r].m)) |
-         ((WAIT_SUP = 1 | !filled(y)) & overlap(ent[y].wt, rq[r].m)) then
+         ((WAIT_WT = 1 | !filled(y)) & overlap(ent[y].wt, rq[r].m)) then
         blk := true;
         x := y;
       endif;
