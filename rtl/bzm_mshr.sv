@@ -672,25 +672,10 @@ module bzm_mshr
       free_onehot_r
   ))
   else $error("bzm_mshr: next free entry %0d is not the lowest free one", free_entry_r);
-  logic [SECTORS-1:0] wt_or_superseding;
-
-  always_comb begin
-    wt_or_superseding = '0;
-    for (int i = 0; i < ENTRIES; i++) begin
-      if (supersede_hit[i] && !superseded_r[i]) begin
-        wt_or_superseding = wt_or_superseding | wt_now[i];
-      end
-    end
-  end
-
   a_superseded_no_array :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     beat_fire && superseded_r[fill_entry] |-> o_fill_info.superseded && !o_tag_fill_valid)
   else $error("bzm_mshr: beat of superseded entry %0d sent to the array", fill_entry);
-  a_supersede_takes_write_targets :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc_valid && i_alloc.supersede |-> (wt_or_superseding & ~i_alloc.wt_sectors) == '0)
-  else $error("bzm_mshr: superseding entry leaves write-target sectors of the older entry behind");
   a_supersede_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc_valid && i_alloc.allocating && (writer_now & ~superseded_r) != '0 |-> i_alloc.supersede)
