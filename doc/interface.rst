@@ -404,7 +404,9 @@ Superseding
 
 Superseding applies when a read in a write-back or write-through region
 allocates an entry N while its line has an older allocating entry O whose
-last R beat has not yet been taken and which no other entry has taken over.
+last R beat has not arrived before N's point of order and which no other entry
+has taken over. A last beat in the cycle of N's point of order counts as
+arriving after it.
 This happens, for example, when a DEVICE read misses on a line whose DIE
 fill is pending. N takes over O at N's point of order. The rule is the same
 whether O has taken none, some or all but the last of its R beats, and
@@ -419,9 +421,9 @@ whether or not the line has write-back writes waiting in O as write targets.
   a write target before N's point of order, which it receives as written. For
   every other sector it receives the line's contents at N's point of order.
   A write target of O is answered with WRITE_ACK.
-* From N's point of order on, O writes nothing to the cache. R beats of O
-  taken before then may already be in the cache, but their sectors stay
-  invalid until a fill completes. N's fill writes every sector it fetches,
+* R beats of O that arrive from N's point of order on, including one in the
+  same cycle, are not written to the cache. Beats that arrived before it are
+  written to the cache, in sectors that stay invalid until a fill completes. N's fill writes every sector it fetches,
   keeping the bytes of every write target of the line, and its completion sets
   the line's scope and epoch from N, makes the fetched sectors valid and the
   sectors holding write-target bytes dirty. O's completion changes neither the
