@@ -179,8 +179,8 @@ Second review
        its fill and the read allocates at once. A beat in the cycle of the
        supersede counts after it and goes to the fill buffer line alone. The
        first fix made the read wait for the older fill.
-     - protocol model counterexample P4; ``superseded_mid_fill`` still checks
-       the wait of the first fix and fails on the present rule
+     - protocol model counterexample P4; ``superseded_mid_fill``, which
+       sweeps the read from 6 cycles before to 8 cycles after the first beat
    * - S6
      - A write-back line with one acknowledged dirty sector is evicted, and
        its write waits for B. A read of the line parks behind the write, and
@@ -218,8 +218,7 @@ P1     epoch advance while a lookup is in T1            no test: the freshness c
 P2     tag write in the lookup's S0 cycle               ``back_to_back_one_free_way``
 P3     fill in the cycle of a fence's T2                ``acquire_at_fill_return``,
                                                         ``acquire_around_fill_return``
-P4     entry superseded after its first beat            ``superseded_mid_fill`` (checks the
-                                                        earlier rule, fails on this one)
+P4     entry superseded after its first beat            ``superseded_mid_fill``
 P5     write targets left behind by the new entry       no directed test yet
 P6     write-target sector missing from the copy        no directed test yet
 =====  ===============================================  ==================================

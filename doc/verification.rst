@@ -326,12 +326,12 @@ test                              checks                                        
 ``read_merges_past_superseded``   A writer's DIE read next to a superseded entry      passes
                                   returns its write, and the DEVICE read allocates a
                                   second entry at once.
-``superseded_mid_fill``           A read waits for an entry stopped after 1 to 3 of   fails: checks
-                                  its 4 beats. Swept around the first beat, a read    the earlier wait;
-                                  supersedes the entry when accepted 4 or more        its data checks
-                                  cycles before it and waits from 3 cycles after      pass
-                                  it. The older entry's targets get its whole fill,
-                                  and the newer data stays in the array.
+``superseded_mid_fill``           A read supersedes an entry stopped after 1 to 3 of  passes
+                                  its 4 beats and is answered while that entry is
+                                  stopped. Swept from 6 cycles before to 8 after the
+                                  first beat, the read supersedes at every offset.
+                                  The older entry's targets get its whole fill, and
+                                  the newer data stays in the array.
 ``supersede_write_targets``       A partial write-back write allocates E0, held or    passes
                                   stopped after 0 to 3 beats. A DEVICE read
                                   allocates E1 at once and takes over the write

@@ -251,12 +251,12 @@ BZM_TEST(read_merges_past_superseded) {
 }
 
 // A DIE read allocates E1 with merged targets on both halves, and its 4-beat fill stops after 1
-// to 3 beats. A remote write, an acquire and a read at DEVICE or SYSTEM follow. E1 has received
-// some of its beats, so the read waits for E1 and then returns the remote value, and E1's targets
-// get E1's own fill. A second part stops E1 after its first beat and accepts the DEVICE read from
-// 6 cycles before to 8 cycles after that beat. A read accepted 4 or more cycles before the beat
-// supersedes E1 at once, and one accepted 3 or more cycles after it waits. Either way E1's targets
-// get every byte of E1's fill and the newer data stays in the array.
+// to 3 beats. A remote write, an acquire and a read at DEVICE or SYSTEM follow. The read
+// supersedes E1 at once, fetches the line itself and is answered with the remote value while E1 is
+// still stopped, and E1's targets later get E1's own fill. A second part stops E1 after its first
+// beat and accepts the DEVICE read from 6 cycles before to 8 cycles after that beat. At every
+// offset the read is answered while E1 is stopped, E1's targets get every byte of E1's fill and
+// the newer data stays in the array.
 BZM_TEST(superseded_mid_fill) {
   standard_setup(h);
   h.response_stall = 0.0;
@@ -296,10 +296,12 @@ BZM_TEST(superseded_mid_fill) {
     transact(h, kOpAcquire, scope, 0, 0, acquirer);
     int device = post(h, kOpRead, scope, addr + 64, ~0ull, acquirer);
 
-    // E1 has received some of its beats, so the read waits for it
-    if (wait_line_ar(h, line, 300) >= 0)
-      TB_ERROR("round %d: a second entry was allocated while E1 had %d of its 4 beats", round, beats);
-    if (answered(h, acquirer, device)) TB_ERROR("round %d: read answered while E1 had %d of its 4 beats", round, beats);
+    // E1 has received some of its beats, and the read still takes its own entry at once
+    if (wait_line_ar(h, line, 300) < 0)
+      TB_ERROR("round %d: no second entry was allocated while E1 had %d of its 4 beats", round, beats);
+    for (int i = 0; i < 600 && !answered(h, acquirer, device) && !h.stop(); ++i) h.tick();
+    if (!answered(h, acquirer, device))
+      TB_ERROR("round %d: read not answered while E1 was stopped after %d of its 4 beats", round, beats);
     h.mem->resume_read(first);
     char what[96];
     std::snprintf(what, sizeof what, "round %d: target of an entry stopped after %d beats", round, beats);
@@ -311,8 +313,8 @@ BZM_TEST(superseded_mid_fill) {
     rsp = result(h, 12, again);
     expect_bytes(rsp, ~0ull, before, what);
     rsp = result(h, acquirer, device);
-    expect_error(rsp, false, "read that waited for a part-filled entry");
-    expect_bytes(rsp, ~0ull, remote + 64, "read that waited for a part-filled entry");
+    expect_error(rsp, false, "read that superseded a part-filled entry");
+    expect_bytes(rsp, ~0ull, remote + 64, "read that superseded a part-filled entry");
 
     // the newer fill stays in the array
     h.run(50);
@@ -370,11 +372,9 @@ BZM_TEST(superseded_mid_fill) {
     int64_t offset = int64_t(h.accept_cycle[Harness::key(acquirer, device)]) - int64_t(beat_cycle);
     reached.insert(offset);
     if (early) superseded.insert(offset);
-    if (offset <= -4 && !early)
-      TB_ERROR("DEVICE read accepted %lld cycles before E1's first beat waited for E1 instead of superseding it",
+    if (!early)
+      TB_ERROR("DEVICE read accepted %lld cycles from E1's first beat waited for E1 instead of superseding it",
                (long long)offset);
-    if (offset >= 3 && early)
-      TB_ERROR("DEVICE read accepted %lld cycles after E1's first beat superseded the part-filled E1", (long long)offset);
     char what[96];
     std::snprintf(what, sizeof what, "DEVICE read accepted %lld cycles from E1's first beat", (long long)offset);
     Response rsp = result(h, acquirer, device);
