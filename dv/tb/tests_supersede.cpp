@@ -612,3 +612,282 @@ BZM_TEST(supersede_fill_error) {
     h.drain();
   }
 }
+
+// PROTOCOL MODEL CASES
+// The three cases below are counterexamples of the pipeline model, each found with one part of
+// the superseding rule switched off. Every burst of the case's line is held as it is issued and
+// let go in the order the case names.
+namespace {
+
+class HeldLine {
+ public:
+  HeldLine(Harness& h, ReadTrace& trace, uint64_t line) : h_(h), trace_(trace), line_(line) {
+    trace.on_ar = [this, line](int index) {
+      if (trace_.bursts[size_t(index)].line == line) h_.mem->hold_read_id(trace_.bursts[size_t(index)].id);
+    };
+  }
+  ~HeldLine() { trace_.on_ar = nullptr; }
+
+  // Lets every burst of the line go, also those issued while waiting, and drains.
+  void finish_all() {
+    uint64_t line = line_;
+    for (int pass = 0; pass < 4 && !h_.stop(); ++pass) {
+      for (size_t i = 0; i < trace_.bursts.size(); ++i)
+        if (trace_.bursts[i].line == line && trace_.in_flight(int(i))) finish(int(i));
+      h_.run(300);
+    }
+    h_.drain();
+  }
+
+  // Lets a burst go and waits for its last beat.
+  void finish(int index) {
+    const Burst& burst = trace_.bursts[size_t(index)];
+    h_.mem->resume_read(burst.id);
+    h_.mem->release_read_id(burst.id);
+    for (uint64_t start = h_.cycle; trace_.in_flight(index) && !h_.stop(); h_.tick())
+      if (h_.cycle - start > 2000) {
+        TB_ERROR("burst of ARID %d did not finish", burst.id);
+        return;
+      }
+  }
+
+ private:
+  Harness& h_;
+  ReadTrace& trace_;
+  uint64_t line_;
+};
+
+void setup_case(Harness& h) {
+  standard_setup(h);
+  h.response_stall = 0.0;
+  h.request_idle = 0.0;
+  h.mem->config.snapshot = 1.0;
+  h.mem->config.interleave = true;
+  h.mem->config.fixed_latency = true;
+  h.mem->config.fixed_cycles = 60;
+}
+
+// A burst of `line` issued at index `from` or later while `older` is still in flight.
+int expect_ar_before_last(Harness& h, ReadTrace& trace, int older, size_t from, int scope, const char* what) {
+  int index = wait_burst(h, trace, trace.bursts[size_t(older)].line, from, kStopWindow);
+  if (index < 0) {
+    TB_ERROR("%s: no AR of the line for the %s read within %llu cycles while the older fill waits", what,
+             scope_name(scope), (unsigned long long)kStopWindow);
+    return -1;
+  }
+  if (!trace.in_flight(older)) TB_ERROR("%s: AR of the %s read after the older fill's last beat", what, scope_name(scope));
+  if (trace.bursts[size_t(index)].scope != scope)
+    TB_ERROR("%s: AR of the %s read carries ARUSER %d", what, scope_name(scope), trace.bursts[size_t(index)].scope);
+  return index;
+}
+
+}  // namespace
+
+// P4: R1 reads sector 0 at DIE and E0 fetches the whole line. After E0's first beat, a remote
+// write released at DEVICE and a DEVICE acquire, R0 reads sector 1 at DEVICE 1, 2, 3 or 8
+// cycles after that beat. R0 must issue its own AR before E0's last beat. E0 and the new fill
+// end in either order. R1 gets E0's sector 0, R0 the remote data, and a later DEVICE read of
+// sector 0 is served from the newer fill without an AR.
+BZM_TEST(supersede_case_p4) {
+  setup_case(h);
+  ReadTrace trace(h);
+  const int reader = 0, acquirer = 24;
+  std::set<int64_t> reached;
+  int index = 0;
+  for (int delay : {0, 1, 2, 7})
+    for (bool older_first : {true, false}) {
+      if (h.stop()) return;
+      uint64_t line = line_of(kWtBase) + 230 + uint64_t(index++);
+      h.model.track_line(line, true);
+      uint64_t addr = line_addr(line);
+      uint8_t before[kLineBytes];
+      memory_line(h, line, before);
+      HeldLine held(h, trace, line);
+      int r1;
+      int older = start_older(h, trace, addr, kLowSector, reader, &r1);
+      if (older < 0) return;
+      uint8_t remote[kLineBytes];
+      remote_line(h, line, kScopeDevice, remote);
+      h.tick();
+      transact(h, kOpAcquire, kScopeDevice, 0, 0, acquirer);
+      while (h.cycle < trace.bursts[size_t(older)].ar + 70 && !h.stop()) h.tick();
+
+      int tag = h.alloc_tag(acquirer);
+      Request r0 = make_request(kOpRead, kScopeDevice, addr, kHighSector, acquirer, tag);
+      uint64_t beat = release_and_post(h, trace, trace.bursts[size_t(older)].id, delay, r0);
+      while (!h.accept_cycle.count(Harness::key(acquirer, tag)) && !h.stop()) h.tick();
+      int64_t offset = int64_t(h.accept_cycle[Harness::key(acquirer, tag)]) - int64_t(beat);
+      reached.insert(offset);
+      char what[96];
+      std::snprintf(what, sizeof what, "P4, R0 %lld cycles after E0's first beat, %s fill first", (long long)offset,
+                    older_first ? "E0's" : "the newer");
+      int newer = expect_ar_before_last(h, trace, older, size_t(older) + 1, kScopeDevice, what);
+      if (newer < 0) {
+        held.finish_all();
+        continue;
+      }
+      held.finish(older_first ? older : newer);
+      held.finish(older_first ? newer : older);
+
+      Response rsp = result(h, reader, r1);
+      expect_error(rsp, false, what);
+      expect_bytes(rsp, kLowSector, before, what);
+      rsp = result(h, acquirer, tag);
+      expect_error(rsp, false, what);
+      expect_bytes(rsp, kHighSector, remote, what);
+      h.run(20);
+      int ars = h.mem->ar_per_line[line];
+      rsp = transact(h, kOpRead, kScopeDevice, addr, kLowSector, acquirer);
+      expect_bytes(rsp, kLowSector, remote, what);
+      if (h.mem->ar_per_line[line] != ars) TB_ERROR("%s: DEVICE read of sector 0 fetched the line again", what);
+      h.drain();
+    }
+  expect_offsets(reached, "P4");
+}
+
+// P5: a partial write-back write W to sector 0 of an absent line allocates E0 with W as its
+// write target, and a DEVICE read R1 of sector 0 follows before E0's fill ends (before E0's
+// first beat, and after it). R1 must issue its own AR while E0 is in flight. E0 ends first and
+// the writer reads sector 0 at DIE after W is acknowledged, or the newer fill ends first. Every
+// read returns W in bytes 0 to 7, and memory holds W once the line is evicted.
+BZM_TEST(supersede_case_p5) {
+  setup_case(h);
+  ReadTrace trace(h);
+  const int writer = 16, device_reader = 8, checker = 40;
+  const uint64_t write_mask = 0xFFull;
+  int index = 0;
+  for (bool after_beat : {false, true})
+    for (bool older_first : {true, false}) {
+      if (h.stop()) return;
+      uint64_t line = line_of(kWbBase) + 240 + uint64_t(index++);
+      h.model.track_line(line, false);
+      uint64_t addr = line_addr(line);
+      uint8_t expected[kLineBytes];
+      memory_line(h, line, expected);
+      uint8_t data[kChunkBytes];
+      random_chunk(h, data);
+      for (int i = 0; i < 8; ++i) expected[i] = data[i];
+      char what[96];
+      std::snprintf(what, sizeof what, "P5, R1 %s E0's first beat, %s fill first", after_beat ? "after" : "before",
+                    older_first ? "E0's" : "the newer");
+      HeldLine held(h, trace, line);
+
+      size_t from = trace.bursts.size();
+      int write = post(h, kOpWrite, kScopeDie, addr, write_mask, writer, data);
+      int older = wait_burst(h, trace, line, from, 2000);
+      if (older < 0) {
+        TB_ERROR("%s: the partial write to an absent sector fetched nothing", what);
+        return;
+      }
+      int r1;
+      if (after_beat) {
+        h.mem->stop_read_after(trace.bursts[size_t(older)].id, 1);
+        while (h.cycle < trace.bursts[size_t(older)].ar + 70 && !h.stop()) h.tick();
+        int tag = h.alloc_tag(device_reader);
+        release_and_post(h, trace, trace.bursts[size_t(older)].id, 3,
+                         make_request(kOpRead, kScopeDevice, addr, kLowSector, device_reader, tag));
+        r1 = tag;
+      } else {
+        h.run(10);
+        r1 = post(h, kOpRead, kScopeDevice, addr, kLowSector, device_reader);
+      }
+      int newer = expect_ar_before_last(h, trace, older, size_t(older) + 1, kScopeDevice, what);
+      if (newer < 0) {
+        held.finish_all();
+        continue;
+      }
+
+      int own = -1;
+      if (older_first) {
+        held.finish(older);
+        expect_error(result(h, writer, write), false, what);
+        own = post(h, kOpRead, kScopeDie, addr, kLowSector, writer);
+        h.run(30);
+        held.finish(newer);
+      } else {
+        held.finish(newer);
+        held.finish(older);
+        expect_error(result(h, writer, write), false, what);
+        own = post(h, kOpRead, kScopeDie, addr, kLowSector, writer);
+      }
+      Response rsp = result(h, writer, own);
+      expect_error(rsp, false, what);
+      expect_bytes(rsp, kLowSector, expected, what);
+      rsp = result(h, device_reader, r1);
+      expect_error(rsp, false, what);
+      expect_bytes(rsp, kLowSector, expected, what);
+      h.drain();
+      for (int scope = kScopeDie; scope <= kScopeSystem; ++scope) {
+        rsp = transact(h, kOpRead, scope, addr, ~0ull, checker);
+        expect_bytes(rsp, ~0ull, expected, what);
+      }
+      h.drain();
+      evict_set(h, line, checker);
+      expect_memory(h, line, expected, what);
+    }
+}
+
+// P6: as P5, then E0 ends, W is acknowledged, and a SYSTEM read of sector 0 by the writer
+// supersedes the DEVICE entry E1 before E1's fill ends. E1 and the SYSTEM entry E2 end in
+// either order. R1 and the SYSTEM read both return W in bytes 0 to 7, and the line ends with W,
+// which the eviction writes to memory.
+BZM_TEST(supersede_case_p6) {
+  setup_case(h);
+  ReadTrace trace(h);
+  const int writer = 16, device_reader = 8, checker = 40;
+  int index = 0;
+  for (bool first_newer_first : {false, true}) {
+    if (h.stop()) return;
+    uint64_t line = line_of(kWbBase) + 250 + uint64_t(index++);
+    h.model.track_line(line, false);
+    uint64_t addr = line_addr(line);
+    uint8_t expected[kLineBytes];
+    memory_line(h, line, expected);
+    uint8_t data[kChunkBytes];
+    random_chunk(h, data);
+    for (int i = 0; i < 8; ++i) expected[i] = data[i];
+    char what[96];
+    std::snprintf(what, sizeof what, "P6, %s fill ends first", first_newer_first ? "the SYSTEM" : "the DEVICE");
+    HeldLine held(h, trace, line);
+
+    size_t from = trace.bursts.size();
+    int write = post(h, kOpWrite, kScopeDie, addr, 0xFFull, writer, data);
+    int e0 = wait_burst(h, trace, line, from, 2000);
+    if (e0 < 0) {
+      TB_ERROR("%s: the partial write to an absent sector fetched nothing", what);
+      return;
+    }
+    h.run(10);
+    int r1 = post(h, kOpRead, kScopeDevice, addr, kLowSector, device_reader);
+    int e1 = expect_ar_before_last(h, trace, e0, size_t(e0) + 1, kScopeDevice, what);
+    if (e1 < 0) {
+      held.finish_all();
+      continue;
+    }
+    held.finish(e0);
+    expect_error(result(h, writer, write), false, what);
+    int system = post(h, kOpRead, kScopeSystem, addr, kLowSector, writer);
+    int e2 = expect_ar_before_last(h, trace, e1, size_t(e1) + 1, kScopeSystem, what);
+    if (e2 < 0) {
+      held.finish_all();
+      continue;
+    }
+    held.finish(first_newer_first ? e2 : e1);
+    held.finish(first_newer_first ? e1 : e2);
+
+    Response rsp = result(h, device_reader, r1);
+    expect_error(rsp, false, what);
+    expect_bytes(rsp, kLowSector, expected, what);
+    rsp = result(h, writer, system);
+    expect_error(rsp, false, what);
+    expect_bytes(rsp, kLowSector, expected, what);
+    h.drain();
+    for (int scope = kScopeDie; scope <= kScopeSystem; ++scope) {
+      rsp = transact(h, kOpRead, scope, addr, ~0ull, checker);
+      expect_bytes(rsp, ~0ull, expected, what);
+    }
+    h.drain();
+    evict_set(h, line, checker);
+    expect_memory(h, line, expected, what);
+  }
+}
