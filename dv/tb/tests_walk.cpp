@@ -11,7 +11,7 @@ constexpr uint64_t kLeavingBase = 0x000000600000ull;  // region 6, leaves write-
 constexpr int kLeavingWays = 4;  // dirty lines of the leaving region in each set
 constexpr int kPoolWays = 24;  // write-back lines of region 0 per set for the traffic
 constexpr uint64_t kWalkBound = 32768;  // counted cycles from the end of the drain
-constexpr int kWriteLatency = 100;  // last W to B, and AR to first R
+constexpr int kWriteLatency = 40;  // last W to B, and AR to first R
 
 bool clean_busy(Harness& h) { return (h.apb_read(kRegCtrl) & kCtrlCleanBusy) != 0; }
 
@@ -48,7 +48,7 @@ class WalkChaser {
     int tag = h_.alloc_tag(id);
     if (tag < 0) return false;
     uint64_t line = pool_line(set, h_.rng.range(0, kPoolWays - 1));
-    bool write = h_.rng.chance(0.3);
+    bool write = h_.rng.chance(0.6);
     req = make_request(write ? kOpWrite : kOpRead, h_.rng.range(0, 2), line_addr(line) + (h_.rng.chance(0.5) ? 64 : 0),
                        ~0ull, id, tag);
     fill_random(h_, req);
@@ -120,7 +120,7 @@ BZM_TEST(clean_walk_bound) {
   // the change, with the port idle in its access phase and the two cycles after it
   WalkChaser chaser(h);
   h.generator = [&](Request& req) { return chaser.next(req); };
-  h.request_idle = 0.85;
+  h.request_idle = 0.5;
   h.program_region(6, kLeavingBase, kLeavingBase + kRegionSpan - 1, kPolicyWt);
   uint64_t drain_end = h.cycle - 1 + 5;
   h.tick();
