@@ -88,7 +88,8 @@ std::vector<uint64_t> hit_lines(Harness& h, int count) {
 // is offered in every cycle for 20,000 cycles with the response port always ready. Every cycle
 // of the window must accept exactly one request. Then the slice is reset with 64 reads of
 // absent lines in different sets waiting, and they must be accepted in 64 consecutive cycles
-// from the first cycle o_req_ready is high.
+// from the first cycle o_req_ready is high. The fills of those reads take 200 cycles, so none
+// returns during the stream.
 BZM_TEST(port_back_to_back) {
   standard_setup(h);
   h.response_stall = 0.0;
@@ -132,6 +133,9 @@ BZM_TEST(port_back_to_back) {
     h.model.track_line(line, false);
     first.push_back(make_request(kOpRead, i % 3, line_addr(line) + uint64_t(i & 1) * 64, ~0ull, i, 1));
   }
+  // No AR backpressure and no fill during the stream, so nothing else needs S0's cycles.
+  h.mem->config.fixed_latency = true;
+  h.mem->config.fixed_cycles = 200;
   h.reset_slice(4, first);
   for (const Request& req : first) h.wait_response(req.id, req.tag);
   for (size_t i = 0; i < first.size(); ++i) {
