@@ -59,6 +59,98 @@ policy, writes, a hit on a line just written, acquires and a release), and then
 a read that is served from an eviction. The three tests share the set-up in
 ``dv/tb/traffic.cpp``.
 
+Superseding, request port and clean walk
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests follow the interface specification's sections "Superseding",
+"Request port", "Reset" and "Leaving write-back". The AXI trace they share
+records every burst with its ARID, ARUSER, sectors, AR cycle and last beat.
+
+Superseding (``dv/tb/tests_supersede.cpp``). A DIE read allocates the older
+entry on an absent line, and its fill is stopped after its first beat for 200
+cycles. A DEVICE or SYSTEM read of the line is then accepted a few cycles after
+that beat, and it must issue its own AR with its scope on ARUSER, covering the
+older entry's sectors, before the older fill's last beat. Each test sweeps the
+acceptance over the cycles around the beat and fails unless offsets 1, 2, 3
+and 8 were reached.
+
+* ``supersede_wide_read_early``: write-through and write-back lines. On
+  write-through lines a remote write is released and acquired at the read's
+  scope first, so the wide read must return the remote data, the older entry's
+  targets its own fill, and the line stays fresh with the newer data.
+* ``supersede_with_write_targets``: a partial write-back write joins the older
+  entry as a write target (CNT_MERGE must count it). The wide read comes from
+  the writer's group and must see the write, and memory holds it after the
+  line is evicted.
+* ``supersede_dirty_sector``: a whole-sector write leaves one sector dirty,
+  and the wide read of that half is accepted before the first beat or 2 or 8
+  cycles after it. It must return the dirty bytes, and the eviction must write
+  them back.
+* ``supersede_fill_error``: SLVERR is forced on the older or on the newer fill.
+  An error on the older fill fails only its targets and poisons nothing. An
+  error on the newer fill fails its target, leaves the older targets and the
+  older write target without error, and poisons the line until whole-sector
+  writes clear it. CNT_RD_ERR rises by one per round.
+* ``supersede_case_p4``, ``supersede_case_p5`` and ``supersede_case_p6``: the
+  three counterexamples of the pipeline model, with both orders of the two
+  fills forced by holding their R beats.
+* ``supersede_random_errors`` (seeds 1 to 3): every requester sends reads,
+  writes, acquires and releases at all three scopes to 12 write-back and
+  write-through lines in three sets, with fills of 40 to 400 cycles out of
+  order. At each AR the next AR of that line gets SLVERR with a chance of one
+  in four, so errors fall on the older and on the newer of two overlapping
+  fills. The run fails unless at least 20 overlapping fills and both kinds of
+  error occurred, and the error counters and ERR_STATUS.RD_ERR must match the
+  injected bursts. On the present release each seed gives about 87 overlapping
+  fills and about 20 errors of each kind. The scoreboard accepts an error
+  response on any line that has had a failed fill, so the precise error rules
+  are checked by ``supersede_fill_error``.
+
+Request port (``dv/tb/tests_port.cpp``). While the harness holds
+``i_req_valid`` high, the cycles in which a request is accepted are exactly the
+cycles in which ``o_req_ready`` is high, so the tests read the ready rule from
+the acceptance cycles.
+
+* ``port_back_to_back``: all-hit reads and whole-chunk writes on 128 dirty
+  lines are offered in every cycle for 20,000 cycles, and every cycle must
+  accept one. After a reset, 64 misses waiting at the port must be accepted in
+  64 consecutive cycles from the first ready cycle.
+* ``port_ready_held``: the response port is held not ready for 600 cycles
+  under hit traffic, and later 188 misses meet 128 held fills. Acceptance must
+  stop in both cases, and every request must be answered once.
+* ``port_first_cycle_after_reset``: counting the first cycle after reset as
+  cycle 0, ready must first rise in cycle 257, a waiting acquire must be
+  accepted then and answered in cycle 262, and seven reads behind it must be
+  accepted one per cycle.
+* ``port_release_stage``: a fourth release and the request behind it are
+  accepted in consecutive cycles and then nothing is accepted for 300 cycles.
+  An acquire right behind the release leaves the stage first and is answered
+  within 8 cycles. A write that waits in the stage while its region turns from
+  write-through to write-back keeps the policy of its acceptance and reaches
+  memory.
+* ``port_reset_after_accept``: a read, two writes and an acquire accepted 0 to
+  3 cycles before reset must leave no answer, AXI transfer or cache data behind.
+
+The harness drives ``i_req_valid`` and APB low during reset, so a request held
+valid through reset and an APB access whose setup phase falls in reset are not
+tested.
+
+Clean walk bound (``clean_walk_bound``, ``dv/tb/tests_walk.cpp``, seeds 1 and
+2). Every set holds four dirty lines of a write-back region and twelve clean
+lines of another. The region becomes write-through with no write in flight, so
+the drain ends in the fifth cycle after the access phase. Reads and
+whole-chunk writes of the other region are then aimed at the set whose line the
+walk last wrote back, so ways the walk has looked up are replaced before its
+second visit in every set. Whether a given replacement fell between the two
+visits of its way cannot be seen at the ports. The test keeps out acquires,
+response stalls and more misses than MSHR entries, takes the write buffer's
+entry lifetime L as the B latency (40 cycles) plus 16, and adds L + 3 cycles for
+each run of 14 or more writes in flight. CTRL.CLEAN_BUSY must clear within
+32,768 cycles plus L of the drain's end. Afterwards memory must hold every dirty
+line of the region, and reads of them are judged by the scoreboard. Bank and
+tag-write conflicts with the traffic's fills are not counted out, because they
+cannot be seen at the ports.
+
 Fair admission
 --------------
 
