@@ -146,8 +146,9 @@ visits of its way cannot be seen at the ports. The test keeps out acquires,
 response stalls and more misses than MSHR entries, takes the write buffer's
 entry lifetime L as the B latency (40 cycles) plus 16, and adds L + 3 cycles for
 each run of 14 or more writes in flight. CTRL.CLEAN_BUSY must clear within
-32,768 cycles plus L of the drain's end. Afterwards memory must hold every dirty
-line of the region, and reads of them are judged by the scoreboard. Bank and
+32,768 cycles plus L of the drain's end, and memory must hold every dirty line
+of the region by the time it reads 0. Reads of the lines afterwards are judged
+by the scoreboard. Bank and
 tag-write conflicts with the traffic's fills are not counted out, because they
 cannot be seen at the ports.
 

@@ -72,8 +72,8 @@ class WalkChaser {
 // replaced before its second visit, in every set. Acquires, held responses and more misses than
 // MSHR entries are kept out, and the write buffer is watched, so no uncounted cycle of the
 // interface specification should arise except bank and tag-write conflicts. CLEAN_BUSY must
-// clear within 32,768 cycles of the drain's end plus the wait for the last B. Afterwards memory
-// must hold every dirty line of region 6, and reads of them must return it.
+// clear within 32,768 cycles of the drain's end plus the wait for the last B. By the time it reads
+// 0, memory must hold every dirty line of region 6, and reads of them must return it.
 BZM_TEST(clean_walk_bound) {
   standard_setup(h);
   h.response_stall = 0.0;
@@ -153,6 +153,15 @@ BZM_TEST(clean_walk_bound) {
   h.generate = false;
   h.tick_hook = nullptr;
 
+  // memory holds every dirty line once CLEAN_BUSY reads 0
+  for (size_t k = 0; k < leaving.size(); ++k)
+    for (int i = 0; i < kLineBytes; ++i)
+      if (h.mem->peek(line_addr(leaving[k]) + uint64_t(i)) != written[k][size_t(i)]) {
+        TB_ERROR("memory byte %d of line %llx is %02x when CLEAN_BUSY reads 0, the dirty line held %02x", i,
+                 (unsigned long long)leaving[k], h.mem->peek(line_addr(leaving[k]) + uint64_t(i)), written[k][size_t(i)]);
+        break;
+      }
+
   // One write-buffer entry lives from allocation to reuse for the B latency, the AW and up to
   // four W beats and a few cycles of issue, so L is taken as the latency plus 16. Runs with 14
   // or more writes in flight may hide waits for a free entry, each counted at L + 3.
@@ -175,14 +184,7 @@ BZM_TEST(clean_walk_bound) {
              leaving.size());
   h.drain();
 
-  // memory holds every dirty line, and reads agree
-  for (size_t k = 0; k < leaving.size(); ++k)
-    for (int i = 0; i < kLineBytes; ++i)
-      if (h.mem->peek(line_addr(leaving[k]) + uint64_t(i)) != written[k][size_t(i)]) {
-        TB_ERROR("memory byte %d of line %llx is %02x after the walk, the dirty line held %02x", i,
-                 (unsigned long long)leaving[k], h.mem->peek(line_addr(leaving[k]) + uint64_t(i)), written[k][size_t(i)]);
-        break;
-      }
+  // reads agree with memory
   for (size_t k = 0; k < leaving.size() && !h.stop(); k += 7)
     for (uint64_t half : {uint64_t(0), uint64_t(64)}) {
       Response rsp = transact(h, kOpRead, int(k % 3), line_addr(leaving[k]) + half, ~0ull, 5);
