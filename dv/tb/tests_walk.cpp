@@ -8,7 +8,7 @@
 namespace {
 
 constexpr uint64_t kLeavingBase = 0x000000600000ull;  // region 6, leaves write-back
-constexpr int kLeavingWays = 4;  // dirty lines of the leaving region in each set
+constexpr int kLeavingWays = 12;  // dirty lines of the leaving region in each set
 constexpr int kPoolWays = 24;  // write-back lines of region 0 per set for the traffic
 constexpr uint64_t kWalkBound = 32768;  // counted cycles from the end of the drain
 constexpr int kWriteLatency = 40;  // last W to B, and AR to first R
@@ -48,7 +48,7 @@ class WalkChaser {
     int tag = h_.alloc_tag(id);
     if (tag < 0) return false;
     uint64_t line = pool_line(set, h_.rng.range(0, kPoolWays - 1));
-    bool write = h_.rng.chance(0.6);
+    bool write = h_.rng.chance(0.8);
     req = make_request(write ? kOpWrite : kOpRead, h_.rng.range(0, 2), line_addr(line) + (h_.rng.chance(0.5) ? 64 : 0),
                        ~0ull, id, tag);
     fill_random(h_, req);
