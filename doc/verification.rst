@@ -136,7 +136,7 @@ valid through reset and an APB access whose setup phase falls in reset are not
 tested.
 
 Clean walk bound (``clean_walk_bound``, ``dv/tb/tests_walk.cpp``, seeds 1 and
-2). Every set holds four dirty lines of a write-back region and twelve clean
+2). Every set holds twelve dirty lines of a write-back region and four clean
 lines of another. The region becomes write-through with no write in flight, so
 the drain ends in the fifth cycle after the access phase. Reads and
 whole-chunk writes of the other region are then aimed at the set whose line the

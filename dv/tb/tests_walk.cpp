@@ -65,7 +65,7 @@ class WalkChaser {
 }  // namespace
 
 // CLEAN WALK UNDER REPLACING TRAFFIC
-// Every set holds 4 dirty lines of region 6 and 12 clean lines of region 0, both write-back.
+// Every set holds 12 dirty lines of region 6 and 4 clean lines of region 0, both write-back.
 // Region 6 then becomes write-through, with no write in flight, so the drain ends in the fifth
 // cycle after the access phase. After the two cycles that follow it, reads and whole-chunk writes
 // of region 0 are aimed at the set the walk is working on, so ways the walk has looked up are
