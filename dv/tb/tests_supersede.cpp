@@ -628,6 +628,8 @@ class HeldLine {
   }
   ~HeldLine() { trace_.on_ar = nullptr; }
 
+  void stop_holding() { trace_.on_ar = nullptr; }
+
   // Lets every burst of the line go, also those issued while waiting, and drains.
   void finish_all() {
     uint64_t line = line_;
@@ -694,54 +696,59 @@ BZM_TEST(supersede_case_p4) {
   const int reader = 0, acquirer = 24;
   std::set<int64_t> reached;
   int index = 0;
-  for (int delay : {0, 1, 2, 7})
-    for (bool older_first : {true, false}) {
-      if (h.stop()) return;
-      uint64_t line = line_of(kWtBase) + 230 + uint64_t(index++);
-      h.model.track_line(line, true);
-      uint64_t addr = line_addr(line);
-      uint8_t before[kLineBytes];
-      memory_line(h, line, before);
-      HeldLine held(h, trace, line);
-      int r1;
-      int older = start_older(h, trace, addr, kLowSector, reader, &r1);
-      if (older < 0) return;
-      uint8_t remote[kLineBytes];
-      remote_line(h, line, kScopeDevice, remote);
-      h.tick();
-      transact(h, kOpAcquire, kScopeDevice, 0, 0, acquirer);
-      while (h.cycle < trace.bursts[size_t(older)].ar + 70 && !h.stop()) h.tick();
+  int64_t shift = 1;  // offset less delay, corrected from each round
+  for (int64_t target : {1, 2, 3, 8})
+    for (bool older_first : {true, false})
+      for (int attempt = 0; attempt < 3 && !h.stop(); ++attempt) {
+        uint64_t line = line_of(kWtBase) + 230 + uint64_t(index++);
+        h.model.track_line(line, true);
+        uint64_t addr = line_addr(line);
+        uint8_t before[kLineBytes];
+        memory_line(h, line, before);
+        HeldLine held(h, trace, line);
+        int r1;
+        int older = start_older(h, trace, addr, kLowSector, reader, &r1);
+        if (older < 0) return;
+        uint8_t remote[kLineBytes];
+        remote_line(h, line, kScopeDevice, remote);
+        h.tick();
+        transact(h, kOpAcquire, kScopeDevice, 0, 0, acquirer);
+        while (h.cycle < trace.bursts[size_t(older)].ar + 70 && !h.stop()) h.tick();
 
-      int tag = h.alloc_tag(acquirer);
-      Request r0 = make_request(kOpRead, kScopeDevice, addr, kHighSector, acquirer, tag);
-      uint64_t beat = release_and_post(h, trace, trace.bursts[size_t(older)].id, delay, r0);
-      while (!h.accept_cycle.count(Harness::key(acquirer, tag)) && !h.stop()) h.tick();
-      int64_t offset = int64_t(h.accept_cycle[Harness::key(acquirer, tag)]) - int64_t(beat);
-      reached.insert(offset);
-      char what[96];
-      std::snprintf(what, sizeof what, "P4, R0 %lld cycles after E0's first beat, %s fill first", (long long)offset,
-                    older_first ? "E0's" : "the newer");
-      int newer = expect_ar_before_last(h, trace, older, size_t(older) + 1, kScopeDevice, what);
-      if (newer < 0) {
-        held.finish_all();
-        continue;
+        int tag = h.alloc_tag(acquirer);
+        Request r0 = make_request(kOpRead, kScopeDevice, addr, kHighSector, acquirer, tag);
+        int delay = int(target - shift);
+        uint64_t beat = release_and_post(h, trace, trace.bursts[size_t(older)].id, delay, r0);
+        while (!h.accept_cycle.count(Harness::key(acquirer, tag)) && !h.stop()) h.tick();
+        int64_t offset = int64_t(h.accept_cycle[Harness::key(acquirer, tag)]) - int64_t(beat);
+        reached.insert(offset);
+        shift = offset - delay;
+        char what[96];
+        std::snprintf(what, sizeof what, "P4, R0 %lld cycles after E0's first beat, %s fill first", (long long)offset,
+                      older_first ? "E0's" : "the newer");
+        int newer = expect_ar_before_last(h, trace, older, size_t(older) + 1, kScopeDevice, what);
+        if (newer < 0) {
+          held.finish_all();
+          break;
+        }
+        held.finish(older_first ? older : newer);
+        held.finish(older_first ? newer : older);
+        held.stop_holding();
+
+        Response rsp = result(h, reader, r1);
+        expect_error(rsp, false, what);
+        expect_bytes(rsp, kLowSector, before, what);
+        rsp = result(h, acquirer, tag);
+        expect_error(rsp, false, what);
+        expect_bytes(rsp, kHighSector, remote, what);
+        h.run(20);
+        int ars = h.mem->ar_per_line[line];
+        rsp = transact(h, kOpRead, kScopeDevice, addr, kLowSector, acquirer);
+        expect_bytes(rsp, kLowSector, remote, what);
+        if (h.mem->ar_per_line[line] != ars) TB_ERROR("%s: DEVICE read of sector 0 fetched the line again", what);
+        h.drain();
+        if (offset == target) break;
       }
-      held.finish(older_first ? older : newer);
-      held.finish(older_first ? newer : older);
-
-      Response rsp = result(h, reader, r1);
-      expect_error(rsp, false, what);
-      expect_bytes(rsp, kLowSector, before, what);
-      rsp = result(h, acquirer, tag);
-      expect_error(rsp, false, what);
-      expect_bytes(rsp, kHighSector, remote, what);
-      h.run(20);
-      int ars = h.mem->ar_per_line[line];
-      rsp = transact(h, kOpRead, kScopeDevice, addr, kLowSector, acquirer);
-      expect_bytes(rsp, kLowSector, remote, what);
-      if (h.mem->ar_per_line[line] != ars) TB_ERROR("%s: DEVICE read of sector 0 fetched the line again", what);
-      h.drain();
-    }
   expect_offsets(reached, "P4");
 }
 
@@ -810,6 +817,7 @@ BZM_TEST(supersede_case_p5) {
         expect_error(result(h, writer, write), false, what);
         own = post(h, kOpRead, kScopeDie, addr, kLowSector, writer);
       }
+      held.stop_holding();
       Response rsp = result(h, writer, own);
       expect_error(rsp, false, what);
       expect_bytes(rsp, kLowSector, expected, what);
@@ -874,6 +882,7 @@ BZM_TEST(supersede_case_p6) {
     }
     held.finish(first_newer_first ? e2 : e1);
     held.finish(first_newer_first ? e1 : e2);
+    held.stop_holding();
 
     Response rsp = result(h, device_reader, r1);
     expect_error(rsp, false, what);
