@@ -66,7 +66,7 @@ These tests follow the interface specification's sections "Superseding",
 "Request port", "Reset" and "Leaving write-back". The AXI trace they share
 records every burst with its ARID, ARUSER, sectors, AR cycle and last beat.
 
-Superseding (``dv/tb/tests_supersede.cpp``). A DIE read allocates the older
+Superseding (``dv/tb/tests_superseding.cpp``). A DIE read allocates the older
 entry on an absent line, and its fill is stopped after its first beat for 200
 cycles. A DEVICE or SYSTEM read of the line is then accepted a few cycles after
 that beat, and it must issue its own AR with its scope on ARUSER, covering the
