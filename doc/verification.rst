@@ -152,6 +152,22 @@ by the scoreboard. Bank and
 tag-write conflicts with the traffic's fills are not counted out, because they
 cannot be seen at the ports.
 
+On the release before these changes the seven directed superseding tests fail,
+because the wider read waits for the started fill or the write targets.
+``port_first_cycle_after_reset`` and ``port_release_stage`` fail there because
+ready first rises in cycle 256 and a fourth release waits at the port, and
+``clean_walk_bound`` fails because CLEAN_BUSY clears before the B of an eviction
+of a dirty line made during the walk. Until the superseding rule and the port
+stage are in this tree, their tests are listed as known issues.
+
+``supersede_random_errors``, ``port_ready_held`` and ``port_reset_after_accept``
+pass on that release as well. They were seen to fail with ``+corrupt_every=41``,
+which flips a bit of every 41st R beat without telling the scoreboard (every
+40th beat falls on a sector these tests never read). ``port_back_to_back`` was
+seen to fail when fills returned during the miss stream after reset, which is
+why those fills take 200 cycles. The bound check of ``clean_walk_bound`` was
+seen to fail with the bound set to 4,000 cycles.
+
 Fair admission
 --------------
 
