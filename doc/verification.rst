@@ -162,8 +162,9 @@ stage are in this tree, their tests are listed as known issues.
 
 ``supersede_random_errors``, ``port_ready_held`` and ``port_reset_after_accept``
 pass on that release as well. They were seen to fail with ``+corrupt_every=41``,
-which flips a bit of every 41st R beat without telling the scoreboard (every
-40th beat falls on a sector these tests never read). ``port_back_to_back`` was
+which flips a bit of every 41st R beat without telling the scoreboard. With
+every 40th beat the flipped beats of ``port_ready_held`` all fell on a sector it
+never reads, and it passed. ``port_back_to_back`` was
 seen to fail when fills returned during the miss stream after reset, which is
 why those fills take 200 cycles. The bound check of ``clean_walk_bound`` was
 seen to fail with the bound set to 4,000 cycles.
