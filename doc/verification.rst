@@ -96,7 +96,7 @@ and 8 were reached.
   fills forced by holding their R beats.
 * ``supersede_random_errors`` (seeds 1 to 3): every requester sends reads,
   writes, acquires and releases at all three scopes to 12 write-back and
-  write-through lines in three sets, with fills of 40 to 400 cycles out of
+  write-through lines in two sets, with fills of 40 to 400 cycles out of
   order. At each AR the next AR of that line gets SLVERR with a chance of one
   in four, so errors fall on the older and on the newer of two overlapping
   fills. The run fails unless at least 20 overlapping fills and both kinds of

@@ -466,7 +466,7 @@ BZM_TEST(supersede_dirty_sector) {
 
 // RANDOM TRAFFIC ON COLLIDING LINES
 // Every requester sends reads, writes, acquires and releases at all three scopes to 8 write-back
-// and 4 write-through lines in 3 sets, with fills of 40 to 400 cycles out of order. At each AR of
+// and 4 write-through lines in 2 sets, with fills of 40 to 400 cycles out of order. At each AR of
 // a line the next AR of that line is given an SLVERR with a chance of one in four, so the error
 // falls on the older or the newer of two fills of a superseded line. The scoreboard judges every
 // response. The run fails unless both kinds of error and 20 superseded fills took place, and the
