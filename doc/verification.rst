@@ -158,7 +158,9 @@ because the wider read waits for the started fill or the write targets.
 ready first rises in cycle 256 and a fourth release waits at the port, and
 ``clean_walk_bound`` fails because CLEAN_BUSY clears before the B of an eviction
 of a dirty line made during the walk. Until the superseding rule and the port
-stage are in this tree, their tests are listed as known issues.
+stage are in this tree, their tests are listed as known issues. Seed 2 of
+``supersede_random_errors`` and of ``clean_walk_bound`` runs on the simulator
+build, the rest under Verilator.
 
 ``supersede_random_errors``, ``port_ready_held`` and ``port_reset_after_accept``
 pass on that release as well. They were seen to fail with ``+corrupt_every=41``,
