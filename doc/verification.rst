@@ -94,6 +94,13 @@ and 8 were reached.
 * ``supersede_case_p4``, ``supersede_case_p5`` and ``supersede_case_p6``: the
   three counterexamples of the pipeline model, with both orders of the two
   fills forced by holding their R beats.
+* ``supersede_around_last_beat``: the older fill's four beats come back to
+  back, and a DEVICE or SYSTEM read of the line is accepted from 7 cycles
+  before to 3 cycles after its last beat, so the read's point of order meets
+  that beat in the same cycle and on either side. The older targets get their
+  own fill and the line ends fresh with the newer data. It passes on the
+  release before the change too, and was seen to fail with
+  ``+corrupt_every=7``.
 * ``supersede_random_errors`` (seeds 1 to 3): every requester sends reads,
   writes, acquires and releases at all three scopes to 12 write-back and
   write-through lines in two sets, with fills of 40 to 400 cycles out of

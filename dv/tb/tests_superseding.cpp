@@ -900,3 +900,69 @@ BZM_TEST(supersede_case_p6) {
     expect_memory(h, line, expected, what);
   }
 }
+
+// WIDE READ AROUND THE OLDER FILL'S LAST BEAT
+// E0 is a DIE fill of a write-through line whose four beats come back to back. After a remote
+// write and an acquire at DEVICE, a DEVICE read of the line is accepted from about 6 cycles
+// before to 4 cycles after E0's last beat, so its point of order meets that beat in the same
+// cycle and in the cycles on either side. E0's targets get E0's fill, the DEVICE read gets the
+// remote data, and the line is then fresh at DEVICE with the remote data. Offsets -2 to +2 from
+// the last beat must all be reached.
+BZM_TEST(supersede_around_last_beat) {
+  setup_case(h);
+  ReadTrace trace(h);
+  const int reader = 0, acquirer = 24;
+  std::set<int64_t> reached;
+  int index = 0;
+  for (int delay = -4; delay <= 6 && !h.stop(); ++delay)
+    for (int scope : {kScopeDevice, kScopeSystem}) {
+      uint64_t line = line_of(kWtBase) + 270 + uint64_t(index++);
+      h.model.track_line(line, true);
+      uint64_t addr = line_addr(line);
+      uint8_t before[kLineBytes];
+      memory_line(h, line, before);
+      size_t from = trace.bursts.size();
+      int lower = post(h, kOpRead, kScopeDie, addr, ~0ull, reader);
+      int older = wait_burst(h, trace, line, from, 2000);
+      if (older < 0) {
+        TB_ERROR("no AR for the DIE read");
+        return;
+      }
+      h.mem->hold_read_id(trace.bursts[size_t(older)].id);
+      uint8_t remote[kLineBytes];
+      remote_line(h, line, scope, remote);
+      h.tick();
+      transact(h, kOpAcquire, scope, 0, 0, acquirer);
+      while (h.cycle < trace.bursts[size_t(older)].ar + 70 && !h.stop()) h.tick();
+
+      int tag = -1;
+      for (int step = 0; (tag < 0 || step <= -delay) && !h.stop(); ++step) {
+        if (step == std::max(0, -delay)) h.mem->release_read_id(trace.bursts[size_t(older)].id);
+        if (step == std::max(0, delay)) tag = post(h, kOpRead, scope, addr + 64, ~0ull, acquirer);
+        h.tick();
+      }
+      while ((!h.accept_cycle.count(Harness::key(acquirer, tag)) || trace.in_flight(older)) && !h.stop()) h.tick();
+      int64_t offset = int64_t(h.accept_cycle[Harness::key(acquirer, tag)]) - int64_t(trace.bursts[size_t(older)].last);
+      reached.insert(offset);
+      char what[96];
+      std::snprintf(what, sizeof what, "%s read accepted %lld cycles from E0's last beat", scope_name(scope), (long long)offset);
+
+      Response rsp = result(h, reader, lower);
+      expect_error(rsp, false, what);
+      expect_bytes(rsp, ~0ull, before, what);
+      rsp = result(h, acquirer, tag);
+      expect_error(rsp, false, what);
+      expect_bytes(rsp, ~0ull, remote + 64, what);
+      h.run(20);
+      int ars = h.mem->ar_per_line[line];
+      for (uint64_t half : {uint64_t(0), uint64_t(64)}) {
+        rsp = transact(h, kOpRead, scope, addr + half, ~0ull, acquirer);
+        expect_bytes(rsp, ~0ull, remote + half, what);
+      }
+      if (h.mem->ar_per_line[line] != ars) TB_ERROR("%s: the line was fetched again after both fills", what);
+      h.drain();
+    }
+  for (int64_t offset = -2; offset <= 2; ++offset)
+    if (!reached.count(offset)) TB_ERROR("no wide read was accepted %lld cycles from E0's last beat", (long long)offset);
+  TB_INFO("offsets from E0's last beat:%s", offsets(reached).c_str());
+}
