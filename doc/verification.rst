@@ -159,8 +159,9 @@ by the scoreboard. Bank and
 tag-write conflicts with the traffic's fills are not counted out, because they
 cannot be seen at the ports.
 
-On the release before these changes the seven directed superseding tests fail,
-because the wider read waits for the started fill or the write targets.
+On the release before these changes the directed superseding tests other than
+``supersede_around_last_beat`` fail, because the wider read waits for the
+started fill or the write targets.
 ``port_first_cycle_after_reset`` and ``port_release_stage`` fail there because
 ready first rises in cycle 256 and a fourth release waits at the port, and
 ``clean_walk_bound`` fails because CLEAN_BUSY clears before the B of an eviction
