@@ -66,13 +66,14 @@ These tests follow the interface specification's sections "Superseding",
 "Request port", "Reset" and "Leaving write-back". The AXI trace they share
 records every burst with its ARID, ARUSER, sectors, AR cycle and last beat.
 
-Superseding (``dv/tb/tests_superseding.cpp``). A DIE read allocates the older
-entry on an absent line, and its fill is stopped after its first beat for 200
-cycles. A DEVICE or SYSTEM read of the line is then accepted a few cycles after
-that beat, and it must issue its own AR with its scope on ARUSER, covering the
-older entry's sectors, before the older fill's last beat. Each test sweeps the
-acceptance over the cycles around the beat and fails unless offsets 1, 2, 3
-and 8 were reached.
+Superseding (``dv/tb/tests_superseding.cpp``). In most of these tests a DIE
+read allocates the older entry on an absent line, and its fill is stopped after
+its first beat for 200 cycles. A DEVICE or SYSTEM read of the line is then
+accepted a few cycles after that beat, and it must issue its own AR with its
+scope on ARUSER, covering the older entry's sectors, before the older fill's
+last beat. ``supersede_wide_read_early``, ``supersede_with_write_targets`` and
+``supersede_case_p4`` move the acceptance over the cycles around the beat and
+fail unless offsets 1, 2, 3 and 8 were reached.
 
 * ``supersede_wide_read_early``: write-through and write-back lines. On
   write-through lines a remote write is released and acquired at the read's
@@ -155,17 +156,16 @@ entry lifetime L as the B latency (40 cycles) plus 16, and adds L + 3 cycles for
 each run of 14 or more writes in flight. CTRL.CLEAN_BUSY must clear within
 32,768 cycles plus L of the drain's end, and memory must hold every dirty line
 of the region by the time it reads 0. Reads of the lines afterwards are judged
-by the scoreboard. Bank and
-tag-write conflicts with the traffic's fills are not counted out, because they
-cannot be seen at the ports.
+by the scoreboard. Bank and tag-write conflicts with the traffic's fills are
+not counted out, because they cannot be seen at the ports.
 
 On the release before these changes the directed superseding tests other than
 ``supersede_around_last_beat`` fail, because the wider read waits for the
-started fill or the write targets.
-``port_first_cycle_after_reset`` and ``port_release_stage`` fail there because
-ready first rises in cycle 256 and a fourth release waits at the port, and
-``clean_walk_bound`` fails because CLEAN_BUSY clears before the B of an eviction
-of a dirty line made during the walk. Until the superseding rule and the port
+started fill or the write targets. ``port_first_cycle_after_reset`` and
+``port_release_stage`` fail there because ready first rises in cycle 256 and a
+fourth release waits at the port, and ``clean_walk_bound`` fails because
+CLEAN_BUSY clears before the B of an eviction of a dirty line made during the
+walk. Until the superseding rule and the port
 stage are in this tree, their tests are listed as known issues. Seed 2 of
 ``supersede_random_errors`` and of ``clean_walk_bound`` runs on the simulator
 build, the rest under Verilator.
@@ -174,9 +174,9 @@ build, the rest under Verilator.
 pass on that release as well. They were seen to fail with ``+corrupt_every=41``,
 which flips a bit of every 41st R beat without telling the scoreboard. With
 every 40th beat the flipped beats of ``port_ready_held`` all fell on a sector it
-never reads, and it passed. ``port_back_to_back`` was
-seen to fail when fills returned during the miss stream after reset, which is
-why those fills take 200 cycles. The bound check of ``clean_walk_bound`` was
+never reads, and it passed. ``port_back_to_back`` was seen to fail when fills
+returned during the miss stream after reset, which is why those fills take 200
+cycles. The bound check of ``clean_walk_bound`` was
 seen to fail with the bound set to 4,000 cycles.
 
 Fair admission
