@@ -218,9 +218,10 @@ P1     epoch advance while a lookup is in T1            no test: the freshness c
 P2     tag write in the lookup's S0 cycle               ``back_to_back_one_free_way``
 P3     fill in the cycle of a fence's T2                ``acquire_at_fill_return``,
                                                         ``acquire_around_fill_return``
-P4     entry superseded after its first beat            ``superseded_mid_fill``
-P5     write targets left behind by the new entry       no directed test yet
-P6     write-target sector missing from the copy        no directed test yet
+P4     entry superseded after its first beat            ``superseded_mid_fill``,
+                                                        ``supersede_case_p4``
+P5     write targets left behind by the new entry       ``supersede_case_p5``
+P6     write-target sector missing from the copy        ``supersede_case_p6``
 =====  ===============================================  ==================================
 
 In the slice as built, a write-through, streaming or uncached write waits for a
