@@ -45,6 +45,7 @@ set reset    [setting SYNTH_RESET]
 set units    [setting SYNTH_UNITS]
 set threads  [setting SYNTH_THREADS 4]
 set out      [setting SYNTH_OUT]
+set stages   [setting SYNTH_STAGES none]
 
 file mkdir $out
 set_thread_count $threads
@@ -65,7 +66,12 @@ set_design_rules -same_polarity
 set_reset_inputs $reset
 read_sdc $sdc
 
-synthesize
+# The inner stages guide the equivalence check of the layout and leave the netlist as it is.
+if {$stages eq "none"} {
+  synthesize
+} else {
+  synthesize -stages $stages
+}
 write_netlist $out/$top.v
 
 # REPORTS
