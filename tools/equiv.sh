@@ -26,6 +26,14 @@ if ! $synth ref --top "$EQUIV_TOP" $lib_options -o "$inputs/ref.v" --findings "$
   exit 1
 fi
 
+# Where the RTL leaves a value open (an x default, an undriven bit, a full or parallel
+# case), synthesis may pick any value for it, so those x are don't cares in the proof.
+golden_x=free
+if grep -qE '^(x|undriven|full_case|parallel_case) ' "$inputs/findings.txt"; then
+  golden_x=dont_care
+  grep -E '^(x|undriven|full_case|parallel_case) ' "$inputs/findings.txt" > "$out/open_values.txt"
+fi
+
 # NETLIST AND HINTS
 cp "$EQUIV_NETLIST" "$inputs/net.v"
 cp -r "$EQUIV_STAGES" "$inputs/stages"
@@ -45,7 +53,7 @@ cp -r "$EQUIV_STAGES" "$inputs/stages"
   done
   echo "]"
   echo "mode: replace"
-  echo "golden_x: free"
+  echo "golden_x: $golden_x"
   echo "coarse_cells: true"
   echo "clock: ['$EQUIV_CLOCK']"
   echo "hints: ['in/stages']"
