@@ -35,6 +35,10 @@ if grep -qE '^(x|undriven|full_case|parallel_case) ' "$inputs/findings.txt"; the
 fi
 
 # NETLIST AND HINTS
+if [ ! -f "$EQUIV_NETLIST" ] || [ ! -d "$EQUIV_STAGES" ]; then
+  echo "equiv: netlist $EQUIV_NETLIST or stages $EQUIV_STAGES missing"
+  exit 1
+fi
 cp "$EQUIV_NETLIST" "$inputs/net.v"
 cp -r "$EQUIV_STAGES" "$inputs/stages"
 
