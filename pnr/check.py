@@ -37,9 +37,11 @@ if text is not None:
             figures[words[0]] = words[1:]
         else:
             misses.append(f"signoff.rpt: unread line '{line}'")
-    for section in ("cells", "slack", "routing", "end"):
+    for section in ("parasitics", "cells", "slack", "routing", "end"):
         if section not in sections:
             misses.append(f"signoff.rpt: section {section} is missing")
+    if figures.get("parasitics") != ["extracted"]:
+        misses.append("timing is not from extracted parasitics")
     for name in ("standard_cells", "macros", "cell_area_um2", "macro_area_um2", "die_um",
                  "signal_nets", "unrouted_nets"):
         if name not in figures:
@@ -56,6 +58,10 @@ for corner in ("WC", "BC"):
 unrouted = figures.get("unrouted_nets", [None])[0]
 if unrouted is not None and int(unrouted) != 0:
     misses.append(f"{unrouted} nets are unrouted")
+
+# FLOW
+if not (root / "flow.done").exists():
+    misses.append("the flow did not finish (see flow.log)")
 
 # ROUTER DRC
 # The router writes one 'violation type' record per violation left after its last pass.
@@ -85,6 +91,7 @@ def figure(name, index=0):
 
 
 rows = [
+    ("parasitics", figure("parasitics")),
     ("standard cells", figure("standard_cells")),
     ("macros", figure("macros")),
     ("standard cell area (um2)", figure("cell_area_um2")),

@@ -15,6 +15,12 @@ export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Each macro gets its halo in full on every side, with cells kept out of it. With the
+# halos shared between neighbours, the tag slices were placed 2 um apart, and the
+# router could not reach their pin edges through those channels.
+export RTLMP_ARGS = -halo_width $(word 1,$(MACRO_PLACE_HALO)) -halo_height $(word 2,$(MACRO_PLACE_HALO)) \
+  -use_full_halo -keep_halos -target_util $(PLACE_DENSITY)
+
 # CORNERS
 export CORNER       = WC
 export CORNERS      = WC BC
@@ -22,7 +28,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = 35
 export PLACE_DENSITY    = 0.60
 
 # RESET TIMING

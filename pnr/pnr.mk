@@ -25,7 +25,7 @@ PNR_FLOW     = $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(a
   WORK_HOME=$(PNR_WORK) FLOW_HOME=$(FLOW_HOME) OPENROAD_EXE=$(shell command -v $(PNR)) \
   SYNTH_NETLIST_FILES=$(PNR_NETLIST) NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-rtl pnr-synth pnr-layout pnr-signoff pnr-equiv pnr-check
+.PHONY: pnr pnr-rtl pnr-synth pnr-flow pnr-signoff pnr-equiv pnr-check
 
 pnr: pnr-check
 
@@ -48,18 +48,19 @@ pnr-synth: pnr-rtl
 
 # The flow starts from the netlist. Its own synthesis step would copy the netlist in
 # again and redo every stage, so the copies are made here and named old to make.
-pnr-layout: pnr-synth
-	@rm -rf $(PNR_WORK)
+pnr-flow:
+	@rm -rf $(PNR_WORK) $(PNR_ROOT)/flow.done
 	@mkdir -p $(PNR_RESULTS)
 	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
 	cp $(SYNTH_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
 	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish \
 	  > $(PNR_ROOT)/flow.log 2>&1 || (tail -40 $(PNR_ROOT)/flow.log; exit 1)
+	@touch $(PNR_ROOT)/flow.done
 
 pnr-signoff:
-	$(PNR_FLOW) RUN_SCRIPT=$(abspath pnr/signoff.tcl) RUN_LOG_NAME_STEM=signoff \
-	  PNR_SIGNOFF_REPORT=$(PNR_ROOT)/signoff.rpt run > $(PNR_ROOT)/signoff.log 2>&1 \
-	  || (tail -20 $(PNR_ROOT)/signoff.log; exit 1)
+	@rm -f $(PNR_WORK)/reports/asap7/$(TOP)/base/signoff.rpt
+	$(PNR_FLOW) RUN_SCRIPT=$(abspath pnr/signoff.tcl) RUN_LOG_NAME_STEM=signoff run \
+	  > $(PNR_ROOT)/signoff.log 2>&1 || (tail -20 $(PNR_ROOT)/signoff.log; exit 1)
 
 pnr-equiv:
 	SYNTH="$(SYNTH)" EQUIV="$(EQUIV)" EQUIV_TOP=$(TOP) EQUIV_FILELIST=$(PNR_FILELIST) \
@@ -67,7 +68,11 @@ pnr-equiv:
 	  EQUIV_STAGES=$(PNR_ROOT)/synth/stages EQUIV_CLOCK=i_clk EQUIV_BUDGET=$(PNR_BUDGET_S) \
 	  EQUIV_THREADS=$(PNR_CORES) EQUIV_OUT=$(PNR_ROOT)/equiv sh tools/equiv.sh
 
-pnr-check: pnr-layout
+# A layout that stops short still gets its reports and proof where it can, and the
+# check then fails on what is missing.
+pnr-check:
+	$(MAKE) pnr-synth
+	-$(MAKE) pnr-flow
 	-$(MAKE) pnr-signoff
 	-$(MAKE) pnr-equiv
 	python3 pnr/check.py $(PNR_ROOT)

@@ -1,10 +1,31 @@
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+set sdc 6_final.sdc
+if {![file exists $::env(RESULTS_DIR)/$sdc]} {
+  set sdc 6_1_fill.sdc
+}
+load_design 6_final.odb $sdc
 set_propagated_clock [all_clocks]
-read_spef $::env(RESULTS_DIR)/6_final.spef
 
 set block [ord::get_db_block]
 set report [open $::env(REPORTS_DIR)/signoff.rpt w]
+
+# PARASITICS
+# Extraction refuses a layout with shorts. Its timing is then reported from placement
+# estimates and marked as such, so that the check fails on it.
+puts $report "section parasitics"
+if {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+  puts $report "parasitics extracted"
+} elseif {[catch {
+  define_process_corner -ext_model_index 0 X
+  extract_parasitics -ext_model_file $::env(RCX_RULES)
+} message]} {
+  puts "signoff: extraction failed: $message"
+  estimate_parasitics -placement
+  puts $report "parasitics estimated"
+} else {
+  puts $report "parasitics extracted"
+}
 
 # CELLS AND AREA
 set physical_only [find_physical_only_masters]
