@@ -15,9 +15,9 @@ export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-# Each macro gets its halo in full on every side, with cells kept out of it. With the
-# halos shared between neighbours, the tag slices were placed 2 um apart, and the
-# router could not reach their pin edges through those channels.
+# Each macro gets its halo in full on every side, with cells kept out of it. Halos
+# shared between neighbours let the placer leave 2 um channels at the pin edges of
+# the tag slices, too narrow for the router to reach the pins.
 export RTLMP_ARGS = -halo_width $(word 1,$(MACRO_PLACE_HALO)) -halo_height $(word 2,$(MACRO_PLACE_HALO)) \
   -use_full_halo -keep_halos -target_util $(PLACE_DENSITY)
 

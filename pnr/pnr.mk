@@ -49,6 +49,7 @@ pnr-synth: pnr-rtl
 # The flow starts from the netlist. Its own synthesis step would copy the netlist in
 # again and redo every stage, so the copies are made here and named old to make.
 pnr-flow:
+	@test -n "$(shell command -v $(PNR))" || { echo "pnr: the router '$(PNR)' is not installed"; exit 1; }
 	@rm -rf $(PNR_WORK) $(PNR_ROOT)/flow.done
 	@mkdir -p $(PNR_RESULTS)
 	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
