@@ -53,17 +53,18 @@ Why it stands for the full slice
   entries lose levels of their trees (two of four for the ways, one of seven for
   the entries), so the reduced layout is not a timing proof of the full size,
   which ``make synth`` times.
-* Every RAM that maps to macros at full size maps to the same kind of macro
-  here: data on fakeram7_256x256, tags on fakeregfile_128x64, and the fill
-  buffer, write-target masks, write data buffer and write buffer data on
-  fakeregfile tiles. The layout therefore places and routes the macro kinds of
-  the full slice under the platform's macro settings.
+* The data array stays on fakeram7_256x256 and the tag array on
+  fakeregfile_128x64, and the fill buffer, write-target masks, write data buffer
+  and write buffer data stay on fakeregfile tiles, so the layout places and routes
+  the macro kinds of the full slice under the platform's macro settings. Three
+  arrays that are tiles at full size fall under 4,096 bits and become flops: the
+  target table, its list of free slots and the replay queue payload.
 
 The reduced slice is not under 40,000 cells (149,476 after synthesis, 32,576 of
-them registers, against 327,333 and 65,744 at full size). The data path keeps its full width,
-and its registers alone (the way outputs of the four banks, the bank write
-stages, the response queue and the fill and write buffer staging) come to nearly
-12,000 of the 32,576 registers. A smaller layout would have to narrow the line
+them registers, against 327,333 and 65,744 at full size). The data path keeps
+its full width, and its registers alone (the way outputs of the four banks, the
+bank write stages, the response queue and the fill and write buffer staging)
+come to nearly 12,000 of the 32,576 registers. A smaller layout would have to narrow the line
 format, which would change the macros and the AXI port, so these sizes are the
 smallest that keep every structure of the slice.
 
@@ -78,7 +79,9 @@ Flow
 #. Run the flow from the netlist to the final layout, with the settings of
    ``pnr/config.mk`` and the constraints of ``syn/bzm_top.sdc``.
 #. Report cells, area, worst setup and hold slack per corner and unrouted nets
-   from the final database and its extracted parasitics (``pnr/signoff.tcl``).
+   from the final database (``pnr/signoff.tcl``). Timing uses the extracted
+   parasitics, or placement estimates, marked as such, where extraction refuses
+   the layout.
 #. Prove the routed netlist equal to the reduced RTL.
 #. Check every figure (``pnr/check.py``), which fails on any miss and on any
    missing report, section or figure.
@@ -88,9 +91,9 @@ what is there. The check was tried on an empty folder and on a sign-off report
 with its routing section removed, and failed on both, naming each missing figure.
 
 The flow runs at the slow (WC) and fast (BC) corners of the platform, and the
-macros' Liberty files, which have one corner, are read at both. The reset reaches every register of the
-netlist unbuffered, so it is left untimed from the floorplan until the clock
-tree step (``pnr/reset_untimed.tcl`` and ``pnr/reset_timed.tcl``), and is timed
+macros' Liberty files, which have one corner, are read at both. The reset reaches
+every register of the netlist unbuffered, so it is left untimed from the
+floorplan until the clock tree step (``pnr/reset_untimed.tcl`` and ``pnr/reset_timed.tcl``), and is timed
 in full from there on. Hold is repaired by the flow's own timing repair after
 the clock tree and after global routing.
 
