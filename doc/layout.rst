@@ -131,8 +131,9 @@ settings leave the router too little room. Two layouts were tried:
 Because the routed layout still holds shorts, extraction refuses it and the final
 report of the flow stops. The slacks above are therefore timed on the routed
 database with parasitics estimated from placement, and the check counts that as a
-miss too. After global routing, where the flow times the design itself, the slow
-corner had +112.3 ps of setup slack and the hold repair ended at +5.8 ps.
+miss too. After global routing, where the flow times the design over both corners
+itself, the worst setup slack was +112.3 ps and the hold repair ended at
++5.8 ps.
 
 The first layout showed that an input minimum delay of zero cannot hold. The
 clock tree puts 330 to 670 ps of insertion delay at the slow corner in front of
@@ -146,7 +147,7 @@ Run time
 --------
 
 ``make pnr`` runs outside the per-landing CI. With the default ``PNR_CORES=3``,
-on a machine whose eight cores other jobs were sharing, one run took 33 minutes
+on a machine whose eight cores other jobs were sharing, one run took 29 minutes
 from start to the check:
 
 =======================================  ==========
@@ -161,8 +162,9 @@ global route and its timing repair       2.2
 detailed route                           5.0
 fill and final report                    1.4
 sign-off report                          1.3
-equivalence of the routed netlist        8
+equivalence of the routed netlist        4.6
 =======================================  ==========
 
 The flow alone (from the floorplan to the final report) took 20 minutes and at
-most 3.3 GB of memory. Two runs on the same tree gave the same figures.
+most 3.3 GB of memory. Two runs on the same tree gave the same figures, and
+the check failed both on the misses above.
