@@ -1,7 +1,5 @@
 #!/usr/bin/env python3
 # Usage: check.py PNR_DIR
-# Reads the layout's sign-off report, the router's DRC report and the equivalence
-# result, prints the figures and exits 1 on any miss or missing figure.
 import re
 import sys
 from pathlib import Path
