@@ -234,13 +234,53 @@ seed  worst deviation  windows judged  backlogged groups   group windows outside
 The target is missed on seeds 1 to 4. Every group window outside its allowance
 belongs to an even group that allocated less than its share, by 15.1 to 19.4
 allocations where 15 are allowed. On every seed the even groups average 134 to
-135 allocations a window and the odd groups 151 to 152, so the credits do not
-hold the even groups within 10% of their share. On seed 5 the worst window is
-inside the allowance only because the allowance is rounded up. We count this as
-a fault of the admission, not of the rule or the load, and the test is listed in
-``dv/tests/known_issues.list`` until the admission is changed. The load gives
-0.60 reads accepted per cycle, about 123 AXI reads in flight and about 192 reads
-waiting for an entry on average.
+135 allocations a window and the odd groups 151 to 152. On seed 5 the worst
+window is inside the allowance only because the allowance is rounded up. The
+load gives 0.60 reads accepted per cycle, about 123 AXI reads in flight and
+about 192 reads waiting for an entry on average.
+
+We traced the shortfall on seeds 1 and 4 with counters at the request port and
+in the admission unit, in a build that is not part of the tree:
+
+* The port accepts the same number of reads from every group (1,381 to 1,384
+  on seed 1, 1,372 to 1,376 on seed 4), as the testbench serves the requesters
+  in a fixed rotation and none of them runs out of ready reads.
+* Of these, the even groups merge 135 to 191 (10 to 14%) into pending entries
+  and the odd groups 9 to 18. Over the run each group's allocations equal its
+  accepted reads less its merged reads, exactly.
+* The replay queue almost never holds a request waiting for an entry (141 to
+  257 of 37,697 cycles per group on seed 1). About 97% of the allocations are made
+  directly in T2, in acceptance order, and in all 73 periods of seed 1 every
+  backlog was zero at the capture, so no group received a credit.
+* Promised entries that were not used (``resv_drop``) numbered 2 in the whole
+  run on seed 1, so credits lost that way do not explain the gap.
+
+Every accepted miss that does not merge allocates once, so the admission can
+only move an allocation into a later window by holding the miss, and it holds
+about 33 misses at most (32 in the replay queue and one in T2). To bring the even
+groups to their share, about 68 allocations a window would have to move from the
+odd groups to the even groups, and the misses held back would have to grow by
+that number in every window. No order of admission within this queue can close
+the gap. We tried two wider backlogs, each counted over the whole period, and
+kept neither (``make uc4`` and ``make uc1`` on the changed RTL):
+
+=====================================  ================================  ==================
+backlog that caps the credits          worst deviation, seeds 1 to 5     use case 1, seed 1
+=====================================  ================================  ==================
+misses that began to wait for an       14.5%, 12.4%, 11.7%, 14.2%,       0.899
+entry, and waiters at the period       11.2%
+start
+as above, and direct allocations       12.2%, 14.0%, 11.3%, 12.2%,       0.625
+                                       12.1%
+=====================================  ================================  ==================
+
+Credits that a group cannot spend on misses of its own only hold the other
+groups back, which lowered the allocations of the second form from about 2,200
+to about 1,820 a window without helping the even groups. The admission is
+therefore left as specified, and the test stays in
+``dv/tests/known_issues.list``. The shortfall is set by the number of reads the
+even groups get through the request port and by how many of them merge, and
+neither is decided by the admission unit.
 
 Mode changes and counters
 -------------------------
