@@ -385,6 +385,18 @@ module bzm_axi_read
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     r_accept |-> i_rlast == (rd_count_r[i_rid] == rd_len_r[i_rid]))
   else $error("bzm_axi_read: RLAST out of place on ARID %0d", i_rid);
+
+  // COVER POINTS
+  c_read_waits_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_ar_valid && i_ar_block);
+  c_read_from_eviction :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_ar_valid && i_ar_fwd);
+  c_parked_read_fails :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) park_to_fwd && park_head_fail);
+  c_rresp_slverr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) r_accept && i_rresp == 2'b10);
+  c_rresp_decerr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) r_accept && i_rresp == 2'b11);
 `endif
 
 endmodule

@@ -501,6 +501,16 @@ module bzm_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     controls_known && (!i_psel || address_known))
   else $error("bzm_csr: unknown APB control or event");
+
+  // COVER POINTS
+  c_region_commit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_region_commit);
+  c_apb_error :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) access && o_pslverr);
+  c_fwt_clear :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_fwt_clear);
+  c_irq :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_irq);
 `endif
 
 endmodule

@@ -198,6 +198,11 @@ module bzm_data_fill
       {i_fill.entry, i_fill.sector, i_fill.last, i_fill_info}
   ))
   else $error("bzm_data: fill beat taken without its entry state");
+
+  // COVER POINTS
+  c_fill_around_partial_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      fill_valid_r && fill_first_r && f_array && f_wt != '0 && f_wt != '1);
 `endif
 
 endmodule

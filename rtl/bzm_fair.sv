@@ -826,6 +826,19 @@ module bzm_fair
 
   c_credit_direct :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) direct_use);
+
+  // COVER POINTS
+  c_credit_used_at_period_end :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) period_end && (grant_use || direct_use));
+  c_credit_lapsed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) period_end && credited_r != '0);
+  c_credit_earned :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) apply && credit_total != '0);
+  c_credit_earned_at_period_end :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      credit_valid_r && period_end && credit_total != '0);
+  c_replay_queue_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) &valid_r);
 `endif
 
 endmodule

@@ -753,6 +753,41 @@ module bzm_mshr
   a_one_open_system :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) open_count(SCOPE_SYSTEM) <= 1)
   else $error("bzm_mshr: two merge-open system entries on one line");
+
+  // COVER POINTS
+  c_merge_adds_sectors :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_merge_valid && i_merge.add_fetch != '0);
+  c_open_two_scopes :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      open_count(SCOPE_DIE) + open_count(SCOPE_DEVICE) + open_count(SCOPE_SYSTEM) >= 2);
+  c_fill_16_targets :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      last_fire && !fill_error && 32'(target_count_r[fill_entry]) >= 16);
+  logic [ENTRIES-1:0] second_unstarted;
+  logic [ENTRIES-1:0] second_started;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      second_unstarted[i] = supersede_hit[i] && !superseded_r[i] && !started_r[i]
+                          && scope_r[i] < i_alloc.scope;
+      second_started[i]   = supersede_hit[i] && !superseded_r[i] && started_r[i]
+                          && scope_r[i] < i_alloc.scope;
+    end
+  end
+
+  c_entries_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) free_count_r == '0);
+  c_targets_full_entries_free :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_target_free_count == '0 && free_count_r != '0);
+  c_error_fill_16_targets :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      last_fire && fill_error && 32'(target_count_r[fill_entry]) >= 16);
+  c_second_entry_before_beat :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) second_unstarted != '0);
+  c_second_entry_after_beat :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) second_started != '0);
 `endif
 
 endmodule

@@ -688,6 +688,69 @@ module bzm_req_decide
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mshr_alloc_valid |-> o_mshr_alloc.fetch != '0)
   else $error("bzm_req_decide: allocation with nothing to fetch");
+
+  // COVER POINTS
+  c_read_hit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) go && outcome == DO_READ_HIT);
+  c_hit_under_miss :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      go && outcome == DO_READ_HIT && i_mshr_free_count != ENTRY_CNT_W'(ENTRIES));
+  c_uncached_dirty_hit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      go && outcome == DO_READ_HIT && req.policy == POLICY_UC);
+  c_alloc_born_closed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mshr_alloc_valid && i_merge_mode == MODE_NO_MERGE && i_mshr_t2.merge_valid);
+  c_read_merge :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) go && outcome == DO_MERGE);
+  c_read_alloc :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      go && outcome == DO_ALLOC_READ && allocating);
+  c_read_no_alloc :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      go && outcome == DO_ALLOC_READ && !allocating);
+  c_write_hit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) go && outcome == DO_WRITE_HIT);
+  c_write_validate :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) go && outcome == DO_VALIDATE);
+  c_write_fetch :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) go && outcome == DO_ALLOC_WRITE);
+  c_write_through :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) go && outcome == DO_THROUGH);
+  c_dirty_eviction :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wb_alloc_valid && o_tag_write.valid && o_tag_write.mask.line_valid);
+  c_poison_cleared :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      go && outcome == DO_WRITE_HIT && (full & poison) != '0);
+  c_poison_dropped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_poison_drop);
+  c_bad_request :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) go && outcome == DO_ERROR && req.bad);
+  c_poisoned_read :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      go && outcome == DO_ERROR && !req.bad && poisoned != '0);
+  c_failed_write_read :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      go && outcome == DO_ERROR && !req.bad && poisoned == '0 && i_t2_fwt_hit);
+  c_group_line_order :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      go && outcome == DO_REQUEUE && wake.kind == WAKE_ORDER);
+  c_miss_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_hold);
+  c_miss_set_pinned :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_decide && outcome == DO_REQUEUE && wake.kind == WAKE_NAMED && !present
+      && i_mshr_t2.pinned_ways == '1);
+  c_miss_waits_target :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_decide && outcome == DO_REQUEUE && wake.kind == WAKE_TARGET && i_mshr_free_count != '0);
+  c_write_joins_fill :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_decide && outcome == DO_WRITE_TARGET && (need & ~full) != '0);
+  c_write_waits_fill :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_decide && is_write && conflict != '0 && outcome == DO_REQUEUE && wake.kind == WAKE_NAMED);
 `endif
 
 endmodule

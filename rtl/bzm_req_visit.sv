@@ -530,6 +530,28 @@ module bzm_req_visit
   cover property (@(posedge i_clk) disable iff (!i_rst_n) scrub_done && demote != '0);
   c_walk_restarted :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) trigger && state_r != CLEAN_IDLE);
+
+  // COVER POINTS
+  c_scrub_set_wrap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      scrub_done && scrub_count_r[SET_W-1:0] == '1);
+  c_scrub_count_wrap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) scrub_done && scrub_count_r == '1);
+  c_clean_drain_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) state_r == CLEAN_DRAIN && !drain_empty);
+  c_clean_entries_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == CLEAN_ENTRIES && drain_entries_r != '0);
+  c_clean_revisit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) clean_visit && same_known);
+  c_clean_finish_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == CLEAN_FINISH && clean_writes_r != '0);
+
+  // Reset is the event here, so this point has no disable clause. It is a sequence rather than
+  // $past, whose first sample would be the random start value.
+  c_reset_in_walk :
+  cover property (@(posedge i_clk) i_rst_n && state_r != CLEAN_IDLE ##1 !i_rst_n);
 `endif
 
 endmodule

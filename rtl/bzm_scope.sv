@@ -617,6 +617,64 @@ module bzm_scope
   a_epoch_inc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) epoch_inc_r == epoch_r + 1'b1)
   else $error("bzm_scope: incremented epoch out of step");
+
+  // COVER POINTS
+  logic acquire_ordered;
+  logic [FENCES-1:0] release_by_b;
+
+  assign acquire_ordered = i_t2_fence_valid && is_acquire && accept;
+
+  always_comb begin
+    for (int s = 0; s < FENCES; s++) begin
+      release_by_b[s] = slot_r[s].state == SLOT_WAIT && !slot_r[s].acquire
+                      && done_b_hit[slot_r[s].id][slot_r[s].colour]
+                      && wzero[slot_r[s].id][slot_r[s].colour];
+    end
+  end
+
+  c_acquire_at_t2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) acquire_ordered && take_ack);
+  c_acquire_in_slot :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) acquire_ordered && take_slot);
+  c_release_at_t2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_t2_fence_valid && is_release && take_ack);
+  c_release_in_slot :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_t2_fence_valid && is_release && take_slot);
+  c_release_waits_release :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_t2_fence_valid && is_release && o_t2_fence_result.wake == WAKE_RELEASE && !accept);
+  c_acquire_fill_before :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      acquire_ordered && $past(i_fill_done_valid)
+      && (all_entries || $past(i_fill_done.scope) >= i_t2_fence.scope));
+  c_acquire_fill_same :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      acquire_ordered && i_fill_done_valid
+      && (all_entries || i_fill_done.scope >= i_t2_fence.scope));
+  c_acquire_fill_after :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(o_mark.valid) && i_fill_done_valid && i_fill_done.wait_mask[$past(o_mark.slot)]);
+  c_acquire_past_narrow :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      acquire_ordered && take_ack && wide_acquire && !all_entries
+      && pending_r[SCOPE_DIE] != pending_r[i_t2_fence.scope]);
+  c_acquire_conservative_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mark.valid && all_entries && wait_count != pending_r[i_t2_fence.scope]);
+  c_fence_slots_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) slot_free == '0);
+  c_fence_waits_slot :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_t2_fence_valid && !any_free && !accept);
+  c_release_done_by_b :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) release_by_b != '0);
+  c_release_error :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsp_fire && o_rsp.op == RSP_RELEASE_ACK && o_rsp.error);
+  c_epoch_wrap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) epoch_advance && epoch_r == '1);
 `endif
 
 endmodule

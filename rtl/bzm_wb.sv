@@ -465,6 +465,18 @@ module bzm_wb
   a_fwt_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(o_fwt_count) <= FWT_ENTRIES)
   else $error("bzm_wb: failed-write table count beyond its size");
+
+  // COVER POINTS
+  c_wb_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) &valid_r);
+  c_wb_full_forward :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) &valid_r && i_pin_valid);
+  c_bresp_error :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) fwt_failed);
+  c_fwt_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) &fwt_valid_r);
+  c_fwt_full_error :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_fwt_full);
 `endif
 
 endmodule
