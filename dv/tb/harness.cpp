@@ -1,6 +1,7 @@
 #include "harness.h"
 
 #include "Vbzm_top.h"
+#include "cover.h"
 #include "verilated.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
@@ -38,6 +39,11 @@ Harness::~Harness() {
 #if VM_COVERAGE
   if (!options.coverage_file.empty()) context_->coveragep()->write(options.coverage_file.c_str());
 #endif
+  if (!options.coverage_file.empty()) {
+    std::string points = options.coverage_file;
+    if (points.size() > 4 && points.compare(points.size() - 4, 4, ".dat") == 0) points.resize(points.size() - 4);
+    if (!tb_cover_write(points + ".points")) std::printf("ERROR: cannot write %s.points\n", points.c_str());
+  }
   delete top_;
   delete context_;
   delete mem;
@@ -132,6 +138,7 @@ void Harness::observe() {
               current_.op, current_.scope, (unsigned long long)current_.addr,
               (unsigned long long)current_.mask);
     model.on_accept(current_, cycle);
+    if (cycle == first_ready_cycle) tb_cover(reset_in_traffic_ ? "request_first_cycle_traffic" : "request_first_cycle");
     if (accept_hook) accept_hook(current_, cycle);
     answers.erase(key(current_.id, current_.tag));
     accept_cycle[key(current_.id, current_.tag)] = cycle;
@@ -189,7 +196,10 @@ void Harness::observe() {
         TB_ERROR("o_irq %d with ERR_STATUS %x and IRQ_ENABLE %x", int(top_->o_irq), apb_rdata_,
                  model.irq_enable);
     }
-    if (apb_write_) model.note_register_write(apb_addr_, apb_wdata_, cycle);
+    if (apb_write_) {
+      cover_config_change(apb_addr_, apb_wdata_);
+      model.note_register_write(apb_addr_, apb_wdata_, cycle);
+    }
   }
 }
 
@@ -233,6 +243,30 @@ void Harness::drive() {
   }
 }
 
+// CONFIGURATION CHANGES UNDER TRAFFIC
+// A write counts when it changes the policy of some addresses, or the merge mode, while
+// requests are outstanding. Mode 3 acts as conservative.
+void Harness::cover_config_change(uint32_t addr, uint32_t data) {
+  static const char* policies[] = {"wb", "wt", "stream", "uc"};
+  static const char* modes[] = {"scoped", "conservative", "nomerge", "conservative"};
+  if (model.pending_count() == 0) return;
+  int old_policy = -1, new_policy = -1;
+  if (addr == kRegCtrl) {
+    int old_mode = model.merge_mode & 3, new_mode = int(data & 3);
+    if (std::string(modes[old_mode]) != modes[new_mode])
+      tb_cover(std::string("mode_") + modes[old_mode] + "_" + modes[new_mode]);
+    old_policy = model.default_policy;
+    new_policy = int((data >> 4) & 3);
+  } else if (addr >= kRegRegionBase && addr < kRegRegionBase + kRegions * kRegRegionStride &&
+             (addr - kRegRegionBase) % kRegRegionStride == kRegRegionCtrl) {
+    const RegionModel& region = model.regions[(addr - kRegRegionBase) / kRegRegionStride];
+    old_policy = region.enable ? region.policy : model.default_policy;
+    new_policy = (data & 1) ? int((data >> 4) & 3) : model.default_policy;
+  }
+  if (old_policy >= 0 && old_policy != new_policy)
+    tb_cover(std::string("policy_") + policies[old_policy] + "_" + policies[new_policy]);
+}
+
 // RESET
 void Harness::clear_port_state() {
   directed_.clear();
@@ -249,6 +283,10 @@ void Harness::clear_port_state() {
 // Hold reset, then wait for the tag array walk. The request port must stay not ready for the
 // whole walk and become ready after it.
 bool Harness::reset_slice(int reset_cycles, const std::vector<Request>& first) {
+  bool traffic = model.pending_count() > 0 && (!mem->idle() || top_->o_arvalid || top_->o_awvalid);
+  if (traffic) tb_cover("reset_mid_traffic");
+  reset_in_traffic_ = traffic;
+  if (model.pending_count() == 0 && mem->idle()) tb_cover("reset_idle");
   in_reset_ = true;
   top_->i_rst_n = 0;
   clear_port_state();

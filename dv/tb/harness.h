@@ -87,10 +87,12 @@ class Harness {
   void drive();
   void drive_request(const Request& req, bool valid);
   void clear_port_state();
+  void cover_config_change(uint32_t addr, uint32_t data);
 
   VerilatedContext* context_ = nullptr;
   Vbzm_top* top_ = nullptr;
   bool in_reset_ = false;
+  bool reset_in_traffic_ = false;  // the last reset came with transfers in flight
 
   std::deque<Request> directed_;
   Request current_;

@@ -2,6 +2,8 @@
 
 #include <algorithm>
 
+#include "cover.h"
+
 // REGISTER MIRROR
 int RefModel::policy_of(uint64_t addr) const {
   uint64_t page = addr >> 12;
@@ -386,12 +388,19 @@ void RefModel::on_r_beat(uint64_t cycle, int id, uint64_t addr, int resp, bool l
   if (it == ar_inflight_.end()) return;
   if (resp >= kRespSlvErr) {
     it->second->error = true;
+    if (resp == kRespSlvErr) it->second->slverr = true;
     auto line = lines_.find(line_of(addr));
     if (line != lines_.end()) line->second.err_possible = true;
   }
   if (last) {
     it->second->done = cycle;
     if (it->second->error) ++fill_error_bursts;
+    if (it->second->slverr) {
+      int reads = 0;
+      for (const auto& entry : pending_)
+        reads += !entry.second.bad && entry.second.req.op == kOpRead && line_of(entry.second.req.addr) == line_of(addr);
+      if (reads >= 16) tb_cover("slverr_fill_16_reads");
+    }
     ar_inflight_.erase(it);
   }
 }

@@ -47,6 +47,7 @@ struct ArRecord {
   uint64_t cycle = 0;
   uint64_t done = kNever;
   bool error = false;
+  bool slverr = false;
 };
 
 struct CountedWrite {

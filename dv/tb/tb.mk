@@ -18,6 +18,7 @@ TB_COV_BIN  := $(TB_OUT)/cov/Vbzm_top
 TB_SIM_BIN  := $(TB_OUT)/sim/Vbzm_top
 TB_COV_VLT  := $(TB_DIR)/coverage.vlt
 TB_COV_MIN  := 90
+TB_POINTS   := dv/tests/cases/cover_points.list
 
 .PHONY: tb-build tb-build-cov tb-build-sim tb-test tb-coverage coverage uc1 uc4 uc5
 
@@ -49,13 +50,14 @@ tb-coverage: $(TB_COV_BIN)
 	bash $(TB_DIR)/run_tests.sh --bin $(TB_COV_BIN) --list $(TB_LIST) --known $(TB_KNOWN) \
 	  --logs $(TB_OUT)/cov-logs --coverage $(TB_OUT)/cov-data --no-sim -j $(JOBS)
 
-# Line and branch coverage of rtl/ over the regression list. The macro models in rtl/macros/
-# and the C++ testbench carry no points (see coverage.vlt).
+# Line and branch coverage of rtl/ over the regression list, and the count of every cover point
+# of the test plan. The macro models in rtl/macros/ and the C++ testbench carry no line points
+# (see coverage.vlt).
 coverage: $(TB_COV_BIN)
 	rm -rf $(TB_OUT)/cov-data
 	bash $(TB_DIR)/run_tests.sh --bin $(TB_COV_BIN) --list $(TB_LIST) --known $(TB_KNOWN) \
 	  --logs $(TB_OUT)/cov-logs --coverage $(TB_OUT)/cov-data --no-sim -j $(JOBS)
-	bash $(TB_DIR)/coverage.sh $(TB_OUT)/cov-data $(BUILD)/coverage $(TB_COV_MIN)
+	bash $(TB_DIR)/coverage.sh $(TB_OUT)/cov-data $(BUILD)/coverage $(TB_COV_MIN) $(TB_POINTS) $(TB_KNOWN)
 
 uc1: $(TB_BIN)
 	$(TB_BIN) +test=uc1_stream_bw +seed=1 +cycles=400000
