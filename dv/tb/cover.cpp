@@ -39,6 +39,7 @@ void tb_cover(const std::string& name) {
 bool tb_cover_write(const std::string& path) {
   FILE* file = std::fopen(path.c_str(), "w");
   if (!file) return false;
-  for (const auto& point : points()) std::fprintf(file, "tb.%s %llu\n", point.first.c_str(), point.second);
+  for (const auto& point : points())
+    std::fprintf(file, "tb.%s %llu\n", point.first.c_str(), point.second);
   return std::fclose(file) == 0;
 }

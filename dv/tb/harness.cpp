@@ -41,7 +41,8 @@ Harness::~Harness() {
 #endif
   if (!options.coverage_file.empty()) {
     std::string points = options.coverage_file;
-    if (points.size() > 4 && points.compare(points.size() - 4, 4, ".dat") == 0) points.resize(points.size() - 4);
+    if (points.size() > 4 && points.compare(points.size() - 4, 4, ".dat") == 0)
+      points.resize(points.size() - 4);
     if (!tb_cover_write(points + ".points")) std::printf("ERROR: cannot write %s.points\n", points.c_str());
   }
   delete top_;
@@ -138,7 +139,8 @@ void Harness::observe() {
               current_.op, current_.scope, (unsigned long long)current_.addr,
               (unsigned long long)current_.mask);
     model.on_accept(current_, cycle);
-    if (cycle == first_ready_cycle) tb_cover(reset_in_traffic_ ? "request_first_cycle_traffic" : "request_first_cycle");
+    if (cycle == first_ready_cycle)
+      tb_cover(reset_in_traffic_ ? "request_first_cycle_traffic" : "request_first_cycle");
     if (accept_hook) accept_hook(current_, cycle);
     answers.erase(key(current_.id, current_.tag));
     accept_cycle[key(current_.id, current_.tag)] = cycle;

@@ -397,8 +397,10 @@ void RefModel::on_r_beat(uint64_t cycle, int id, uint64_t addr, int resp, bool l
     if (it->second->error) ++fill_error_bursts;
     if (it->second->slverr) {
       int reads = 0;
-      for (const auto& entry : pending_)
-        reads += !entry.second.bad && entry.second.req.op == kOpRead && line_of(entry.second.req.addr) == line_of(addr);
+      for (const auto& entry : pending_) {
+        const Pending& p = entry.second;
+        reads += !p.bad && p.req.op == kOpRead && line_of(p.req.addr) == line_of(addr);
+      }
       if (reads >= 16) tb_cover("slverr_fill_16_reads");
     }
     ar_inflight_.erase(it);
