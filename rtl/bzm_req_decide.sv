@@ -700,7 +700,7 @@ module bzm_req_decide
       go && outcome == DO_READ_HIT && req.policy == POLICY_UC);
   c_alloc_born_closed :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_mshr_alloc_valid && i_merge_mode == MODE_NO_MERGE && i_mshr_t2.merge_valid);
+      o_mshr_alloc_valid && i_merge_mode == MODE_NO_MERGE && i_mshr_t2.line_pending);
   c_read_merge :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) go && outcome == DO_MERGE);
   c_read_alloc :
