@@ -509,6 +509,8 @@ module bzm_csr
   cover property (@(posedge i_clk) disable iff (!i_rst_n) access && o_pslverr);
   c_fwt_clear :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_fwt_clear);
+  c_counter_clear :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) count_clear_r);
   c_irq :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_irq);
 `endif

@@ -118,6 +118,10 @@ module bzm_data_rsp
     i_fence
   ))
   else $error("bzm_data_rsp: unknown fence acknowledgment");
+
+  // COVER POINTS
+  c_response_stalled :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid && !i_rsp_ready);
 `endif
 
 endmodule

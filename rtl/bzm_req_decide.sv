@@ -739,6 +739,12 @@ module bzm_req_decide
   cover property (@(posedge i_clk) disable iff (!i_rst_n) go && outcome == DO_ALLOC_WRITE);
   c_write_through :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) go && outcome == DO_THROUGH);
+  c_write_through_update :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      go && outcome == DO_THROUGH && (need & valid) != '0);
+  c_no_alloc_copies :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mshr_alloc_valid && o_mshr_alloc.copied != '0);
   c_dirty_eviction :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wb_alloc_valid && o_tag_write.valid && o_tag_write.mask.line_valid);

@@ -273,6 +273,10 @@ module bzm_req_front
       {port_take, replay_take, o_visit_take}
   ))
   else $error("bzm_req_front: two of port, replay and visit taken in one cycle");
+
+  // COVER POINTS
+  c_request_stalled :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid && !o_req_ready);
 `endif
 
 endmodule
