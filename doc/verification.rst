@@ -11,6 +11,456 @@ state, holds reset, and checks the concurrent assertions of the RTL. Unit
 testbenches exist for the RAM wrappers, the register block, the MSHR file, the
 fence engine and the replacement logic (``dv/unit``).
 
+Test plan
+---------
+
+The table lists the features of the interface specification, every corner case
+and invariant of the requirements, every row of the specification's Errors
+table, the reset cases, every ordered pair of region policies and of merge modes
+changed under traffic, and the states of the fence engine, fair admission, the
+epoch scrubber and the clean walk. Each row names a cover point and the tests
+of the regression list that reach it. Two things have no point. An overdue
+scrubber visit cannot occur in the slice as built (interface specification,
+section "Epoch scrubber"), and the assertion ``a_scrub_bounded`` checks that in
+every run. Counter events are compared with the testbench's own counts by the
+counter tests (section "Mode changes and counters"), and only the clear of the
+counters has a point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - case
+     - cover point
+     - tests that reach it
+   * - **Ports**
+     -
+     -
+   * - Request waits at the port with o_req_ready low
+     - ``bzm_req_front.c_request_stalled``
+     - ``rand_backpressure``, ``rand_full_queues``, ``acquire_stream_long_fill`` and 46 other tests
+   * - Response waits at the port for i_rsp_ready
+     - ``bzm_data_rsp.c_response_stalled``
+     - ``rand_backpressure``, ``rand_stall_extremes``, ``clean_walk_status`` and 50 other tests
+   * - **Requests and policies**
+     -
+     -
+   * - Read hit on a valid sector at the read's scope
+     - ``bzm_req_decide.c_read_hit``
+     - ``smoke``, ``uc5_hit_rate``, ``acquire_around_fill_return`` and 48 other tests
+   * - Hit under miss: a read hit while MSHR entries are busy
+     - ``bzm_req_decide.c_hit_under_miss``
+     - ``rand_hits_and_fills``, ``clean_walk_under_traffic``, ``counters_alloc_exact`` and 26 other tests
+   * - Read miss in a write-back or write-through region allocates a way and fills it
+     - ``bzm_req_decide.c_read_alloc``
+     - ``smoke``, ``rand_wb``, ``acquire_around_fill_return`` and 73 other tests
+   * - Streaming or uncached read miss fetched without allocating
+     - ``bzm_req_decide.c_read_no_alloc``
+     - ``uc1_stream_bw``, ``rand_stream``, ``rand_uc`` and 40 other tests
+   * - Uncached read served from a dirty sector
+     - ``bzm_req_decide.c_uncached_dirty_hit``
+     - ``uc_read_dirty_span``, ``rand_mode_change``, ``uc6_mode_changes``, ``uc6_wb_exit_remote``
+   * - Read merges into an open entry of its line at its scope or wider
+     - ``bzm_req_decide.c_read_merge``
+     - ``uc3_hot_merge``, ``clean_walk_under_traffic``, ``counters_alloc_exact`` and 41 other tests
+   * - Read adds sectors to a no-allocate entry before its AR
+     - ``bzm_mshr.c_merge_adds_sectors``
+     - ``counters_stream_exact``, ``fair_period_edge``, ``reset_errors_traffic`` and 15 other tests
+   * - Write-back write into valid sectors
+     - ``bzm_req_decide.c_write_hit``
+     - ``uc5_hit_rate``, ``clean_walk_status``, ``clean_walk_under_traffic`` and 39 other tests
+   * - Full-sector write-back write validates a sector without a fetch
+     - ``bzm_req_decide.c_write_validate``
+     - ``back_to_back_one_free_way``, ``clean_walk_under_traffic``, ``clean_walk_way_replaced`` and 37 other tests
+   * - Partial write-back write to an invalid sector fetches the rest and merges
+     - ``bzm_req_decide.c_write_fetch``
+     - ``clean_walk_under_traffic``, ``counters_alloc_exact``, ``reset_errors_traffic`` and 20 other tests
+   * - Write-through, streaming or uncached write through the write buffer
+     - ``bzm_req_decide.c_write_through``
+     - ``rand_wt``, ``write_buffer_full``, ``clean_walk_under_traffic`` and 42 other tests
+   * - Write-through, streaming or uncached write also updates a valid sector
+     - ``bzm_req_decide.c_write_through_update``
+     - ``rand_wt``, ``clean_walk_under_traffic``, ``counters_alloc_exact`` and 25 other tests
+   * - No-allocate miss on a present line copies sectors from the cache
+     - ``bzm_req_decide.c_no_alloc_copies``
+     - ``uc_read_dirty_span``, ``stream_read_dirty_span``, ``uc6_mode_changes``
+   * - Dirty victim written back through the write buffer
+     - ``bzm_req_decide.c_dirty_eviction``
+     - ``plru_writeback_victim``, ``rand_evict``, ``back_to_back_one_free_way`` and 13 other tests
+   * - Requests of one group to one line keep their order in the replay queue
+     - ``bzm_req_decide.c_group_line_order``
+     - ``polled_flag_uc``, ``polled_flag_wt``, ``clean_walk_under_traffic`` and 30 other tests
+   * - Miss held in T2 for up to 8 cycles for a freed entry
+     - ``bzm_req_decide.c_miss_held``
+     - ``held_miss_takes_freed_entry``, ``acquire_stream_long_fill``, ``counters_stream_exact`` and 10 other tests
+   * - Every MSHR entry busy
+     - ``bzm_mshr.c_entries_full``
+     - ``uc1_stream_bw``, ``acquire_past_held_miss``, ``acquire_stream_long_fill`` and 10 other tests
+   * - Read waits for the B of an earlier write to its line
+     - ``bzm_axi_read.c_read_waits_write``
+     - ``read_after_write_in_flight``, ``rand_evict``, ``back_to_back_one_free_way`` and 34 other tests
+   * - Read served from the data of an eviction
+     - ``bzm_axi_read.c_read_from_eviction``
+     - ``read_forwarded_from_eviction``, ``forward_with_write_buffer_full``, ``clean_walk_under_traffic`` and 7 other tests
+   * - **Scopes, merging and fences**
+     -
+     -
+   * - Acquire with an empty wait answered at T2 without a slot
+     - ``bzm_scope.c_acquire_at_t2``
+     - ``uc2_acquire_latency``, ``acquire_stream_long_fill``, ``acquire_around_fill_return`` and 33 other tests
+   * - Acquire waits in a fence slot on its counter
+     - ``bzm_scope.c_acquire_in_slot``
+     - ``acquire_scope_modes``, ``acquire_around_fill_return``, ``acquire_at_fill_return`` and 35 other tests
+   * - DEVICE or SYSTEM acquire answered at T2 while narrower fills are pending
+     - ``bzm_scope.c_acquire_past_narrow``
+     - ``uc2_acquire_latency``, ``acquire_stream_long_fill``, ``acquire_around_fill_return`` and 23 other tests
+   * - Conservative mode: an acquire counts fills of narrower scopes
+     - ``bzm_scope.c_acquire_conservative_wait``
+     - ``acquire_scope_modes``, ``rand_conservative``, ``reset_errors_traffic`` and 3 other tests
+   * - No-merge mode: a read allocates beside an open entry it could have joined
+     - ``bzm_req_decide.c_alloc_born_closed``
+     - ``rand_nomerge``, ``uc6_mode_changes``, ``counters_stream_exact`` and 2 other tests
+   * - Open entries of two scopes on one line
+     - ``bzm_mshr.c_open_two_scopes``
+     - ``counters_stream_exact``, ``fair_period_edge``, ``reset_errors_traffic`` and 14 other tests
+   * - Second entry on a line: a read supersedes a narrower entry before its first beat
+     - ``bzm_mshr.c_second_entry_before_beat``
+     - ``second_entry_on_line``, ``superseded_mid_fill``, ``read_merges_past_superseded`` and 31 other tests
+   * - Second entry on a line: a read supersedes a narrower entry after its first beat
+     - ``bzm_mshr.c_second_entry_after_beat``
+     - ``second_entry_on_line``, ``supersede_write_targets``, ``reset_first_cycle`` and 8 other tests
+   * - Release with no counted write outstanding answered at T2
+     - ``bzm_scope.c_release_at_t2``
+     - ``release_queued_write``, ``clean_walk_under_traffic``, ``counters_alloc_exact`` and 31 other tests
+   * - Release waits in a fence slot on its write count
+     - ``bzm_scope.c_release_in_slot``
+     - ``release_queued_write``, ``release_error_attribution``, ``clean_walk_under_traffic`` and 32 other tests
+   * - Release waiting on a write-through, streaming or uncached write ends on its B
+     - ``bzm_scope.c_release_done_by_b``
+     - ``release_queued_write``, ``err_bresp``, ``clean_walk_under_traffic`` and 31 other tests
+   * - Second release of a requester waits for the first to be answered
+     - ``bzm_scope.c_release_waits_release``
+     - ``release_limit``, ``clean_walk_under_traffic``, ``counters_alloc_exact`` and 25 other tests
+   * - Fourth outstanding release of a requester held at the request port
+     - ``bzm_req_front.c_release_held``
+     - ``release_limit``, ``counters_alloc_exact``, ``rand_mixed``, ``rand_stall_extremes``
+   * - 16 fences in flight
+     - ``bzm_scope.c_fence_slots_full``
+     - ``fence_slots_full``, ``acquire_stream_long_fill``, ``clean_walk_under_traffic`` and 27 other tests
+   * - Fence at T2 waits for a free slot
+     - ``bzm_scope.c_fence_waits_slot``
+     - ``fence_slots_full``, ``acquire_stream_long_fill``, ``clean_walk_under_traffic`` and 27 other tests
+   * - **Epoch scrubber**
+     -
+     -
+   * - Visit sets stale lines of its set to DIE scope
+     - ``bzm_req_visit.c_scrub_demotes``
+     - ``scrub_under_full_rate``, ``epoch_wrap_stale``, ``counters_alloc_exact`` and 9 other tests
+   * - Sweep wraps from set 255 to set 0
+     - ``bzm_req_visit.c_scrub_set_wrap``
+     - ``scrub_under_full_rate``, ``epoch_wrap_stale``, ``scrub_epoch_wrap``
+   * - Visit count wraps with the acquire epoch
+     - ``bzm_req_visit.c_scrub_count_wrap``
+     - ``scrub_under_full_rate``, ``epoch_wrap_stale``, ``scrub_epoch_wrap``
+   * - Acquire epoch wraps from 65,535 to 0
+     - ``bzm_scope.c_epoch_wrap``
+     - ``scrub_under_full_rate``, ``epoch_wrap_stale``, ``scrub_epoch_wrap``
+   * - **Clean walk**
+     -
+     -
+   * - Drain waits for writes accepted before the walk
+     - ``bzm_req_visit.c_clean_drain_wait``
+     - ``clean_walk_under_traffic``, ``uc6_wb_exit_remote``, ``clean_walk_way_replaced`` and 5 other tests
+   * - Drain waits for entries that hold write targets
+     - ``bzm_req_visit.c_clean_entries_wait``
+     - ``uc6_mode_changes``
+   * - Second visit of a way, after the first looked up its line's policy
+     - ``bzm_req_visit.c_clean_revisit``
+     - ``clean_walk_status``, ``clean_walk_way_replaced``, ``clean_walk_under_traffic`` and 9 other tests
+   * - Line replaced between the two visits of its way, passed by the second
+     - ``bzm_req_visit.c_way_replaced``
+     - ``clean_walk_way_replaced``
+   * - Dirty line written back by the walk
+     - ``bzm_req_visit.c_clean_write_back``
+     - ``clean_walk_status``, ``uc6_wb_exit_remote``, ``clean_walk_under_traffic`` and 9 other tests
+   * - Walk visit finds no free write buffer entry and visits again
+     - ``bzm_req_visit.c_clean_waits_wb``
+     - ``clean_walk_under_traffic``, ``clean_walk_way_replaced``, ``stream_read_dirty_span`` and 4 other tests
+   * - Completion waits for the B of the walk's write-backs and of evictions before its last visit
+     - ``bzm_req_visit.c_clean_finish_wait``
+     - ``clean_walk_status``, ``clean_walk_way_replaced``, ``uc6_wb_exit_remote``
+   * - Register write restarts a running walk
+     - ``bzm_req_visit.c_walk_restarted``
+     - ``clean_walk_status``, ``mode_change_in_flight``, ``rand_mode_change``, ``uc6_mode_changes``
+   * - **Fair admission**
+     -
+     -
+   * - Credit used by a grant to a queued request
+     - ``bzm_fair.c_credit_grant``
+     - ``fair_credit_lapse``, ``fair_credit_catch_up``, ``uc4_fairness`` and 3 other tests
+   * - Credit used by a miss that allocates at T2
+     - ``bzm_fair.c_credit_direct``
+     - ``rand_fair_period``
+   * - Credit used in the cycle of a period end
+     - ``bzm_fair.c_credit_used_at_period_end``
+     - ``fair_credit_lapse``, ``fair_period_edge``
+   * - Credits lapse at a period end
+     - ``bzm_fair.c_credit_lapsed``
+     - ``fair_credit_lapse``, ``fair_credit_catch_up``, ``fair_period_edge``, ``rand_fair_period``
+   * - Credits earned and applied
+     - ``bzm_fair.c_credit_earned``
+     - ``fair_credit_catch_up``, ``fair_credit_lapse``, ``acquire_past_held_miss`` and 3 other tests
+   * - Credits earned in the cycle of a period end, and dropped
+     - ``bzm_fair.c_credit_earned_at_period_end``
+     - ``fair_period_edge``
+   * - Replay queue full
+     - ``bzm_fair.c_replay_queue_full``
+     - ``fair_queue_full``, ``rand_full_queues``, ``clean_walk_under_traffic`` and 26 other tests
+   * - **Write buffer and registers**
+     -
+     -
+   * - Write buffer full
+     - ``bzm_wb.c_wb_full``
+     - ``write_buffer_full``, ``forward_with_write_buffer_full``, ``clean_walk_under_traffic`` and 27 other tests
+   * - Write buffer full with a read forwarded from an eviction
+     - ``bzm_wb.c_wb_full_forward``
+     - ``forward_with_write_buffer_full``, ``uc6_mode_changes``, ``uc6_wb_exit_remote`` and 2 other tests
+   * - Region table change committed by REGION_CTRL
+     - ``bzm_csr.c_region_commit``
+     - ``region_commit``, ``register_map``, ``acquire_around_fill_return`` and 94 other tests
+   * - Interrupt raised from ERR_STATUS
+     - ``bzm_csr.c_irq``
+     - ``err_fill_slverr16``, ``err_poison_drop``, ``err_bresp``, ``err_bresp_eviction``
+   * - Failed-write table cleared through FWT_CTRL
+     - ``bzm_csr.c_fwt_clear``
+     - ``read_waits_on_failed_write``, ``err_fwt_full``, ``err_bresp``, ``err_bresp_eviction``
+   * - Counters cleared through CNT_CTRL
+     - ``bzm_csr.c_counter_clear``
+     - ``counters_exact``, ``counters_alloc_exact``, ``acquire_around_fill_return`` and 92 other tests
+   * - **Corner cases of the requirements**
+     -
+     -
+   * - Acquire ordered in the cycle after its fill completes
+     - ``bzm_scope.c_acquire_fill_before``
+     - ``acquire_at_fill_return``, ``acquire_around_fill_return``, ``clean_walk_under_traffic`` and 27 other tests
+   * - Acquire ordered in the cycle its fill completes
+     - ``bzm_scope.c_acquire_fill_same``
+     - ``acquire_at_fill_return``, ``acquire_around_fill_return``, ``clean_walk_under_traffic`` and 25 other tests
+   * - Acquire ordered in the cycle before its fill completes
+     - ``bzm_scope.c_acquire_fill_after``
+     - ``acquire_at_fill_return``, ``acquire_around_fill_return``, ``clean_walk_under_traffic`` and 26 other tests
+   * - Partial write joins an entry whose fill is in flight
+     - ``bzm_req_decide.c_write_joins_fill``
+     - ``write_target_evicted``, ``clean_walk_under_traffic``, ``counters_alloc_exact`` and 16 other tests
+   * - Partial write waits for a fill of its sector
+     - ``bzm_req_decide.c_write_waits_fill``
+     - ``partial_write_on_fill``, ``clean_walk_under_traffic``, ``counters_alloc_exact`` and 32 other tests
+   * - Fill beat merged around the bytes of a partial write
+     - ``bzm_data_fill.c_fill_around_partial_write``
+     - ``write_target_evicted``, ``clean_walk_under_traffic``, ``counters_alloc_exact`` and 22 other tests
+   * - Every way of a set pinned by pending fills, with a miss to the set waiting
+     - ``bzm_req_decide.c_miss_set_pinned``
+     - ``pinned_set``, ``fair_blocked_credit``, ``rand_evict``, ``uc6_wb_exit_remote``
+   * - Target table full while MSHR entries are free
+     - ``bzm_mshr.c_targets_full_entries_free``
+     - ``target_table_full``
+   * - Read waits for a target slot while MSHR entries are free
+     - ``bzm_req_decide.c_miss_waits_target``
+     - ``target_table_full``
+   * - SLVERR on a fill with 16 merged targets (entry side)
+     - ``bzm_mshr.c_error_fill_16_targets``
+     - ``err_fill_slverr16``
+   * - SLVERR on a fill with 16 merged reads outstanding (port side)
+     - ``tb.slverr_fill_16_reads``
+     - ``err_fill_slverr16``
+   * - **Invariants of the requirements**
+     -
+     -
+   * - Each target is answered exactly once, on a fill with 16 targets
+     - ``bzm_mshr.c_fill_16_targets``
+     - ``uc3_hot_merge``, ``polled_flag_wt``, ``read_then_own_write``, ``target_table_full``
+   * - At most one merge-open entry per line and scope, with two scopes open
+     - ``bzm_mshr.c_open_two_scopes``
+     - ``counters_stream_exact``, ``fair_period_edge``, ``reset_errors_traffic`` and 14 other tests
+   * - No acquire acknowledged while an older entry of its scope or wider is pending
+     - ``bzm_scope.c_acquire_in_slot``
+     - ``acquire_scope_modes``, ``acquire_around_fill_return``, ``acquire_at_fill_return`` and 35 other tests
+   * - No fill overtakes the write-back of its line
+     - ``bzm_axi_read.c_read_waits_write``
+     - ``read_after_write_in_flight``, ``rand_evict``, ``back_to_back_one_free_way`` and 34 other tests
+   * - **Errors**
+     -
+     -
+   * - Unknown op, reserved scope, or read or write with an empty mask
+     - ``bzm_req_decide.c_bad_request``
+     - ``bad_requests``, ``counters_stream_exact``, ``fair_period_edge`` and 21 other tests
+   * - SLVERR on a fill
+     - ``bzm_axi_read.c_rresp_slverr``
+     - ``err_fill_slverr16``, ``err_poison_drop``, ``poison_dirty_sectors`` and 2 other tests
+   * - DECERR on a fill
+     - ``bzm_axi_read.c_rresp_decerr``
+     - ``err_fill_decerr_stream``, ``rand_errors``, ``reset_errors_traffic``
+   * - Read of a poisoned sector
+     - ``bzm_req_decide.c_poisoned_read``
+     - ``err_fill_slverr16``, ``poison_dirty_sectors``, ``evicted_line_reads_fail`` and 3 other tests
+   * - Full-sector write to a poisoned sector clears the poison
+     - ``bzm_req_decide.c_poison_cleared``
+     - ``err_fill_slverr16``, ``rand_errors``, ``read_waits_on_failed_write``, ``reset_errors_traffic``
+   * - Eviction of a poisoned dirty sector drops it
+     - ``bzm_req_decide.c_poison_dropped``
+     - ``err_poison_drop``, ``poison_dirty_sectors``
+   * - BRESP error
+     - ``bzm_wb.c_bresp_error``
+     - ``err_bresp``, ``err_bresp_eviction``, ``err_fwt_full`` and 7 other tests
+   * - Release answered with error after a BRESP error
+     - ``bzm_scope.c_release_error``
+     - ``err_bresp``, ``release_error_attribution``, ``err_fwt_full`` and 2 other tests
+   * - BRESP error with a read waiting on it completes the read as a failed fill
+     - ``bzm_axi_read.c_parked_read_fails``
+     - ``read_waits_on_failed_write``, ``queued_read_after_failed_write``, ``evicted_line_reads_fail`` and 2 other tests
+   * - Read miss on a line in the failed-write table
+     - ``bzm_req_decide.c_failed_write_read``
+     - ``read_waits_on_failed_write``, ``err_bresp``, ``err_bresp_eviction`` and 2 other tests
+   * - Failed-write table full
+     - ``bzm_wb.c_fwt_full``
+     - ``err_fwt_full``
+   * - BRESP error with the failed-write table full (FWT_FULL)
+     - ``bzm_wb.c_fwt_full_error``
+     - ``err_fwt_full``
+   * - Access to an unmapped register or write to a read-only one (PSLVERR)
+     - ``bzm_csr.c_apb_error``
+     - ``registers``, ``register_map``, ``region_commit``
+   * - **Reset**
+     -
+     -
+   * - Reset with nothing outstanding
+     - ``tb.reset_idle``
+     - ``reset_in_clean_walk``, ``smoke``, ``acquire_around_fill_return`` and 94 other tests
+   * - Reset in mid-traffic, with requests outstanding and AXI transfers in flight
+     - ``tb.reset_mid_traffic``
+     - ``reset_mid_traffic``, ``reset_first_cycle``, ``reset_errors_traffic``
+   * - Request accepted in the first cycle after a reset from idle
+     - ``tb.request_first_cycle``
+     - ``reset_in_clean_walk``
+   * - Request accepted in the first cycle after a reset in mid-traffic
+     - ``tb.request_first_cycle_traffic``
+     - ``reset_first_cycle``, ``reset_mid_traffic``, ``reset_errors_traffic``
+   * - Reset during a clean walk
+     - ``bzm_req_visit.c_reset_in_walk``
+     - ``reset_in_clean_walk``
+   * - **Region policies changed under traffic**
+     -
+     -
+   * - Write-back to write-through
+     - ``tb.policy_wb_wt``
+     - ``uc6_mode_changes``, ``clean_walk_under_traffic``, ``clean_walk_way_replaced``, ``uc6_wb_exit_remote``
+   * - Write-back to streaming
+     - ``tb.policy_wb_stream``
+     - ``uc6_mode_changes``, ``stream_read_dirty_span``, ``uc6_wb_exit_remote``
+   * - Write-back to uncached
+     - ``tb.policy_wb_uc``
+     - ``uc6_mode_changes``, ``rand_mode_change``, ``uc6_wb_exit_remote``, ``uc_read_dirty_span``
+   * - Write-through to write-back
+     - ``tb.policy_wt_wb``
+     - ``uc6_mode_changes``, ``rand_mode_change``, ``mode_change_in_flight``
+   * - Write-through to streaming
+     - ``tb.policy_wt_stream``
+     - ``uc6_mode_changes``, ``rand_mode_change``
+   * - Write-through to uncached
+     - ``tb.policy_wt_uc``
+     - ``uc6_mode_changes``, ``rand_mode_change``
+   * - Streaming to write-back
+     - ``tb.policy_stream_wb``
+     - ``uc6_mode_changes``, ``mode_change_in_flight``
+   * - Streaming to write-through
+     - ``tb.policy_stream_wt``
+     - ``uc6_mode_changes``, ``rand_mode_change``
+   * - Streaming to uncached
+     - ``tb.policy_stream_uc``
+     - ``uc6_mode_changes``
+   * - Uncached to write-back
+     - ``tb.policy_uc_wb``
+     - ``uc6_mode_changes``, ``mode_change_in_flight``
+   * - Uncached to write-through
+     - ``tb.policy_uc_wt``
+     - ``uc6_mode_changes``, ``rand_mode_change``
+   * - Uncached to streaming
+     - ``tb.policy_uc_stream``
+     - ``uc6_mode_changes``, ``rand_mode_change``
+   * - **Merge modes changed under traffic**
+     -
+     -
+   * - Scoped to conservative
+     - ``tb.mode_scoped_conservative``
+     - ``uc6_mode_changes``
+   * - Scoped to no merging
+     - ``tb.mode_scoped_nomerge``
+     - ``uc6_mode_changes``, ``rand_mode_change``
+   * - Conservative to scoped
+     - ``tb.mode_conservative_scoped``
+     - ``uc6_mode_changes``, ``rand_mode_change``
+   * - Conservative to no merging
+     - ``tb.mode_conservative_nomerge``
+     - ``uc6_mode_changes``
+   * - No merging to scoped
+     - ``tb.mode_nomerge_scoped``
+     - ``uc6_mode_changes``, ``mode_change_in_flight``
+   * - No merging to conservative
+     - ``tb.mode_nomerge_conservative``
+     - ``uc6_mode_changes``, ``rand_mode_change``
+
+A cover point of one unit is a cover property in the assertion section of that
+unit, named after the module and its label (``bzm_scope.c_fence_slots_full``).
+Where the state lies between units, or at the ports, the testbench counts the
+point itself (``tb.reset_mid_traffic``) and the harness writes the counts of
+every run to a ``.points`` file beside its coverage data. ``make coverage`` sums
+both over the regression list and prints every point of
+``dv/tests/cases/cover_points.list`` with its count. It fails, naming the point,
+when a listed point is never reached or is missing from the data. A point of a
+feature that is not yet built may stand in the known-issues list with its
+reason, where it is reported on every run and does not fail it.
+``build/coverage/point_runs.txt`` gives the runs that reach each point, and the
+last column of the table was taken from it.
+
+The three points of an acquire meeting its fill are taken in the fence engine,
+where the acquire is ordered at T2 one cycle after, in the cycle of, or one
+cycle before the completion of a fill of its scope or wider. At the ports,
+``acquire_around_fill_return`` moves the acquire's acceptance over the cycles
+around the fill's last R beat.
+
+Four directed tests reach points that the list did not reach before, and each
+checks its outcome against the scoreboard and its own expected data:
+
+* ``forward_with_write_buffer_full`` evicts a dirty line with its B held, fills
+  the other 15 write buffer entries with write-through writes held at B, and
+  reads the evicted line from the eviction data without an AXI read.
+* ``second_entry_on_line`` lets a DEVICE or SYSTEM read meet a DIE entry of its
+  line before its first beat and after 1 to 3 beats, and checks the data of
+  both entries and of later hits.
+* ``reset_in_clean_walk`` resets the slice while CLEAN_BUSY is set, with a read
+  waiting at the port, and checks that CLEAN_BUSY and the region table read
+  their reset values and that traffic afterwards checks clean.
+* ``fair_period_edge`` runs hot-spot reads with every entry busy under
+  FAIR_PERIOD values of 4, 5 and 6, around the five cycles that credits take to
+  compute, so that at 5 they are ready in the cycle of the next period end.
+
+We checked that the point check fails. In a copy of the tree, the condition of
+``bzm_wb.c_fwt_full`` was made false and ``bzm_scope.c_epoch_wrap`` was deleted.
+``make coverage`` on the copy passed every test of the list and then failed,
+naming ``c_fwt_full`` as never reached and ``c_epoch_wrap`` as missing. It also
+named ``bzm_req_decide.c_alloc_born_closed``, whose first form could not be
+reached in no-merge mode and was corrected afterwards. With the ``.points``
+files taken out of that run's data, the check failed again and named all 23
+testbench points as missing.
+
+Every run of the regression list starts from random initial register and RAM
+contents, in the Verilator build and in the simulator build. Both are compiled
+with ``-x-initial unique``, and the harness passes ``+verilator+rand+reset+2``
+with a seed taken from the run's seed. Reset then clears the control state,
+and the tag walk clears the tag array. Of the unit testbenches, only the register
+block's passes the same option. The others start from zero under Verilator and
+from unknown values under the simulator.
+
 Regression
 ----------
 
