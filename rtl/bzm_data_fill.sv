@@ -272,6 +272,11 @@ module bzm_data_fill
   a_handover_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(hand_write_r && wt_wr_r.valid))
   else $error("bzm_data: write-target merge in the cycle of a mask handover write");
+
+  // COVER POINTS
+  c_fill_around_partial_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      fill_valid_r && fill_first_r && f_array && f_wt != '0 && f_wt != '1);
 `endif
 
 endmodule

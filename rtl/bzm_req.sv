@@ -142,8 +142,8 @@ module bzm_req
   logic                              decide_wb_alloc_valid;
   wb_alloc_t                         decide_wb_alloc;
   logic                              decide_poison_drop;
-  logic                              handover_busy_r;
   logic                              visit_t1_advance;
+  logic                              handover_busy_r;
   logic                              visit_t1_clean;
   logic                              visit_decide;
   logic                              write_accept;
