@@ -657,8 +657,7 @@ started fill or the write targets. ``port_first_cycle_after_reset`` and
 ``port_release_stage`` fail there because ready first rises in cycle 256 and a
 fourth release waits at the port, and ``clean_walk_bound`` fails because
 CLEAN_BUSY clears before the B of an eviction of a dirty line made during the
-walk. Until the superseding rule and the port
-stage are in this tree, their tests are listed as known issues. Seed 2 of
+walk. All of them pass on this tree. Seed 2 of
 ``supersede_random_errors`` and of ``clean_walk_bound`` runs on the simulator
 build, the rest under Verilator.
 
