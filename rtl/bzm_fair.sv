@@ -826,6 +826,42 @@ module bzm_fair
 
   c_credit_direct :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) direct_use);
+
+  // SERVICE BOUND
+  // A slot that can be offered is taken within REPLAY_BOUND cycles with i_replay_ready
+  // high. An older slot re-armed during the wait keeps its age and can be offered again
+  // ahead of it, so such a wait is not bounded and is left out.
+  localparam int unsigned REPLAY_BOUND = RQ_ENTRIES + 1;
+  localparam int unsigned REPLAY_WAIT_W = $clog2(REPLAY_BOUND + 2);
+
+  logic [RQ_ENTRIES-1:0]    can_offer;
+  logic [RQ_ENTRIES-1:0]    passed_r;  // an older slot was re-armed during the wait
+  logic [REPLAY_WAIT_W-1:0] offer_wait_r[RQ_ENTRIES];
+
+  assign can_offer = valid_r & ~flight_r & wake_ok & ~blocked;
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < RQ_ENTRIES; i++) begin
+      if (!i_rst_n || !can_offer[i]) begin
+        offer_wait_r[i] <= '0;
+        passed_r[i]     <= 1'b0;
+      end else begin
+        if (i_replay_ready && 32'(offer_wait_r[i]) <= REPLAY_BOUND) begin
+          offer_wait_r[i] <= offer_wait_r[i] + 1'b1;
+        end
+        if (rearm && older_r[i][update_r.slot]) begin
+          passed_r[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < RQ_ENTRIES; i++) begin : g_service_bound
+    a_replay_service :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !passed_r[i] |-> 32'(offer_wait_r[i]) <= REPLAY_BOUND)
+    else $error("bzm_fair: slot %0d ready for %0d replay cycles", i, offer_wait_r[i]);
+  end
 `endif
 
 endmodule

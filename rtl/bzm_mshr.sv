@@ -753,6 +753,34 @@ module bzm_mshr
   a_one_open_system :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) open_count(SCOPE_SYSTEM) <= 1)
   else $error("bzm_mshr: two merge-open system entries on one line");
+
+  // Only an allocation opens an entry, so checking each new open entry against all
+  // others covers every line, not only the looked-up one.
+  logic               born_open_r;
+  logic [ENTRY_W-1:0] born_entry_r;
+  logic [ENTRIES-1:0] open_twin;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      born_open_r <= 1'b0;
+    end else begin
+      born_open_r <= i_alloc_valid && !i_alloc.closed;
+    end
+    born_entry_r <= free_entry_r;
+  end
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      open_twin[i] = open_now[i] && ENTRY_W'(i) != born_entry_r
+                  && line_r[i] == line_r[born_entry_r] && scope_r[i] == scope_r[born_entry_r];
+    end
+  end
+
+  a_open_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    born_open_r && open_now[born_entry_r] |-> open_twin == '0)
+  else $error("bzm_mshr: new entry %0d is a second merge-open entry of its line and scope",
+              born_entry_r);
 `endif
 
 endmodule

@@ -617,6 +617,49 @@ module bzm_scope
   a_epoch_inc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) epoch_inc_r == epoch_r + 1'b1)
   else $error("bzm_scope: incremented epoch out of step");
+
+  // ANSWER BOUND
+  // A done slot is answered within ACK_BOUND cycles with i_rsp_ready high, and the
+  // head of the T2 queue within two.
+  localparam int unsigned ACK_BOUND = 2 * FENCES + 2;
+  localparam int unsigned ACK_WAIT_W = $clog2(ACK_BOUND + 2);
+
+  logic [ACK_WAIT_W-1:0] done_wait_r[FENCES];
+  logic [ACK_WAIT_W-1:0] head_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_wait_r <= '0;
+      for (int s = 0; s < FENCES; s++) begin
+        done_wait_r[s] <= '0;
+      end
+    end else begin
+      if (ack_count_r == '0 || ack_pop) begin
+        head_wait_r <= '0;
+      end else if (i_rsp_ready && 32'(head_wait_r) <= ACK_BOUND) begin
+        head_wait_r <= head_wait_r + 1'b1;
+      end
+      for (int s = 0; s < FENCES; s++) begin
+        if (!slot_done[s] || sent_slot[s]) begin
+          done_wait_r[s] <= '0;
+        end else if (i_rsp_ready && 32'(done_wait_r[s]) <= ACK_BOUND) begin
+          done_wait_r[s] <= done_wait_r[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_queue_answer_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_wait_r <= ACK_WAIT_W'(2))
+  else $error("bzm_scope: T2 acknowledgment waits %0d ready cycles", head_wait_r);
+
+  for (genvar s = 0; s < FENCES; s++) begin : g_answer_bound
+    a_slot_answer_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(done_wait_r[s]) <= ACK_BOUND)
+    else $error("bzm_scope: slot %0d done and unanswered for %0d ready cycles", s,
+                done_wait_r[s]);
+  end
 `endif
 
 endmodule

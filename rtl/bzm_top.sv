@@ -607,4 +607,66 @@ module bzm_top
     events.fwt_full    = evt_fwt_full;
   end
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // The fence engine's counts against the MSHR file, and AXI reads against the
+  // write buffer. Each side lives in its own unit, so the checks reach in by name.
+  localparam int unsigned SCOPES = 3;
+
+  logic [ENTRY_CNT_W-1:0] unfilled[SCOPES];  // unfilled entries of scope s or wider
+  logic [     FENCES-1:0] marked_unfilled;  // fence slots some unfilled entry waits on
+  logic [ENTRY_CNT_W-1:0] acquire_covered;
+  logic                   read_line_live;
+
+  always_comb begin
+    marked_unfilled = '0;
+    for (int s = 0; s < SCOPES; s++) begin
+      unfilled[s] = '0;
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (u_mshr.valid_r[e] && !u_mshr.filled_r[e]) begin
+        marked_unfilled = marked_unfilled | u_mshr.wait_r[e];
+        for (int s = 0; s < SCOPES; s++) begin
+          unfilled[s] = unfilled[s] + ENTRY_CNT_W'(u_mshr.scope_r[e] >= scope_e'(s));
+        end
+      end
+    end
+    acquire_covered = u_scope.all_entries ? unfilled[SCOPE_DIE] : unfilled[t2_fence.scope];
+    read_line_live  = 1'b0;
+    for (int k = 0; k < WB_ENTRIES; k++) begin
+      if (u_wb.live[k] && u_wb.line_r[k] == u_axi.u_read.ar_next.line) begin
+        read_line_live = 1'b1;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < SCOPES; s++) begin : g_unfilled_check
+    a_pending_unfilled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        u_scope.pending_r[s] == unfilled[s])
+    else $error("bzm_top: fence engine counts %0d unfilled entries of scope %0d or wider, the MSHR file %0d",
+                u_scope.pending_r[s], s, unfilled[s]);
+  end
+
+  a_acquire_at_t2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      t2_fence_valid && t2_fence.op == OP_ACQUIRE && u_scope.take_ack |-> acquire_covered == '0)
+  else $error("bzm_top: acquire of requester %0d acknowledged at T2 with %0d older entries unfilled",
+              t2_fence.id, acquire_covered);
+
+  for (genvar s = 0; s < FENCES; s++) begin : g_acquire_check
+    a_acquire_after_fills :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        u_scope.sent_slot[s] && u_scope.slot_r[s].acquire |-> !marked_unfilled[s])
+    else $error("bzm_top: acquire of fence slot %0d acknowledged while an entry it waits on is unfilled",
+                s);
+  end
+
+  a_fill_after_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_axi.u_read.ar_load |-> !read_line_live)
+  else $error("bzm_top: AXI read of line %h issued while a write of the line awaits its B",
+              u_axi.u_read.ar_next.line);
+`endif
+
 endmodule
