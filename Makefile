@@ -48,20 +48,42 @@ mutants:
 	  MUTANT_BUILD_JOBS="$(MUTANT_BUILD_JOBS)" bash dv/mutants/run.sh $(BUILD)/mutants $(MUTANT_UNITS)
 
 # FORMAL PROOFS
-# Each proof reads a copy of the slice package with the sizes below reduced.
-SBY           ?= sby
-FORMAL_DIR    := build/formal
-FORMAL_PROOFS := mshr_fifo mshr_slots scope_fence
+# Each proof reads a copy of the slice package with the sizes below reduced. A proof
+# passes only when sby exits 0 and every task of its .sby file logs a pass, so a
+# failed, undecided or cut-off task fails the target.
+SBY            ?= sby
+FORMAL_DIR     := build/formal
+FORMAL_TIMEOUT ?= 900
+FORMAL_PROOFS  := mshr_fifo mshr_slots mshr_open mshr_walk scope_fence wb_order fair_replay
 FORMAL_SIZES_mshr_slots  := TARGETS=4 TARGET_W=2 TARGET_CNT_W=3
+FORMAL_SIZES_mshr_open   := ENTRIES=4 ENTRY_W=2 ENTRY_CNT_W=3 TARGETS=4 TARGET_W=2 TARGET_CNT_W=3 \
+                            ADDR_W=9 REGION_GRAIN_W=5 SETS=2 SET_W=1 WAYS=2 WAY_W=1 TXN_TAG_W=1 \
+                            REQ_ID_W=4 EPOCH_W=2 FENCES=2 FENCE_W=1
+FORMAL_SIZES_mshr_walk   := ENTRIES=2 ENTRY_W=1 ENTRY_CNT_W=2 TARGETS=4 TARGET_W=2 TARGET_CNT_W=3 \
+                            ADDR_W=9 REGION_GRAIN_W=5 SETS=2 SET_W=1 WAYS=2 WAY_W=1 TXN_TAG_W=1 \
+                            REQ_ID_W=4 EPOCH_W=2 FENCES=2 FENCE_W=1
 FORMAL_SIZES_scope_fence := FENCES=2 FENCE_W=1 ENTRIES=4 ENTRY_W=2 ENTRY_CNT_W=3 WCOUNT_W=3
+FORMAL_SIZES_wb_order    := WB_ENTRIES=4 WB_W=2 WB_CNT_W=3 FWT_ENTRIES=2 FWT_CNT_W=2 ENTRIES=2 \
+                            ENTRY_W=1 ENTRY_CNT_W=2 AXI_ID_W=1 ADDR_W=9 REGION_GRAIN_W=5 SETS=2 \
+                            SET_W=1 SECTOR_BITS=8 SECTOR_BYTES=1 AXI_DATA_W=8 AXI_STRB_W=1 \
+                            MASK_W=2 CHUNK_BITS=16 REQ_ID_W=4 TXN_TAG_W=1 EPOCH_W=2
+FORMAL_SIZES_fair_replay := RQ_ENTRIES=4 RQ_W=2 RQ_CNT_W=3 REQ_ID_W=4 REQUESTERS=16 PERIOD_W=4 \
+                            FAIR_PERIOD_RESET=8 ENTRIES=4 ENTRY_W=2 ENTRY_CNT_W=3 ADDR_W=9 \
+                            REGION_GRAIN_W=5 SETS=2 SET_W=1 MASK_W=2 SECTOR_BYTES=1 \
+                            WDB_ENTRIES=2 WDB_W=1 TXN_TAG_W=1 TARGETS=4 TARGET_W=2 \
+                            TARGET_CNT_W=3 WB_ENTRIES=2 WB_W=1 WB_CNT_W=2 EPOCH_W=2
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal-%:
 	@mkdir -p $(FORMAL_DIR)/pkg/$*
 	python3 dv/formal/reduce_pkg.py rtl/bzm_pkg.sv $(FORMAL_DIR)/pkg/$*/bzm_pkg.sv $(FORMAL_SIZES_$*)
-	TMPDIR=/tmp $(SBY) -f --prefix $(FORMAL_DIR)/$* dv/formal/$*.sby > $(FORMAL_DIR)/$*.log 2>&1 \
-	  || (tail -30 $(FORMAL_DIR)/$*.log; exit 1)
+	TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f -j $(JOBS) --prefix $(FORMAL_DIR)/$* \
+	  dv/formal/$*.sby > $(FORMAL_DIR)/$*.log 2>&1 || (tail -30 $(FORMAL_DIR)/$*.log; exit 1)
+	@tasks=$$(sed -n '/^\[tasks\]/,/^\[options\]/p' dv/formal/$*.sby | grep -c -v -e '^\[' -e '^$$'); \
+	  passed=$$(grep -c -E 'DONE \([A-Z]+, rc=0\)' $(FORMAL_DIR)/$*.log); \
+	  test $$passed -eq $$(( tasks > 0 ? tasks : 1 )) \
+	  || (echo "formal-$*: $$passed of $$tasks tasks passed"; exit 1)
 	@grep -E "summary: (Elapsed clock|engine)|DONE" $(FORMAL_DIR)/$*.log
 
 # PROTOCOL MODELS

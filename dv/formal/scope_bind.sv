@@ -25,5 +25,11 @@ bind bzm_scope bzm_scope_check #(
   .take_ack          (take_ack),
   .free_slot         (free_slot),
   .send_queue        (send_queue),
-  .send_slot         (send_slot)
+  .send_slot         (send_slot),
+  .slot_bits         (slot_r),
+  .pending_r         (pending_r),
+  .lock_r            (lock_r),
+  .lock_queue_r      (lock_queue_r),
+  .lock_slot_r       (lock_slot_r),
+  .ack_count_r       (ack_count_r)
 );

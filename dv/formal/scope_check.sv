@@ -3,7 +3,9 @@ module bzm_scope_check
   import bzm_pkg::*;
 #(
   parameter int unsigned MODEL_REQUESTERS = REQUESTERS,  // requesters whose writes are counted
-  parameter int unsigned ACK_BOUND        = 2 * FENCES + 2  // ready cycles from completion to answer
+  parameter int unsigned ACK_BOUND        = 2 * FENCES + 2,  // ready cycles from completion to answer
+  // a fence slot of the engine: state, acquire, id, tag, colour, error, count
+  localparam int unsigned SLOT_BITS = 2 + 1 + REQ_ID_W + TXN_TAG_W + COLOUR_W + 1 + ENTRY_CNT_W
 ) (
   input logic                             i_clk,
   input logic                             i_rst_n,
@@ -28,7 +30,13 @@ module bzm_scope_check
   input logic                             take_ack,
   input logic          [     FENCE_W-1:0] free_slot,
   input logic                             send_queue,
-  input logic          [     FENCE_W-1:0] send_slot
+  input logic          [     FENCE_W-1:0] send_slot,
+  input logic          [   SLOT_BITS-1:0] slot_bits[FENCES],
+  input logic          [ ENTRY_CNT_W-1:0] pending_r[3],
+  input logic                             lock_r,
+  input logic                             lock_queue_r,
+  input logic          [     FENCE_W-1:0] lock_slot_r,
+  input logic          [             2:0] ack_count_r
 );
 
   localparam int unsigned SCOPES = 3;
@@ -143,6 +151,20 @@ module bzm_scope_check
     end
   end
 
+  // T2 QUEUE HEAD
+  // Ready cycles the oldest acknowledgment given at T2 has waited to be sent.
+  localparam int unsigned QUEUE_BOUND = 2;
+
+  logic [WAIT_W-1:0] head_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || ack_count_r == '0 || (rsp_fire && send_queue)) begin
+      head_wait_r <= '0;
+    end else if (i_rsp_ready && head_wait_r <= WAIT_W'(QUEUE_BOUND)) begin
+      head_wait_r <= head_wait_r + 1'b1;
+    end
+  end
+
   // PROPERTIES
   // An acknowledgment from the queue was decided at T2 with nothing to wait for.
   logic early_queue;
@@ -159,6 +181,42 @@ module bzm_scope_check
     end
   end
 
+  // ENGINE STATE
+  // The fields of each slot, and the invariants that make the acquire properties
+  // inductive: the engine's slots and counts agree with the reference.
+  localparam logic [1:0] SLOT_FREE = 2'd0;
+  localparam logic [1:0] SLOT_WAIT = 2'd1;
+  localparam logic [1:0] SLOT_DONE = 2'd2;
+
+  logic [     1:0] slot_state[FENCES];
+  logic            slot_acquire[FENCES];
+  logic [ENTRY_CNT_W-1:0] slot_count[FENCES];
+  logic [FENCES-1:0] slot_agrees;
+  logic [FENCES-1:0] acquire_slots;
+  logic [2:0]        pending_agrees;
+  logic              lock_agrees;
+
+  always_comb begin
+    for (int s = 0; s < FENCES; s++) begin
+      slot_state[s]   = slot_bits[s][SLOT_BITS-1-:2];
+      slot_acquire[s] = slot_bits[s][SLOT_BITS-3];
+      slot_count[s]   = slot_bits[s][ENTRY_CNT_W-1:0];
+      acquire_slots[s] = acquire_r[s];
+      slot_agrees[s]  = busy_r[s] == (slot_state[s] != SLOT_FREE)
+                     && slot_state[s] != 2'd3
+                     && (!busy_r[s] || acquire_r[s] == slot_acquire[s])
+                     && (!(busy_r[s] && acquire_r[s] && slot_state[s] == SLOT_WAIT)
+                         || (slot_count[s] == owed_r[s] && owed_r[s] != '0))
+                     && (!(busy_r[s] && acquire_r[s] && slot_state[s] == SLOT_DONE)
+                         || owed_r[s] == '0);
+    end
+    for (int s = 0; s < SCOPES; s++) begin
+      pending_agrees[s] = pending_r[s] == wider_r[s];
+    end
+    lock_agrees = !lock_r || (lock_queue_r ? ack_count_r != '0
+                                           : slot_state[lock_slot_r] == SLOT_DONE);
+  end
+
 `ifdef FORMAL
   // The proof checks the early and the late properties in separate runs, to
   // different depths (SCOPE_CHECK_EARLY or SCOPE_CHECK_LATE).
@@ -170,6 +228,14 @@ module bzm_scope_check
 `endif
 `ifdef SCOPE_CHECK_LATE
       p_slot_not_late : assert (late_slot == '0);
+      p_queue_not_late : assert (32'(head_wait_r) <= QUEUE_BOUND);
+`endif
+`ifdef SCOPE_CHECK_ACQUIRE
+      p_acquire_queue_not_early : assert (!(early_queue && is_acquire));
+      p_acquire_slot_not_early : assert ((early_slot & acquire_slots) == '0);
+      i_slot_agrees : assert (slot_agrees == '1);
+      i_pending_agrees : assert (pending_agrees == '1);
+      i_lock_agrees : assert (lock_agrees);
 `endif
     end
   end
@@ -178,6 +244,10 @@ module bzm_scope_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !early_queue)
   else $error("bzm_scope_check: fence of requester %0d answered at T2 with counted work left",
               i_t2_fence.id);
+
+  p_queue_not_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(head_wait_r) <= QUEUE_BOUND)
+  else $error("bzm_scope_check: T2 acknowledgment not sent within %0d ready cycles", QUEUE_BOUND);
 
   for (genvar s = 0; s < FENCES; s++) begin : g_slot
     p_slot_not_early :

@@ -1,9 +1,12 @@
 [tasks]
+acquire
 early
 late
 reach
 
 [options]
+acquire: mode prove
+acquire: depth 4
 early: mode bmc
 early: depth 10
 late: mode bmc
@@ -12,11 +15,13 @@ reach: mode cover
 reach: depth 10
 
 [engines]
+acquire: smtbmc yices
 early: abc bmc3
 late: abc bmc3
 reach: smtbmc yices
 
 [script]
+acquire: read_slang --no-implicit-memories -DSYNTHESIS -DFORMAL -DSCOPE_CHECK_ACQUIRE bzm_pkg.sv bzm_scope.sv scope_check.sv scope_bind.sv scope_fence_harness.sv --top scope_fence_harness
 early: read_slang --no-implicit-memories -DSYNTHESIS -DFORMAL -DSCOPE_CHECK_EARLY bzm_pkg.sv bzm_scope.sv scope_check.sv scope_bind.sv scope_fence_harness.sv --top scope_fence_harness
 late: read_slang --no-implicit-memories -DSYNTHESIS -DFORMAL -DSCOPE_CHECK_LATE bzm_pkg.sv bzm_scope.sv scope_check.sv scope_bind.sv scope_fence_harness.sv --top scope_fence_harness
 reach: read_slang --no-implicit-memories -DSYNTHESIS -DFORMAL bzm_pkg.sv bzm_scope.sv scope_check.sv scope_bind.sv scope_fence_harness.sv --top scope_fence_harness

@@ -214,6 +214,58 @@ module scope_fence_harness
     end
   end
 
+  // INVARIANTS
+  // The marks that the entries carry agree with the fence slots and the counts of
+  // unfilled entries, so the acquire properties are proved by induction.
+`ifdef SCOPE_CHECK_ACQUIRE
+  logic [ENTRY_CNT_W-1:0] marked_count[FENCES];
+  logic [ENTRY_CNT_W-1:0] scope_count[3];
+  logic [FENCES-1:0]      marks_agree;
+  logic [2:0]             counts_agree;
+  logic                   free_unmarked;
+
+  always_comb begin
+    free_unmarked = 1'b1;
+    for (int s = 0; s < FENCES; s++) begin
+      marked_count[s] = '0;
+    end
+    for (int s = 0; s < 3; s++) begin
+      scope_count[s] = '0;
+    end
+    for (int e = 0; e < SMALL_ENTRIES; e++) begin
+      if (!entry_valid_r[e] && entry_mask_r[e] != '0) begin
+        free_unmarked = 1'b0;
+      end
+      for (int s = 0; s < FENCES; s++) begin
+        marked_count[s] = marked_count[s] + ENTRY_CNT_W'(entry_valid_r[e] && entry_mask_r[e][s]);
+      end
+      for (int s = 0; s < 3; s++) begin
+        scope_count[s] = scope_count[s]
+                       + ENTRY_CNT_W'(entry_valid_r[e] && entry_scope_r[e] >= scope_e'(s));
+      end
+    end
+    for (int s = 0; s < FENCES; s++) begin
+      if (u_scope.u_check.busy_r[s] && u_scope.u_check.acquire_r[s]
+          && u_scope.u_check.slot_state[s] == 2'd1) begin
+        marks_agree[s] = marked_count[s] == u_scope.u_check.owed_r[s];
+      end else begin
+        marks_agree[s] = marked_count[s] == '0;
+      end
+    end
+    for (int s = 0; s < 3; s++) begin
+      counts_agree[s] = scope_count[s] == u_scope.u_check.wider_r[s];
+    end
+  end
+
+  always_comb begin
+    if (rst_n_r) begin
+      i_marks_agree : assert (marks_agree == '1);
+      i_counts_agree : assert (counts_agree == '1);
+      i_free_unmarked : assert (free_unmarked);
+    end
+  end
+`endif
+
   // REACHABILITY
   // Acknowledgments that waited for a fill or a write, so the bounded runs are
   // known to reach them.
@@ -238,6 +290,7 @@ module scope_fence_harness
                                 && acq_waiting == '0);
       c_release_waited : cover (waiting_release_r && rsp_valid && i_rsp_ready
                                 && rsp.op == RSP_RELEASE_ACK);
+      c_slots_full : cover (!u_scope.any_free && u_scope.ack_count_r == 3'd4);
     end
   end
 

@@ -1,0 +1,20 @@
+bind bzm_mshr bzm_mshr_file_check u_file_check (
+  .i_clk        (i_clk),
+  .i_rst_n      (i_rst_n),
+  .i_alloc_valid(i_alloc_valid),
+  .i_alloc      (i_alloc),
+  .i_merge_valid(i_merge_valid),
+  .i_merge      (i_merge),
+  .o_free_entry (o_free_entry),
+  .o_walk_valid (o_walk_valid),
+  .o_walk       (o_walk),
+  .i_walk_ready (i_walk_ready),
+  .o_freed_valid(o_freed_valid),
+  .o_freed      (o_freed),
+  .valid_r      (valid_r),
+  .closed_r     (closed_r),
+  .superseded_r (superseded_r),
+  .filled_r     (filled_r),
+  .line_r       (line_r),
+  .scope_r      (scope_r)
+);
