@@ -378,62 +378,266 @@ groups, and the compiler takes far longer on them: the Verilator build of the
 slice took about 6 CPU minutes as one group and 4 as separate files. The builds therefore pass
 ``--output-groups 64``, which keeps every file its own compile.
 
-Formal
-------
+Formal proofs
+-------------
 
-``make formal`` runs three proofs with SymbiYosys, each on one unit at a reduced
-size. Each proof reads the unit with a copy of the slice package in which some
-sizes are set smaller (``dv/formal/reduce_pkg.py``, sizes in the Makefile), and
-``dv/formal`` holds one ``.sby`` file and one harness per proof. The harness
-drives the unit's inputs as the rest of the slice may, and a reference check
-beside the unit holds the properties. The same check modules are bound into the
-units in the unit testbenches (``dv/formal/mshr_bind.sv``,
-``dv/formal/scope_bind.sv``), where their properties run as concurrent
-assertions in Verilator and in the simulator at full size.
+``make formal`` proves the invariants of the requirements and the progress of the
+queues with SymbiYosys, each on one unit, or two units wired as in the slice, at the
+smallest sizes at which requests meet on one line, entry or slot. Every proof reads
+a copy of the slice package with some sizes set smaller
+(``dv/formal/reduce_pkg.py``, sizes in the Makefile's ``FORMAL_SIZES_*``), and
+``dv/formal`` holds one ``.sby`` file and one harness per proof. The harness drives
+the unit's inputs as the rest of the slice may. Its assumptions are rules that
+neighbouring units keep, and each of them is also asserted in the slice, so the
+top-level regression checks them.
+
+We keep the state small with two abstractions. The MSHR proofs watch one target,
+which the harness marks with the low tag bit and which may be any target of the
+run, and give all other targets the same record. Lines, ways and sets are two bits
+or fewer, so four lines in two sets collide on every path.
+
+Properties
+~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 36 22 28
+   :widths: 12 30 13 20 11 14
 
    * - proof
      - property
-     - size
+     - unit
+     - sizes
+     - engine
      - result
-   * - ``mshr_fifo``
-     - Every word pushed into an MSHR queue leaves once and in push order:
-       ``o_valid`` is set exactly while a reference queue holds words, and
-       ``o_data`` is its oldest word.
-     - 4 words of 3 bits
-     - unbounded (abc pdr), proved
-   * - ``mshr_slots``
-     - No target slot is handed out while it is owned, and ``o_free_count`` plus
-       the owned slots is always the slot count.
-     - 4 slots
-     - unbounded (abc pdr), proved
+   * - ``mshr_walk``
+     - Each target is answered exactly once: the watched target leaves the walk
+       at most once, whole and from the entry it was added to, and its entry is
+       not freed while it is still in the list.
+     - ``bzm_mshr``
+     - 2 entries, 4 target slots, 4 lines
+     - abc bmc3
+     - bounded, depth 12, no failure
+   * - ``mshr_open``
+     - At most one merge-open entry per line and scope, over allocations,
+       merges, closes, supersedes and fills.
+     - ``bzm_mshr``
+     - 4 entries, 4 target slots, 4 lines
+     - k-induction (smtbmc, k = 6)
+     - unbounded, proved
+   * - ``scope_fence``, acquire
+     - No acquire is acknowledged, from a slot or at T2, while an entry it
+       counted is unfilled.
+     - ``bzm_scope``
+     - 2 fence slots, 2 requesters, 3 entries
+     - k-induction (smtbmc, k = 4)
+     - unbounded, proved
    * - ``scope_fence``, early
-     - No acquire is acknowledged while an entry it counted is unfilled, and no
-       release while a write it counted is outstanding, whether from a slot or
-       at T2.
-     - 2 fence slots, 2 requesters, 3 MSHR entries, 3-bit write counts
-     - bounded, depth 10 (abc bmc3), no failure
-   * - ``scope_fence``, late
-     - A fence slot whose counted fills or writes are all done is acknowledged
-       within 2 × FENCES + 2 cycles in which ``i_rsp_ready`` is high (6 in the
-       proof, 34 at full size in the unit testbench).
+     - As above, and no release is acknowledged while a write it counted is
+       outstanding.
+     - ``bzm_scope``
      - as above
-     - bounded, depth 18 (abc bmc3), no failure
+     - abc bmc3
+     - bounded, depth 10, no failure
+   * - ``scope_fence``, late
+     - A fence slot whose wait is over is answered within 2 × FENCES + 2
+       cycles with ``i_rsp_ready`` high, and the head of the T2 acknowledgment
+       queue within 2.
+     - ``bzm_scope``
+     - as above
+     - abc bmc3
+     - bounded, depth 18, no failure
+   * - ``wb_order``
+     - No fill overtakes the write-back of its line: a read loaded into the AR
+       register never finds a write of its line that was live when it was
+       loaded.
+     - ``bzm_wb`` with ``bzm_axi_read``
+     - 4 buffer entries, 2 MSHR entries, 4 lines
+     - abc pdr
+     - unbounded, proved
+   * - ``fair_replay``
+     - A replay-queue slot that can be offered is taken within
+       RQ_ENTRIES + 1 cycles with ``i_replay_ready`` high, unless an older slot
+       is re-armed during its wait.
+     - ``bzm_fair``
+     - 4 queue slots, 16 groups
+     - abc pdr
+     - unbounded, proved
+   * - ``mshr_fifo``
+     - Every word pushed into an MSHR queue leaves once and in push order.
+     - ``bzm_mshr_fifo``
+     - 4 words of 3 bits
+     - abc pdr
+     - unbounded, proved
+   * - ``mshr_slots``
+     - No target slot is handed out while owned, and the free count plus the
+       owned slots is the slot count.
+     - ``bzm_mshr_slots``
+     - 4 slots
+     - abc pdr
+     - unbounded, proved
 
-A third run of ``scope_fence`` covers an acquire and a release that waited in a
-slot and were then acknowledged. They are reached in 3 and 5 cycles, so the
-assumptions leave these cases reachable within the bounds. A depth of N covers the
-first N cycles after reset. A full ``make formal`` took 65 s on this machine, with
-the three ``scope_fence`` runs in parallel.
+The two k-induction proofs carry invariants that make their properties
+inductive, each asserted and so proved with them:
 
-The fence engine proofs are bounded because abc pdr left them open after several
-minutes, at full size and at the reduced size. K-induction was not tried, because
-it needs invariants tying the slot counts to the entry masks. The harness gives the engine its rules of
-use as assumptions: requester ids below 2, one acceptance a cycle, completions
-only of accepted writes, releases at T2 in acceptance order with their colour,
-allocations into free entries and fills of valid entries, and marks and wait
-masks as the MSHR file sets them. Fills are otherwise free, and
-``i_rsp_ready`` may stay low.
+* ``mshr_open``: the next free entry is the lowest free one and the free count
+  matches the valid bits, the CAM's registered line match agrees with the entry
+  lines, every entry in the read-issue or walk queue or presented on AR is valid
+  and queued once, and the reads in flight are exactly the issued, unfilled
+  entries.
+* ``scope_fence``, acquire: every busy fence slot agrees with the reference
+  check in state and kind, a waiting acquire slot's count equals the reference
+  count of its unfilled entries, the counts of unfilled entries by scope agree
+  with the entries, an entry carries a slot's wait bit only while that slot waits
+  for it, and a locked response names a queued acknowledgment or a done slot.
+
+Each property also runs as a concurrent assertion in the top-level regression,
+under Verilator and under the simulator:
+
+==========================  ====================================================
+property                    concurrent assertion
+==========================  ====================================================
+targets answered once       ``a_walk_outstanding``, ``a_walk_last_count``,
+                            ``a_slot_take_free``, ``a_slot_no_double_free``
+                            (``bzm_mshr``), and the scoreboard's check that every
+                            request has exactly one response
+one merge-open entry        ``a_open_unique`` (``bzm_mshr``), checked for each
+                            new open entry against every other entry
+acquire after fills         ``a_acquire_at_t2``, ``a_acquire_after_fills`` and
+                            ``a_pending_unfilled`` (``bzm_top``), against the
+                            MSHR file's entries and wait masks
+fill after write-back       ``a_fill_after_write`` (``bzm_top``), against the write
+                            buffer's live entries
+fence answer bound          ``a_slot_answer_bound``, ``a_queue_answer_bound``
+                            (``bzm_scope``)
+replay service bound        ``a_replay_service`` (``bzm_fair``)
+==========================  ====================================================
+
+The checks in ``bzm_top`` reach into the units by name, because each compares
+two units. The reference checks of the fence engine and the MSHR queues are also
+bound into the unit testbenches (``dv/formal/scope_bind.sv``,
+``dv/formal/mshr_bind.sv``).
+
+Assumptions
+~~~~~~~~~~~
+
+* ``mshr_walk`` and ``mshr_open``: one T2 command a cycle, for a request looked
+  up one cycle earlier, and an allocation on that line (``bzm_mshr_cam``
+  asserts both). An allocation needs a free entry and a free target slot. A way
+  allocation supersedes the line's writer exactly when the CAM reports one, and
+  none is made once the writer has taken a beat. A merge goes to the CAM's
+  candidate and adds sectors only to a no-allocate entry before its read is
+  issued. Fill beats come only for reads in flight. The marks of an acquire come
+  with its close. Lookups, ready signals and the AXI side are otherwise free.
+* ``scope_fence``: requester ids below 2, one acceptance a cycle, completions
+  only of accepted writes, releases at T2 in acceptance order with their colour,
+  allocations into free entries, fills of valid entries, and marks and wait
+  masks as the MSHR file sets them. ``i_rsp_ready`` is free.
+* ``wb_order``: allocations into a free entry with at least one sector,
+  captures of held entries not yet captured, pins of held evictions, and a B
+  only after the entry's AW. Write data, buffer reads and R beats carry no order
+  and are left idle. Reads from the MSHR file are free apart from a non-empty
+  fetch mask.
+* ``fair_replay``: T2 reports each replay once and pushes a new request only
+  into a free slot. Admission is idle, so a waiter for an entry is ready only
+  once granted. Wake levels and ``i_replay_ready`` are free.
+
+Progress bounds
+~~~~~~~~~~~~~~~
+
+Both bounds count cycles in which the consumer takes work, because nothing can
+leave while it does not. They are the fairness assumptions of the proofs.
+
+* Fence acknowledgments. A fence slot whose wait is over is answered within
+  2 × FENCES + 2 cycles with ``i_rsp_ready`` high, 6 in the proof and 34 at full
+  size, and the oldest acknowledgment given at T2 within 2. The data unit's
+  response stage takes a fence acknowledgment in every cycle the response port
+  is ready or empty, so at the ports an acquire or release whose wait is over is
+  answered within 35 cycles with ``i_rsp_ready`` high. The proof is bounded
+  (depth 18), and the bound at full size is checked by ``a_slot_answer_bound`` in
+  simulation only.
+* Replay queue. A slot that can be offered (valid, not in flight, its wake
+  condition true, no older slot of its line and group ahead) is taken by S0
+  within RQ_ENTRIES + 1 cycles with ``i_replay_ready`` high: 5 in the proof,
+  where 4 fails, and 33 at full size. The bound assumes that no older slot is
+  re-armed by T2 during the wait. A re-armed slot keeps its age, and since a
+  replay passes S0 to T2 and back in five cycles, five or more older slots that T2
+  keeps re-arming with their wake condition true could hold a younger slot back
+  without a bound. The queue's order gives no bound in that case, and neither
+  the proof nor ``a_replay_service`` covers it.
+
+Reachability
+~~~~~~~~~~~~
+
+Every proof has a cover run, so the assumptions are known to leave the cases of
+interest reachable within the depths used:
+
+* ``mshr_walk``: every target slot in use with the watched target among them,
+  and then the watched target answered, at step 7 of 12. ``mshr_open``: two
+  open entries of one line at different scopes (step 4) and a supersede
+  (step 3).
+* ``scope_fence``: both fence slots busy with the T2 queue full (step 7 of 10),
+  an acquire and a release that waited in a slot and were then answered
+  (steps 3 and 5).
+* ``wb_order``: a read parked behind a write of its line and sent once the
+  buffer emptied, and a read forwarded from an eviction with the buffer full.
+* ``fair_replay``: the watched slot at its longest wait of 5 with the queue
+  full, reached at step 11 by a bounded run (depth 14) that must fail an
+  assertion against it, because the cover search took minutes per step in this
+  unit.
+
+Limits
+~~~~~~
+
+* ``mshr_walk`` is bounded at depth 12. abc pdr left it open after 15 minutes,
+  and the bounded check takes minutes per step beyond 14. An unbounded proof
+  needs invariants of the target lists and the slot free list, which were not
+  written.
+* The release part of ``scope_fence`` and the answer bound are bounded (depths
+  10 and 18). Induction for them needs invariants that tie the write counts and
+  release colours of the engine to the reference, which were not written.
+* The proofs hold at the reduced sizes. The bounds at full size are derived from
+  the same argument and checked in simulation, not proved.
+
+Checking the check
+~~~~~~~~~~~~~~~~~~
+
+A proof target passes only when sby exits 0 and every task in its ``.sby``
+file logs a pass (a run that expects a failure passes when it fails). A failed
+or undecided task, a missing log line and the wall-clock limit
+(``FORMAL_TIMEOUT``, 900 s per proof) fail ``make formal``. We planted one fault
+for each new proof in a copy of the tree under ``build/`` and ran the proof's
+make target there:
+
+==================  =======================================================  ===============================
+proof               planted fault                                            outcome
+==================  =======================================================  ===============================
+``mshr_open``       an allocation no longer closes the open entry of its     fails at step 4, exit 2
+                    line and scope
+``mshr_walk``       a merge no longer moves the tail of its entry            ``p_walk_kept`` fails at step 6,
+                                                                             exit 2
+``scope_fence``     an acquire with one counted entry left is acknowledged   fails at step 2, exit 2
+                    at T2
+``wb_order``        a new read ignores the write buffer's block              ``p_fill_after_write`` fails at
+                                                                             step 3, exit 2
+``fair_replay``     the youngest ready slot is offered first                 ``p_replay_served`` fails, exit 2
+==================  =======================================================  ===============================
+
+Run times
+~~~~~~~~~
+
+``make formal JOBS=2`` took 349 s of wall clock on the shared 8-core machine, with
+its load average between 19 and 27 from other jobs. The tasks of one proof run in
+parallel, two at a time. The times of the tasks in that run were:
+
+==================================  ==========
+task                                wall clock
+==================================  ==========
+``mshr_fifo``                       6 s
+``mshr_slots``                      41 s
+``mshr_open``, prove and reach      10 s, 27 s
+``mshr_walk``, prove and reach      11 s, 5 s
+``scope_fence``, acquire and reach  11 s, 12 s
+``scope_fence``, early and late     159 s, 132 s
+``wb_order``, prove and reach       5 s, 4 s
+``fair_replay``, prove and reach    88 s, 36 s
+==================================  ==========
