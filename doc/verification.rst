@@ -529,8 +529,8 @@ Assumptions
 * ``mshr_walk`` and ``mshr_open``: one T2 command a cycle, for a request looked
   up one cycle earlier, and an allocation on that line (``bzm_mshr_cam``
   asserts both). An allocation needs a free entry and a free target slot. A way
-  allocation supersedes the line's writer exactly when the CAM reports one, and
-  none is made once the writer has taken a beat. A merge goes to the CAM's
+  allocation supersedes the line's writer exactly when the CAM reports one, at
+  any point of the writer's fill. A merge goes to the CAM's
   candidate and adds sectors only to a no-allocate entry before its read is
   issued. Fill beats come only for reads in flight. The marks of an acquire come
   with its close. Lookups, ready signals and the AXI side are otherwise free.

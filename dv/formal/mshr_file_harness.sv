@@ -151,9 +151,8 @@ module mshr_file_harness
       assume (!i_alloc_valid || i_alloc.scope != scope_e'(2'd3));
       assume (!i_close.valid || i_close.scope != scope_e'(2'd3));
 
-      // a way allocation supersedes the line's writer, and waits once the writer has a beat
+      // a way allocation supersedes the line's writer, at any point of its fill
       assume (!i_alloc_valid || i_alloc.supersede == (i_alloc.allocating && t2.writer_valid));
-      assume (!(i_alloc_valid && i_alloc.allocating && t2.writer_valid && t2.writer_started));
 
       // a merge goes to the CAM's candidate, adds sectors only before issue of a
       // no-allocate entry, and needs a free slot
