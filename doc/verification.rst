@@ -394,13 +394,16 @@ a copy of the slice package with some sizes set smaller
 (``dv/formal/reduce_pkg.py``, sizes in the Makefile's ``FORMAL_SIZES_*``), and
 ``dv/formal`` holds one ``.sby`` file and one harness per proof. The harness drives
 the unit's inputs as the rest of the slice may. Its assumptions are rules that
-neighbouring units keep, and each of them is also asserted in the slice, so the
-top-level regression checks them.
+neighbouring units keep. Most of them are also asserted in the slice (for example
+``a_alloc_line`` and ``a_one_command`` in ``bzm_mshr_cam``), so the top-level
+regression checks them. The others follow from how the neighbouring unit forms its
+outputs: a supersede only where the CAM reports a writer, a merge into the CAM's
+candidate, and an acquire's marks that come with its close.
 
 We keep the state small with two abstractions. The MSHR proofs watch one target,
 which the harness marks with the low tag bit and which may be any target of the
-run, and give all other targets the same record. Lines, ways and sets are two bits
-or fewer, so four lines in two sets collide on every path.
+run, and give all other targets the same record. Lines are two bits, ways and
+sets one, so the solver can put any two requests on one line or one set.
 
 Properties
 ~~~~~~~~~~
@@ -557,8 +560,9 @@ leave while it does not. They are the fairness assumptions of the proofs.
   2 × FENCES + 2 cycles with ``i_rsp_ready`` high, 6 in the proof and 34 at full
   size, and the oldest acknowledgment given at T2 within 2. The data unit's
   response stage takes a fence acknowledgment in every cycle the response port
-  is ready or empty, so at the ports an acquire or release whose wait is over is
-  answered within 35 cycles with ``i_rsp_ready`` high. The proof is bounded
+  is ready or empty, and holds it one cycle, so at the ports an acquire or
+  release whose wait is over is answered within 36 cycles with ``i_rsp_ready``
+  high. The proof is bounded
   (depth 18), and the bound at full size is checked by ``a_slot_answer_bound`` in
   simulation only.
 * Replay queue. A slot that can be offered (valid, not in flight, its wake
@@ -595,7 +599,7 @@ Limits
 ~~~~~~
 
 * ``mshr_walk`` is bounded at depth 12. abc pdr left it open after 15 minutes,
-  and the bounded check takes minutes per step beyond 14. An unbounded proof
+  and the bounded check took over a minute for step 14 and six for step 15. An unbounded proof
   needs invariants of the target lists and the slot free list, which were not
   written.
 * The release part of ``scope_fence`` and the answer bound are bounded (depths
