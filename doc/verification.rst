@@ -635,19 +635,22 @@ proof               planted fault                                            out
 Run times
 ~~~~~~~~~
 
-``make formal JOBS=2`` took 349 s of wall clock on the shared 8-core machine, with
-its load average between 19 and 27 from other jobs. The tasks of one proof run in
-parallel, two at a time. The times of the tasks in that run were:
+``make formal JOBS=2`` took 204 s of wall clock on the shared 8-core machine, with
+its load average near 25 from other jobs. The tasks of one proof run in parallel,
+two at a time. The times of the tasks in that run were:
 
 ==================================  ==========
 task                                wall clock
 ==================================  ==========
-``mshr_fifo``                       6 s
-``mshr_slots``                      41 s
-``mshr_open``, prove and reach      10 s, 27 s
-``mshr_walk``, prove and reach      11 s, 5 s
-``scope_fence``, acquire and reach  11 s, 12 s
-``scope_fence``, early and late     159 s, 132 s
-``wb_order``, prove and reach       5 s, 4 s
-``fair_replay``, prove and reach    88 s, 36 s
+``mshr_fifo``                       2 s
+``mshr_slots``                      24 s
+``mshr_open``, prove and reach      11 s, 18 s
+``mshr_walk``, prove and reach      12 s, 10 s
+``scope_fence``, acquire and reach  6 s, 10 s
+``scope_fence``, early and late     88 s, 80 s
+``wb_order``, prove and reach       2 s, 2 s
+``fair_replay``, prove and reach    48 s, 24 s
 ==================================  ==========
+
+An earlier run of the same proofs took 349 s with the load between 19 and 27, so
+the figures vary by a factor of about two with the load.
