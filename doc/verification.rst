@@ -424,8 +424,8 @@ Properties
        not freed while it is still in the list.
      - ``bzm_mshr``
      - 2 entries, 4 target slots, 4 lines
-     - abc bmc3
-     - bounded, depth 12, no failure
+     - k-induction (smtbmc, k = 8)
+     - unbounded, proved
    * - ``mshr_open``
      - At most one merge-open entry per line and scope, over allocations,
        merges, closes, supersedes and fills.
@@ -485,9 +485,17 @@ Properties
      - abc pdr
      - unbounded, proved
 
-The two k-induction proofs carry invariants that make their properties
-inductive, each asserted and so proved with them:
+The k-induction proofs carry invariants that make their properties inductive,
+each asserted and so proved with them:
 
+* ``mshr_walk``: the invariants of ``mshr_open`` below, and the target lists.
+  The slots of each valid entry form a chain from its head, or from the slot the
+  walk shows, to its tail, through the target table as the registered merge will
+  leave it. The chains and the free slots (staged, arriving from the store,
+  waiting in the store, never used) share no slot and hold every slot, the free
+  count equals the free slots, and the walk's registered record is the table's.
+  The watched target sits exactly once in its entry's chain until it leaves, and
+  no other record carries its mark.
 * ``mshr_open``: the next free entry is the lowest free one and the free count
   matches the valid bits, the CAM's registered line match agrees with the entry
   lines, every entry in the read-issue or walk queue or presented on AR is valid
@@ -598,10 +606,9 @@ interest reachable within the depths used:
 Limits
 ~~~~~~
 
-* ``mshr_walk`` is bounded at depth 12. abc pdr left it open after 15 minutes,
-  and the bounded check took over a minute for step 14 and six for step 15. An unbounded proof
-  needs invariants of the target lists and the slot free list, which were not
-  written.
+* ``mshr_walk`` needed its list invariants. Without them abc pdr left it open
+  after 15 minutes, and a bounded check took over a minute for step 14 and six
+  for step 15.
 * The release part of ``scope_fence`` and the answer bound are bounded (depths
   10 and 18). Induction for them needs invariants that tie the write counts and
   release colours of the engine to the reference, which were not written.
@@ -623,8 +630,11 @@ proof               planted fault                                            out
 ==================  =======================================================  ===============================
 ``mshr_open``       an allocation no longer closes the open entry of its     fails at step 4, exit 2
                     line and scope
-``mshr_walk``       a merge no longer moves the tail of its entry            ``p_walk_kept`` fails at step 6,
-                                                                             exit 2
+``mshr_walk``       a merge no longer moves the tail of its entry            the list invariant fails at
+                                                                             step 4 (the merged slot is in
+                                                                             no chain), exit 2, and with
+                                                                             the earlier bounded check
+                                                                             ``p_walk_kept`` at step 6
 ``scope_fence``     an acquire with one counted entry left is acknowledged   fails at step 2, exit 2
                     at T2
 ``wb_order``        a new read ignores the write buffer's block              ``p_fill_after_write`` fails at
@@ -645,12 +655,13 @@ task                                wall clock
 ``mshr_fifo``                       2 s
 ``mshr_slots``                      24 s
 ``mshr_open``, prove and reach      11 s, 18 s
-``mshr_walk``, prove and reach      12 s, 10 s
+``mshr_walk``, prove and reach      21 s, 5 s
 ``scope_fence``, acquire and reach  6 s, 10 s
 ``scope_fence``, early and late     88 s, 80 s
 ``wb_order``, prove and reach       2 s, 2 s
 ``fair_replay``, prove and reach    48 s, 24 s
 ==================================  ==========
 
-An earlier run of the same proofs took 349 s with the load between 19 and 27, so
+The ``mshr_walk`` times are from a separate run after its list invariants were
+added, when it became an unbounded proof. An earlier run of the proofs took 349 s with the load between 19 and 27, so
 the figures vary by a factor of about two with the load.

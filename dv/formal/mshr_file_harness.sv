@@ -294,4 +294,156 @@ module mshr_file_harness
   end
 `endif
 
+  // LIST INVARIANTS
+  // Each valid entry's targets form a chain from its head, or from the slot the walk
+  // shows, to its tail. The chains and the free slots share no slot and together
+  // hold every slot, and the watched target sits once in its entry's chain.
+`ifdef MSHR_WALK_INDUCTION
+  localparam int unsigned SLOT_BITS = $bits(target_t) + TARGET_W;
+
+  typedef struct packed {
+    target_t             target;
+    logic [TARGET_W-1:0] next;
+  } record_t;
+
+  record_t               table_now[TARGETS];
+  logic [TARGETS-1:0]    chain[ENTRIES];
+  logic [ENTRIES-1:0]    chain_ends;
+  logic [TARGETS-1:0]    free_slots;
+  logic                  free_once;
+  logic [TARGET_CNT_W:0] free_total;
+  logic                  slots_agree;
+  logic                  tags_agree;
+  logic                  walk_agrees;
+  logic [TARGET_CNT_W-1:0] window;
+  record_t               walk_record;
+  logic                  walking_now;
+  logic [2:0]            tag_count[ENTRIES];
+
+  always_comb begin
+    for (int t = 0; t < TARGETS; t++) begin
+      table_now[t] = record_t'(u_mshr.u_table.g_flops.mem_r[t]);
+      if (u_mshr.merge_valid_r && u_mshr.tail_r[u_mshr.merge_r.entry] == TARGET_W'(t)) begin
+        table_now[t].target = u_mshr.tail_target_r[u_mshr.merge_r.entry];
+        table_now[t].next   = u_mshr.merge_slot_r;
+      end
+    end
+    walk_record = record_t'(u_mshr.table_rslot);
+    walk_agrees = !u_mshr.walk_valid_r || u_mshr.walk_last || walk_record == table_now[u_mshr.walk_slot_r];
+
+    tags_agree = 1'b1;
+    for (int e = 0; e < ENTRIES; e++) begin
+      logic [TARGET_W-1:0] slot;
+      logic                done;
+      walking_now = u_mshr.walk_valid_r && u_mshr.walk_entry_r == ENTRY_W'(e);
+      slot        = walking_now ? u_mshr.walk_slot_r : u_mshr.head_r[e];
+      done        = 1'b0;
+      chain[e]    = '0;
+      tag_count[e]   = '0;
+      for (int k = 0; k < TARGETS; k++) begin
+        if (!done) begin
+          if (u_mshr.valid_r[e] && chain[e][slot]) begin
+            tags_agree = 1'b0;
+          end
+          chain[e][slot] = 1'b1;
+          if (slot == u_mshr.tail_now[e]) begin
+            done = 1'b1;
+            tag_count[e] = tag_count[e] + 3'(u_mshr.tail_target_now[e].tag[0]);
+            if (u_mshr.valid_r[e] && u_mshr.tail_target_now[e].tag[0]
+                != (u_mshr.u_file_check.added_r && !u_mshr.u_file_check.left_r
+                    && u_mshr.u_file_check.entry_r == ENTRY_W'(e)
+                    && u_mshr.tail_target_now[e] == u_mshr.u_file_check.target_r
+                    && (u_mshr.u_file_check.target_r.tag[0]))) begin
+              tags_agree = 1'b0;
+            end
+          end else begin
+            if (u_mshr.valid_r[e] && table_now[slot].target.tag[0]
+                && !(u_mshr.u_file_check.added_r && !u_mshr.u_file_check.left_r
+                     && u_mshr.u_file_check.entry_r == ENTRY_W'(e)
+                     && table_now[slot].target == u_mshr.u_file_check.target_r)) begin
+              tags_agree = 1'b0;
+            end
+            tag_count[e] = tag_count[e] + 3'(table_now[slot].target.tag[0]);
+            slot = table_now[slot].next;
+          end
+        end
+      end
+      chain_ends[e] = !u_mshr.valid_r[e] || done;
+      if (u_mshr.valid_r[e] && u_mshr.u_file_check.added_r && !u_mshr.u_file_check.left_r
+          && u_mshr.u_file_check.entry_r == ENTRY_W'(e) && tag_count[e] != 3'd1) begin
+        tags_agree = 1'b0;
+      end
+      if (!u_mshr.valid_r[e]) begin
+        chain[e] = '0;
+      end
+    end
+
+    // free slots: staged, arriving from the store, waiting in the store, never used
+    free_slots = '0;
+    free_once  = 1'b1;
+    free_total = '0;
+    for (int k = 0; k < 2; k++) begin
+      if (u_mshr.u_slots.staged_valid_r[k]) begin
+        free_once = free_once && !free_slots[u_mshr.u_slots.staged_r[k]];
+        free_slots[u_mshr.u_slots.staged_r[k]] = 1'b1;
+        free_total = free_total + 1'b1;
+      end
+    end
+    if (u_mshr.u_slots.arriving_r) begin
+      free_once = free_once && !free_slots[u_mshr.u_slots.u_store.g_flops.rdata_r];
+      free_slots[u_mshr.u_slots.u_store.g_flops.rdata_r] = 1'b1;
+      free_total = free_total + 1'b1;
+    end
+    window = u_mshr.u_slots.write_ptr_r - u_mshr.u_slots.read_ptr_r;
+    for (int p = 0; p < TARGETS; p++) begin
+      logic [TARGET_W-1:0] stored;
+      stored = u_mshr.u_slots.u_store.g_flops.mem_r[TARGET_W'(u_mshr.u_slots.read_ptr_r) + TARGET_W'(p)];
+      if (p < 32'(window)) begin
+        free_once = free_once && !free_slots[stored];
+        free_slots[stored] = 1'b1;
+        free_total = free_total + 1'b1;
+      end
+    end
+    for (int t = 0; t < TARGETS; t++) begin
+      if (32'(u_mshr.u_slots.fresh_r) <= t) begin
+        free_once = free_once && !free_slots[t];
+        free_slots[t] = 1'b1;
+        free_total = free_total + 1'b1;
+      end
+    end
+
+    slots_agree = free_once && 32'(u_mshr.u_slots.fresh_r) <= TARGETS && 32'(window) <= TARGETS
+               && (TARGET_CNT_W + 1)'(u_mshr.u_slots.free_count_r) == free_total
+               && u_mshr.u_slots.count_less_r == u_mshr.u_slots.free_count_r - 1'b1
+               && u_mshr.u_slots.count_more_r == u_mshr.u_slots.free_count_r + 1'b1;
+    for (int e = 0; e < ENTRIES; e++) begin
+      slots_agree = slots_agree && (chain[e] & free_slots) == '0;
+      for (int f = e + 1; f < ENTRIES; f++) begin
+        slots_agree = slots_agree && (chain[e] & chain[f]) == '0;
+      end
+    end
+  end
+
+  logic [TARGETS-1:0] used;
+  always_comb begin
+    used = free_slots;
+    for (int e = 0; e < ENTRIES; e++) begin
+      used = used | chain[e];
+    end
+  end
+
+  always_comb begin
+    if (rst_n_r) begin
+      i_chains_end : assert (chain_ends == '1);
+      i_slots_agree : assert (slots_agree && used == '1);
+      i_tags_agree : assert (tags_agree);
+      i_walk_agrees : assert (walk_agrees);
+      i_watch_agrees : assert (watched_r == u_mshr.u_file_check.added_r
+                               && (!u_mshr.u_file_check.left_r || u_mshr.u_file_check.added_r));
+      i_watched_valid : assert (!u_mshr.u_file_check.added_r || u_mshr.u_file_check.left_r
+                                || u_mshr.valid_r[u_mshr.u_file_check.entry_r]);
+    end
+  end
+`endif
+
 endmodule

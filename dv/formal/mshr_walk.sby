@@ -3,17 +3,16 @@ prove
 reach
 
 [options]
-prove: mode bmc
-prove: depth 12
+prove: mode prove
+prove: depth 8
 reach: mode cover
 reach: depth 12
 
 [engines]
-prove: abc bmc3
-reach: smtbmc yices
+smtbmc yices
 
 [script]
-prove: read_slang -DSYNTHESIS -DFORMAL -DMSHR_CHECK_WALK bzm_pkg.sv bzm_ram_1r1w.sv bzm_mshr_slots.sv bzm_mshr_fifo.sv bzm_mshr_cam.sv bzm_mshr.sv mshr_file_check.sv mshr_file_bind.sv mshr_file_harness.sv --top mshr_file_harness
+prove: read_slang -DSYNTHESIS -DFORMAL -DMSHR_CHECK_WALK -DMSHR_INDUCTION -DMSHR_WALK_INDUCTION bzm_pkg.sv bzm_ram_1r1w.sv bzm_mshr_slots.sv bzm_mshr_fifo.sv bzm_mshr_cam.sv bzm_mshr.sv mshr_file_check.sv mshr_file_bind.sv mshr_file_harness.sv --top mshr_file_harness
 reach: read_slang -DSYNTHESIS -DFORMAL bzm_pkg.sv bzm_ram_1r1w.sv bzm_mshr_slots.sv bzm_mshr_fifo.sv bzm_mshr_cam.sv bzm_mshr.sv mshr_file_check.sv mshr_file_bind.sv mshr_file_harness.sv --top mshr_file_harness
 prep -top mshr_file_harness
 
