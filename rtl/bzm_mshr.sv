@@ -82,6 +82,10 @@ module bzm_mshr
   logic [ENTRIES-1:0] filled_r;
   logic [ENTRIES-1:0] started_r;  // a fill beat has arrived
   logic [ENTRIES-1:0] error_r;
+  logic [ENTRIES-1:0] held_r;  // handed its write targets over, waits for the successor
+  logic [ENTRIES-1:0] parked_r;  // filled while held, not yet in the walk queue
+  logic [ENTRIES-1:0] chain_error_r;  // error of the successor chain
+  logic [ENTRY_W-1:0] successor_r[ENTRIES];
   logic [FENCES-1:0] wait_r[ENTRIES];
   logic [TARGET_W-1:0] head_r[ENTRIES];
   logic [TARGET_W-1:0] tail_r[ENTRIES];
@@ -111,11 +115,17 @@ module bzm_mshr
   logic [ENTRIES-1:0] writer_now;
   logic [ENTRIES-1:0] close_hit;
   logic [ENTRIES-1:0] supersede_hit;
+  logic [ENTRIES-1:0] hold_hit;
+  logic [ENTRIES-1:0] release_hit;
   logic [ENTRIES-1:0] mark_hit;
   logic [ENTRIES-1:0] issue_hit;
   logic [ENTRIES-1:0] beat_hit;
   logic [ENTRIES-1:0] last_hit;
   logic [ENTRIES-1:0] free_hit;
+  logic               handover;
+  logic               push_valid;
+  logic [ENTRY_W-1:0] push_entry;
+  logic               push_error;
   logic               ar_fire;
   logic               ar_valid_r;
   logic [ENTRY_W-1:0] ar_entry_r;
@@ -135,6 +145,7 @@ module bzm_mshr
   assign beat_fire = i_fill_valid && i_fill_ready;
   assign last_fire = beat_fire && i_fill.last;
   assign mark_bit  = FENCES'(1) << i_mark.slot;
+  assign handover  = i_alloc_valid && i_alloc.supersede && i_alloc.wt_sectors != '0;
 
   // The allocation's line is the T2 request's line, so the registered match serves for
   // closing and superseding.
@@ -144,6 +155,7 @@ module bzm_mshr
                           && (i_close.all || scope_r[i] >= i_close.scope))
                        || (i_alloc_valid && line_now[i] && scope_r[i] == i_alloc.scope);
       supersede_hit[i] = i_alloc_valid && i_alloc.supersede && writer_now[i];
+      hold_hit[i]      = handover && writer_now[i] && !superseded_r[i];
       mark_hit[i]      = i_mark.valid && valid_r[i] && !filled_r[i]
                        && (i_mark.all || scope_r[i] >= i_mark.scope);
       issue_hit[i] = ar_fire && ar_entry_r == ENTRY_W'(i);
@@ -247,6 +259,9 @@ module bzm_mshr
       filled_r     <= '0;
       started_r    <= '0;
       error_r      <= '0;
+      held_r        <= '0;
+      parked_r      <= '0;
+      chain_error_r <= '0;
       free_count_r <= ENTRY_CNT_W'(ENTRIES);
       for (int i = 0; i < ENTRIES; i++) begin
         line_r[i]        <= '0;
@@ -258,6 +273,7 @@ module bzm_mshr
         wt_r[i]          <= '0;
         read_halves_r[i] <= '0;
         wait_r[i]        <= '0;
+        successor_r[i]   <= '0;
         head_r[i]        <= '0;
         tail_r[i]        <= '0;
         tail_target_r[i] <= '0;
@@ -281,6 +297,9 @@ module bzm_mshr
           filled_r[i]      <= 1'b0;
           started_r[i]     <= 1'b0;
           error_r[i]       <= 1'b0;
+          held_r[i]        <= 1'b0;
+          parked_r[i]      <= 1'b0;
+          chain_error_r[i] <= 1'b0;
           wait_r[i]        <= '0;
           head_r[i]        <= slot_new;
           tail_r[i]        <= slot_new;
@@ -294,6 +313,20 @@ module bzm_mshr
           end
           if (supersede_hit[i]) begin
             superseded_r[i] <= 1'b1;
+          end
+          if (hold_hit[i]) begin
+            held_r[i]      <= 1'b1;
+            successor_r[i] <= free_entry_r;
+          end
+          if (release_hit[i]) begin
+            held_r[i]        <= 1'b0;
+            chain_error_r[i] <= push_error;
+          end
+          if (last_hit[i] && (held_r[i] || hold_hit[i])) begin
+            parked_r[i] <= 1'b1;
+          end
+          if (resume_onehot[i]) begin
+            parked_r[i] <= 1'b0;
           end
           if (merge_pend[i]) begin
             fetch_r[i]       <= fetch_now[i];
@@ -526,6 +559,31 @@ module bzm_mshr
       .i_wmask({SLOT_W{1'b1}})
   );
 
+  // WALK ORDER
+  // An entry that handed its write targets over walks only once its successor has been
+  // pushed here, because the write targets are answered only when the line holds their
+  // bytes. A chain of supersedes therefore resolves from its newest entry back. A held
+  // entry that is already filled is parked and pushed in a cycle with no last beat.
+  logic [ENTRIES-1:0] resume_ready;
+  logic [ENTRIES-1:0] resume_onehot;
+  logic [ENTRY_W-1:0] resume_entry;
+  logic               last_push;
+
+  assign resume_ready  = parked_r & ~held_r;
+  assign resume_onehot = last_fire ? '0 : lowest_one(resume_ready);
+  assign resume_entry  = onehot_index(resume_onehot);
+  assign last_push     = last_fire && !held_r[fill_entry] && !hold_hit[fill_entry];
+  assign push_valid    = last_push || resume_onehot != '0;
+  assign push_entry    = last_fire ? fill_entry : resume_entry;
+  assign push_error    = last_fire ? fill_error || chain_error_r[fill_entry]
+                                   : error_r[resume_entry] || chain_error_r[resume_entry];
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      release_hit[i] = push_valid && held_r[i] && successor_r[i] == push_entry;
+    end
+  end
+
   // WALK
   // The table is read one cycle ahead of o_walk, from the head of a new entry or the
   // next pointer of the slot being answered, so one target leaves per cycle.
@@ -543,9 +601,9 @@ module bzm_mshr
   ) u_walk_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_write(last_fire),
-      .i_push (last_fire),
-      .i_data (fill_entry),
+      .i_write(push_valid),
+      .i_push (push_valid),
+      .i_data (push_entry),
       .i_pop  (walk_queue_pop),
       .o_valid(walk_queue_valid),
       .o_data (walk_queue_entry)
@@ -586,7 +644,8 @@ module bzm_mshr
     o_walk.from_array = allocating_r[walk_entry_r] && !superseded_r[walk_entry_r];
     o_walk.set        = line_set(line_r[walk_entry_r]);
     o_walk.way        = way_r[walk_entry_r];
-    o_walk.error      = error_r[walk_entry_r];
+    o_walk.error      = error_r[walk_entry_r]
+                      || (chain_error_r[walk_entry_r] && o_walk.target.is_write);
     o_walk.last       = walk_last;
   end
 
@@ -672,6 +731,29 @@ module bzm_mshr
       free_onehot_r
   ))
   else $error("bzm_mshr: next free entry %0d is not the lowest free one", free_entry_r);
+  logic [ENTRIES-1:0] held_lost;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      held_lost[i] = held_r[i] && (!valid_r[successor_r[i]] || successor_r[i] == ENTRY_W'(i));
+    end
+  end
+
+  a_held_successor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_lost == '0)
+  else $error("bzm_mshr: held entry waits for a free entry or for itself");
+  a_held_superseded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (held_r & ~(valid_r & superseded_r)) == '0 && (parked_r & ~(valid_r & filled_r)) == '0)
+  else $error("bzm_mshr: held or parked entry that is not superseded or not filled");
+  a_walk_released :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_walk_valid |-> !held_r[walk_entry_r] && !parked_r[walk_entry_r])
+  else $error("bzm_mshr: walk of entry %0d before its successor was released", walk_entry_r);
+  a_push_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    push_valid |-> valid_r[push_entry] && !held_r[push_entry])
+  else $error("bzm_mshr: walk queue push of entry %0d, free or held", push_entry);
   a_superseded_no_array :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     beat_fire && superseded_r[fill_entry] |-> o_fill_info.superseded && !o_tag_fill_valid)
