@@ -56,6 +56,8 @@ const
   WAIT_SUP: 1;     -- 0: a write does not wait for the fill of a superseded entry
   WAIT_WT: 1;      -- 0: a write does not wait for the write targets of a
                    -- filled entry
+  WT_HOLD: 1;      -- 0: an entry that handed its write targets over walks at
+                   -- its own fill, before the line holds their bytes
 
   -- 1: the way may start with a clean valid sector next to an invalid one, a
   -- state that whole-line fills never leave behind
@@ -141,6 +143,8 @@ type
     fb: vals_t;       -- fill buffer line
     fbv: mask_t;      -- sectors written into the fill buffer line
     wt: mask_t;       -- write-target sectors, kept by its fill
+    hold: boolean;    -- handed its write targets over, walks after succ
+    succ: ent_t;      -- the superseding entry that took them
     nt: tcnt_t;
     tgt: array [tidx_t] of req_t;
     wait: boolean;    -- bit of the one fence slot
@@ -387,6 +391,7 @@ begin
   ent[e].ep := G;
   ent[e].closed := false;
   ent[e].sup := false;
+  ent[e].hold := false;
   ent[e].st := E_NEW;
   ent[e].started := false;
   for s: sect_t do
@@ -426,6 +431,10 @@ begin
             ent[x].fbv[s] := true;
           endif;
         endfor;
+        if SUP_WT = 1 & exists s: sect_t do ent[x].wt[s] endexists then
+          ent[x].hold := true;
+          ent[x].succ := e;
+        endif;
       endif;
       ent[x].sup := true;
       if SUP_CLOSE = 1 then ent[x].closed := true; endif;
@@ -769,6 +778,19 @@ begin
   endif;
   undefine ent[e].started;
   ent[e].st := E_WALK;
+  -- the line now holds the handed-over bytes, so the older entry may walk
+  if !ent[e].hold then
+    for x: ent_t do
+      if ent[x].v then
+        if ent[x].hold then
+          if ent[x].succ = e then
+            ent[x].hold := false;
+            undefine ent[x].succ;
+          endif;
+        endif;
+      endif;
+    endfor;
+  endif;
   ent[e].closed := true;
   unf[ent[e].sc] := unf[ent[e].sc] - 1;
   for r: req_t do ent[e].older[r] := false; endfor;
@@ -984,13 +1006,21 @@ begin
   return n;
 end;
 
+-- An entry that handed its write targets over walks only after the
+-- superseding entry has filled, unless the switch drops the rule.
+function walkable(e: ent_t): boolean;
+begin
+  if ent[e].st != E_WALK then return false; endif;
+  return WT_HOLD = 0 | !ent[e].hold;
+end;
+
 function n_walk(): 0..NENT;
 var n: 0..NENT;
 begin
   n := 0;
   for e: ent_t do
     if ent[e].v then
-      if ent[e].st = E_WALK then n := n + 1; endif;
+      if walkable(e) then n := n + 1; endif;
     endif;
   endfor;
   return n;
@@ -1050,9 +1080,11 @@ ruleset f: 0..NENT; w: 0..NENT; s0: 0..NREQ do
     if w < NENT then
       k := 0;
       for e: ent_t do
-        if ent[e].v & ent[e].st = E_WALK & ent[e].nt > 0 then
-          if k = w then walk(e); endif;
-          k := k + 1;
+        if ent[e].v & ent[e].nt > 0 then
+          if walkable(e) then
+            if k = w then walk(e); endif;
+            k := k + 1;
+          endif;
         endif;
       endfor;
     endif;
@@ -1256,3 +1288,10 @@ invariant "no fill overtakes a write of its line"
   forall e: ent_t do
     !(ent[e].v & ent[e].st = E_AR & exists x: wb_t do ent[e].wbseen[x] & wb[x].v endexists)
   endforall;
+
+invariant "an acknowledged write is in the way, the write buffer or memory"
+  forall l: line_t do forall s: sect_t do
+    (way.tv & way.tag = l & way.vld[s] & arr[s] >= acked[l][s]) |
+    (!(way.tv & way.tag = l & way.dty[s]) & mem[l][s] >= acked[l][s]) |
+    (exists x: wb_t do wb[x].v & wb[x].ln = l & wb[x].m[s] & wb[x].val[s] >= acked[l][s] endexists)
+  endforall endforall;
