@@ -196,6 +196,76 @@ Second review
      - ``read_waits_on_failed_write``, ``evicted_line_reads_fail``,
        ``queued_read_after_failed_write``, ``forwarded_read_failed_write``
 
+Review of superseding at any point of the fill
+----------------------------------------------
+
+This review worked through the rule that a read supersedes an older allocating
+entry at any point of its fill, also when the line has write targets. In each
+case below a partial write-back write W allocates O, and a DEVICE read of the
+line supersedes O with N and takes over W's write-target mask. The first three
+findings share one cause: W was answered at O's completion, while its bytes
+became valid and dirty in the line only at N's completion.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - O's fill ends while N is held, and W is answered. The region then leaves
+       write-back. The drain waits only for entries that took a write as a
+       write target, so it ends when O is freed, and the clean walk passes the
+       line while W's sector is not dirty. N's fill then makes the sector dirty
+       in a region that is no longer write-back. After a remote write and an
+       acquire a read returns W's stale sector, and an eviction writes it over
+       the remote bytes.
+     - high
+     - An entry that handed its write targets over walks only after its
+       successor has been released, that is, filled and itself not held. O
+       therefore stays allocated until N's fill has made W's sector dirty, and
+       the drain, which waits for O, covers N's fill as well.
+     - ``supersede_wt_region_change``
+   * - R2
+     - As R1, but after W's answer the writer reads its bytes as uncached. The
+       read allocates past N, fetches the still invalid sector from memory and
+       returns the data from before W.
+     - high
+     - The fix of R1. W is answered only when the line holds its bytes as a
+       valid, dirty sector, so a read accepted after the answer finds them.
+     - ``supersede_wt_uncached_read``
+   * - R3
+     - N's fill returns SLVERR. W was answered OKAY by O, yet N's completion
+       poisons W's sector, and the poisoned dirty sector is dropped at
+       eviction, so an acknowledged write is lost.
+     - medium
+     - A handed-over write target takes the error of O or of any entry in its
+       successor chain, which the held entry stores when its successor is
+       released. W now receives the error together with the poison. Read
+       targets of O keep O's status, because their data comes from O's fill.
+     - ``supersede_wt_fill_error``
+   * - R4
+     - ``superseded_mid_fill`` checks the rule before this change (a read waits
+       for a started fill) and fails, while its data checks pass.
+     - low
+     - The test is to be brought to the present rule. It stays in the known
+       issues until then.
+     - ``superseded_mid_fill`` once updated
+
+The review also left an open question. With SLVERR on O's fill, W is answered
+with an error although N carries its bytes into the line, which later reads
+return without error. No visibility rule is broken, because the data is the
+written value. With the fix W still takes O's error, and we have not decided
+whether an error response to a write must mean that it did not take effect.
+``supersede_wt_fill_error`` runs this case and expects the error on W.
+
+The protocol model gained the hold as its ``WT_HOLD`` switch and an invariant
+that every acknowledged write is in the way, the write buffer or memory at
+every step. Errors are outside the model.
+
 Protocol model counterexamples
 ------------------------------
 

@@ -315,7 +315,10 @@ then runs in three steps:
 1. Drain. The walk waits until every write accepted before it started, of any
    policy, has passed the point of order, and every MSHR entry that took a write
    as a write target before then has been freed. Requests with the old policy
-   can then no longer make a sector dirty.
+   can then no longer make a sector dirty. An entry that handed its write
+   targets over by a supersede is freed only after the superseding fill has
+   made their sectors dirty (see Superseding), so the drain also waits for that
+   fill.
 2. Walk. The walk visits the 256 sets in order and takes every valid line with
    dirty sectors whose address has a policy other than write-back under the
    region table of the moment. The line's dirty sectors that are not poisoned are
@@ -475,12 +478,19 @@ whether or not the line has write-back writes waiting in O as write targets.
 * N fetches every sector that O fetches, except sectors that are dirty in the
   line, together with its own sectors. Its AR is issued as for any new entry.
 * O is closed at once. Its own targets, which all joined O before N's point of
-  order, are answered by O when O's last beat is taken, in list order. A read
+  order, are answered by O in list order once O's last beat is taken. When O
+  has write targets, their bytes reach the line only through N, so O answers
+  its targets only after N is released as well. An entry is released when its
+  last beat has been taken and it handed no write targets over, or when the
+  entry that took them over has been released. A chain O, N, N2 is thus
+  released from N2 back to O, and a write target is never answered before the
+  line holds its bytes as a valid, dirty sector. A read
   target of O receives, for each sector O fetched, O's R data, except bytes
   written by a write-back write that joined O or an older entry of the line as
   a write target before N's point of order, which it receives as written. For
   every other sector it receives the line's contents at N's point of order.
-  A write target of O is answered with WRITE_ACK.
+  A write target of O is answered with WRITE_ACK, with the error status given
+  below.
 * R beats of O that arrive from N's point of order on, including one in the
   same cycle, are not written to the cache. Beats that arrived before it are
   written to the cache, in sectors that stay invalid until a fill completes. N's fill writes every sector it fetches,
@@ -500,8 +510,10 @@ whether or not the line has write-back writes waiting in O as write targets.
 * SLVERR or DECERR on O gives every target of O an error response and poisons
   nothing. SLVERR or DECERR on N gives every target of N an error response and
   poisons every sector N fetched, including the sectors holding write-target
-  bytes of O. A write target of O is answered with O's error status, whatever
-  happens to N.
+  bytes of O. A write target of O is answered with an error when O's fill or
+  the fill of any entry in its chain of successors (N, and an entry that
+  superseded N after taking the bytes over) returned an error. A read target
+  of O takes O's status alone, because its data comes from O's fill.
 * A third entry that supersedes N takes over N in the same way, and with it
   the write-target bytes that N took over from O.
 
@@ -517,6 +529,9 @@ read or write with an empty mask           the op's own response with error; no 
 SLVERR or DECERR on a fill                 every target of the entry gets an error response;
                                            sectors brought by an allocating fill are poisoned;
                                            ERR_STATUS.RD_ERR, CNT_RD_ERR
+the same on the fill of an entry that      the write targets of every superseded entry whose
+took write targets over by a supersede     write targets it carries also get an error
+                                           response (see Superseding)
 read of a poisoned sector                  error response
 full-sector write to a poisoned sector     clears the poison
 eviction of a poisoned dirty sector        the sector is dropped; ERR_STATUS.POISON_DROP,

@@ -248,7 +248,9 @@ MSHR file (bzm_mshr)
 Each entry holds the line, way and allocating flag, scope, issue epoch,
 merge-closed and superseded bits, fetch and copied sectors, write-target
 sectors, issued, started and filled flags, error flag, the fence wait mask and
-the head and tail of its target list. Targets live in a 512-slot table as linked
+the head and tail of its target list. An entry that handed its write targets
+over by a supersede also keeps a hold bit, its successor's index, a parked bit
+and the error of its successor chain. Targets live in a 512-slot table as linked
 lists with a free list.
 
 The address CAM compares ``lookup`` with every entry in T1 and makes the picks
@@ -316,9 +318,25 @@ registered, so ``o_t2`` leaves registers.
   fetched sectors become valid, write-target sectors dirty, those of a write
   target merged in that cycle included, poisoned on error, line scope and epoch
   from the entry) and ``o_fill_done`` are pulsed and the entry joins the walk
-  queue.
+  queue, unless it is held.
+* An allocation with ``supersede`` and a non-empty ``wt_sectors`` is a handover.
+  The superseded writer then sets its hold bit and records the new entry as its
+  successor. A held entry never joins the walk queue. Its last beat sets its
+  parked bit instead, and its fill done, tag fill and fence counts are as for
+  any superseded entry.
+* The walk queue takes one entry a cycle. A last beat of an entry that is not
+  held (and not held in that cycle) has priority. In a cycle without a last
+  beat the lowest parked entry that is no longer held is pushed and leaves the
+  parked state. Every push is compared with the successor index of every held
+  entry, and the matching entry drops its hold and stores the pushed entry's
+  error, OR its chain error, as its own chain error. A chain O, N, N2 therefore
+  resolves when N2 fills, then N, then O, one push at a time. Only younger
+  entries of the line are ever waited for, and nothing a successor needs waits
+  for the held entry, so no cycle of waits can form.
 * The walk issues one target a cycle on ``o_walk``, from the array for
   allocating entries that are not superseded and from the fill buffer otherwise.
+  The error bit is the entry's own error, and for a write target also its chain
+  error.
   The entry is freed (``o_freed``) when its last target is accepted, and its way
   is unpinned then.
 
