@@ -80,7 +80,7 @@ run (``run.sh`` arguments)                   states     rules fired  time (s)  r
 ``scope_msg CONFIG=2`` (routine)             764,893    2,075,323    62        no error
 ``scope_msg CONFIG=3`` (routine)             1,004,379  3,249,780    100       no error
 ``scope_msg CONFIG=4 NREQ=3`` (routine)      969,717    2,917,743    112       no error
-``pipeline`` (routine)                       1,594,687  3,887,377    133       no error
+``pipeline`` (routine)                       1,591,833  3,879,863    154       no error
 ``pipeline SUP_CLOSE=0``                     1,730,605  4,283,563    201       no error
 ``pipeline WAIT_SUP=0 WAIT_WT=0``            1,350,000  2,840,309    300       stopped at the time limit
 ``scope_msg CONFIG=1 NREQ=3``                1,312,986  4,111,150    168       no error
@@ -93,9 +93,13 @@ run (``run.sh`` arguments)                   states     rules fired  time (s)  r
 ``pipeline FWD_EPOCH=0 START_PARTIAL=0``     1,052,045  2,381,920    73        no error
 ===========================================  =========  ===========  ========  =========================
 
-The routine ``pipeline`` row and the ``WAIT_SUP=0 WAIT_WT=0`` row were measured
-with the model in its present form, which has write-back line 1 and the
-superseding rules of this release. ``pipeline SUP_CLOSE=0`` was measured before
+The routine ``pipeline`` row was measured with the model in its present form,
+which has write-back line 1, the superseding rules of this release, the hold of
+a handed-over write target (``WT_HOLD``) and the invariant that every
+acknowledged write is in the way, the write buffer or memory. That run took 154
+seconds of exploration (179 seconds with the build) on a machine loaded by
+several other jobs. The ``WAIT_SUP=0 WAIT_WT=0`` row was measured before the
+hold was added. ``pipeline SUP_CLOSE=0`` was measured before
 write-back line 1 was added, and the other rows predate the superseding rules.
 The routine ``pipeline`` run took 133 seconds on a lightly loaded machine. With
 the machine loaded about four times over, the same run, the same state count,
@@ -136,6 +140,7 @@ P3     ``pipeline FWD_FILL=0``                                fence counter agai
 P4     ``pipeline FB_ALL=0``                                  target without data               631,875
 P5     ``pipeline SUP_WT=0``                                  stale read                        1,498,637
 P6     ``pipeline SUP_WT_COPY=0``                             target without data               1,580,097
+P7     ``pipeline WT_HOLD=0``                                 acknowledged write not held       410,011
 =====  =====================================================  ================================  =========
 
 P1 to P3 were reproduced before the pipeline model gained fill beats and the
@@ -259,6 +264,14 @@ P6: write-target sectors missing from the supersede copy (``pipeline SUP_WT_COPY
   line, and the copy for E1 left out its write-target sector, so E1's walk
   answers R1 from a fill buffer sector that was never written. The copy must
   include every write-target sector of the line.
+
+P7: handed-over write target answered before the line holds it (``pipeline WT_HOLD=0``)
+  R0's partial write allocates E0 on line 1 with itself as the write target,
+  and R1's DEVICE read supersedes E0 with E1, which takes the write-target
+  mask. E0's fill arrives first and its walk acknowledges the write. Sector 0
+  of the way is still invalid and memory holds the old data, so the
+  acknowledged write is nowhere but in E1's pending fill. The superseded entry
+  must not walk before the entry that took its write targets has filled.
 
 Claims that the models confirm
 ------------------------------
