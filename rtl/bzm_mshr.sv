@@ -116,6 +116,7 @@ module bzm_mshr
   logic [ENTRIES-1:0] close_hit;
   logic [ENTRIES-1:0] supersede_hit;
   logic [ENTRIES-1:0] hold_hit;
+  logic [ENTRIES-1:0] redirect_hit;
   logic [ENTRIES-1:0] release_hit;
   logic [ENTRIES-1:0] mark_hit;
   logic [ENTRIES-1:0] issue_hit;
@@ -123,6 +124,8 @@ module bzm_mshr
   logic [ENTRIES-1:0] last_hit;
   logic [ENTRIES-1:0] free_hit;
   logic               handover;
+  logic [ENTRY_W-1:0] writer_entry;
+  logic               push_candidate;
   logic               push_valid;
   logic [ENTRY_W-1:0] push_entry;
   logic               push_error;
@@ -146,6 +149,7 @@ module bzm_mshr
   assign last_fire = beat_fire && i_fill.last;
   assign mark_bit  = FENCES'(1) << i_mark.slot;
   assign handover  = i_alloc_valid && i_alloc.supersede && i_alloc.wt_sectors != '0;
+  assign writer_entry = onehot_index(writer_now & ~superseded_r);
 
   // The allocation's line is the T2 request's line, so the registered match serves for
   // closing and superseding.
@@ -156,6 +160,7 @@ module bzm_mshr
                        || (i_alloc_valid && line_now[i] && scope_r[i] == i_alloc.scope);
       supersede_hit[i] = i_alloc_valid && i_alloc.supersede && writer_now[i];
       hold_hit[i]      = handover && writer_now[i] && !superseded_r[i];
+      redirect_hit[i]  = handover && held_r[i] && successor_r[i] == writer_entry;
       mark_hit[i]      = i_mark.valid && valid_r[i] && !filled_r[i]
                        && (i_mark.all || scope_r[i] >= i_mark.scope);
       issue_hit[i] = ar_fire && ar_entry_r == ENTRY_W'(i);
@@ -314,13 +319,13 @@ module bzm_mshr
           if (supersede_hit[i]) begin
             superseded_r[i] <= 1'b1;
           end
-          if (hold_hit[i]) begin
-            held_r[i]      <= 1'b1;
-            successor_r[i] <= free_entry_r;
-          end
           if (release_hit[i]) begin
             held_r[i]        <= 1'b0;
             chain_error_r[i] <= push_error;
+          end
+          if (hold_hit[i] || redirect_hit[i]) begin
+            held_r[i]      <= 1'b1;
+            successor_r[i] <= free_entry_r;
           end
           if (last_hit[i] && (held_r[i] || hold_hit[i])) begin
             parked_r[i] <= 1'b1;
@@ -562,25 +567,54 @@ module bzm_mshr
   // WALK ORDER
   // An entry that handed its write targets over walks only once its successor has been
   // pushed here, because the write targets are answered only when the line holds their
-  // bytes. A chain of supersedes therefore resolves from its newest entry back. A held
-  // entry that is already filled is parked and pushed in a cycle with no last beat.
+  // bytes. When the successor is superseded in turn, every entry waiting for it waits
+  // for the newest entry instead, so a successor is never held itself. A held entry
+  // that is already filled is parked and pushed in a cycle with no last beat.
+  // The parked entry to push is picked a cycle ahead, because the pick is a priority
+  // search over every entry. A picked entry stays ready until its push.
   logic [ENTRIES-1:0] resume_ready;
   logic [ENTRIES-1:0] resume_onehot;
-  logic [ENTRY_W-1:0] resume_entry;
-  logic               last_push;
+  logic               resume_fire;
+  logic               pick_take;
+  logic [ENTRIES-1:0] pick_nxt;
+  logic               pick_valid_r;
+  logic [ENTRIES-1:0] pick_onehot_r;
+  logic [ENTRY_W-1:0] pick_entry_r;
+  logic               pick_error_r;
+  logic               fill_writer;
 
-  assign resume_ready  = parked_r & ~held_r;
-  assign resume_onehot = last_fire ? '0 : lowest_one(resume_ready);
-  assign resume_entry  = onehot_index(resume_onehot);
-  assign last_push     = last_fire && !held_r[fill_entry] && !hold_hit[fill_entry];
-  assign push_valid    = last_push || resume_onehot != '0;
-  assign push_entry    = last_fire ? fill_entry : resume_entry;
-  assign push_error    = last_fire ? fill_error || chain_error_r[fill_entry]
-                                   : error_r[resume_entry] || chain_error_r[resume_entry];
+  assign resume_ready   = parked_r & ~held_r;
+  assign resume_fire    = pick_valid_r && !last_fire;
+  assign resume_onehot  = resume_fire ? pick_onehot_r : '0;
+  assign pick_take      = !pick_valid_r || resume_fire;
+  assign pick_nxt       = lowest_one(resume_ready & ~pick_onehot_r);
+  assign fill_writer    = writer_now[fill_entry] && !superseded_r[fill_entry];
+  assign push_candidate = last_fire ? !held_r[fill_entry] : pick_valid_r;
+  assign push_entry     = last_fire ? fill_entry : pick_entry_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r  <= 1'b0;
+      pick_onehot_r <= '0;
+      pick_entry_r  <= '0;
+      pick_error_r  <= 1'b0;
+    end else if (pick_take) begin
+      pick_valid_r  <= pick_nxt != '0;
+      pick_onehot_r <= pick_nxt;
+      pick_entry_r  <= onehot_index(pick_nxt);
+      pick_error_r  <= ((error_r | chain_error_r) & pick_nxt) != '0;
+    end
+  end
+
+  // A handover in the cycle of the writer's last beat holds it, so only the queue's
+  // push sees the late allocation. The release compares use the candidate, and an
+  // entry released by it is redirected to the new entry in the same cycle.
+  assign push_valid     = push_candidate && !(last_fire && handover && fill_writer);
+  assign push_error    = last_fire ? fill_error || chain_error_r[fill_entry] : pick_error_r;
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      release_hit[i] = push_valid && held_r[i] && successor_r[i] == push_entry;
+      release_hit[i] = push_candidate && held_r[i] && successor_r[i] == push_entry;
     end
   end
 
@@ -601,7 +635,7 @@ module bzm_mshr
   ) u_walk_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_write(push_valid),
+      .i_write(push_candidate),
       .i_push (push_valid),
       .i_data (push_entry),
       .i_pop  (walk_queue_pop),
@@ -735,13 +769,14 @@ module bzm_mshr
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      held_lost[i] = held_r[i] && (!valid_r[successor_r[i]] || successor_r[i] == ENTRY_W'(i));
+      held_lost[i] = held_r[i] && (!valid_r[successor_r[i]] || successor_r[i] == ENTRY_W'(i)
+                                   || held_r[successor_r[i]]);
     end
   end
 
   a_held_successor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_lost == '0)
-  else $error("bzm_mshr: held entry waits for a free entry or for itself");
+  else $error("bzm_mshr: held entry waits for a free entry, itself or a held entry");
   a_held_superseded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (held_r & ~(valid_r & superseded_r)) == '0 && (parked_r & ~(valid_r & filled_r)) == '0)

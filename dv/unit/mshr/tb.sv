@@ -97,6 +97,11 @@ module tb;
   bit m_filled[ENTRIES];
   bit m_started[ENTRIES];  // a beat has been taken
   bit m_error[ENTRIES];
+  bit m_held[ENTRIES];  // handed its write targets over, waits for its successor
+  bit m_parked[ENTRIES];  // filled while held
+  bit m_chain_error[ENTRIES];
+  int m_successor[ENTRIES];
+  int m_pick;  // parked entry to push next, or -1
   logic [FENCES-1:0] m_wait[ENTRIES];
   target_t m_targets[ENTRIES][$];
   int m_ar_queue[$];
@@ -148,6 +153,10 @@ module tb;
   int superseded_beats;  // beats of superseded entries sent to the fill buffer
   int superseded_walks;  // targets of superseded entries answered from the fill buffer
   int first_beat_supersedes;
+  int handovers;
+  int redirects;  // held entries moved on to a newer successor
+  int resumes;  // held entries pushed to the walk after their fill
+  int chain_error_walks;  // write targets answered with a successor's error only
   int table_bypasses;
   int same_cycle_marks;
   int same_cycle_merges;
@@ -442,6 +451,22 @@ module tb;
 
   // MODEL UPDATE FOR THE T2 COMMAND
   function automatic void apply_alloc(input int e, input mshr_alloc_t a);
+    // a handover holds the line's writer, and entries waiting for it wait for the new one
+    if (a.supersede && a.wt_sectors != '0) begin
+      int writer;
+      writer = writer_of(a.line);
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (m_valid[i] && m_held[i] && m_successor[i] == writer) begin
+          m_successor[i] = e;
+          redirects++;
+        end
+      end
+      if (writer >= 0) begin
+        m_held[writer] = 1;
+        m_successor[writer] = e;
+        handovers++;
+      end
+    end
     for (int i = 0; i < ENTRIES; i++) begin
       if (on_line(i, a.line) && m_scope[i] == a.scope) m_closed[i] = 1;
       if (a.supersede && on_line(i, a.line) && m_allocating[i] && !m_filled[i])
@@ -464,6 +489,9 @@ module tb;
     m_filled[e] = 0;
     m_started[e] = 0;
     m_error[e]  = 0;
+    m_held[e] = 0;
+    m_parked[e] = 0;
+    m_chain_error[e] = 0;
     m_wait[e]   = '0;
     m_targets[e].delete();
     m_targets[e].push_back(a.target);
@@ -675,8 +703,11 @@ module tb;
           fail("walk from_array differs");
         if (walk_ready && m_allocating[e] && m_superseded[e] && !walk.from_array)
           superseded_walks++;
-        if (walk.set != line_set(m_line[e]) || walk.way != m_way[e] || walk.error != m_error[e])
+        if (walk.set != line_set(m_line[e]) || walk.way != m_way[e]
+            || walk.error != (m_error[e] || (m_chain_error[e] && walk.target.is_write)))
           fail($sformatf("walk fields for entry %0d", e));
+        if (walk_ready && walk.target.is_write && m_chain_error[e] && !m_error[e])
+          chain_error_walks++;
       end else begin
         fail($sformatf("walk of entry %0d, which has no target waiting", e));
       end
@@ -687,8 +718,25 @@ module tb;
     if (freed_valid && freed != walk.entry) fail("freed names another entry");
   endfunction
 
+  // A push to the walk releases the entry that waits for the pushed one.
+  function automatic void push_walk(input int e);
+    m_walk_queue.push_back(e);
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (m_valid[i] && m_held[i] && m_successor[i] == e) begin
+        m_held[i] = 0;
+        m_chain_error[i] = m_error[e] || m_chain_error[e];
+      end
+    end
+  endfunction
+
   function automatic void apply_events(input action_e action);
     int e;
+    int pick_next;
+    // the next pick: the lowest parked entry no longer held, other than the current pick
+    pick_next = -1;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (pick_next < 0 && m_valid[i] && m_parked[i] && !m_held[i] && i != m_pick) pick_next = i;
+    end
     if (action == ACT_FENCE) begin
       for (int i = 0; i < ENTRIES; i++) begin
         if (m_valid[i] && !m_filled[i] && scope_at_least(m_scope[i], plan_fence))
@@ -709,11 +757,21 @@ module tb;
       if (fill.last) begin
         m_filled[e]  = 1;
         ax_active[e] = 0;
-        m_walk_queue.push_back(e);
+        if (m_held[e]) m_parked[e] = 1;
+        else push_walk(e);
         fills++;
         last_fill_cycle = cycle_count;
       end
       beat_held = 0;
+    end
+    // a cycle without a last beat pushes the parked entry picked in the cycle before
+    if (m_pick >= 0 && !(cur_beat_fire && fill.last)) begin
+      m_parked[m_pick] = 0;
+      push_walk(m_pick);
+      resumes++;
+      m_pick = pick_next;
+    end else if (m_pick < 0) begin
+      m_pick = pick_next;
     end
     if (cur_walk_fire && m_walk_queue.size() != 0) begin
       e = int'(walk.entry);
@@ -747,12 +805,15 @@ module tb;
     added_targets -= used_slots();
     for (int e = 0; e < ENTRIES; e++) begin
       m_valid[e] = 0;
+      m_held[e] = 0;
+      m_parked[e] = 0;
       m_targets[e].delete();
       ax_beats[e].delete();
       ax_active[e] = 0;
     end
     m_ar_queue.delete();
     m_walk_queue.delete();
+    m_pick = -1;
     beat_held = 0;
     t2_valid = 0;
     prev_walk_fire = 0;
@@ -1208,6 +1269,10 @@ module tb;
     superseded_beats = 0;
     superseded_walks = 0;
     first_beat_supersedes = 0;
+    handovers = 0;
+    redirects = 0;
+    resumes = 0;
+    chain_error_walks = 0;
     table_bypasses = 0;
     same_cycle_marks = 0;
     same_cycle_merges = 0;
@@ -1239,7 +1304,11 @@ module tb;
              table_full_cycles);
     $display("superseded beats %0d walks %0d, first-beat supersedes %0d, table bypasses %0d",
              superseded_beats, superseded_walks, first_beat_supersedes, table_bypasses);
+    $display("handovers %0d, redirects %0d, held entries walked after their fill %0d, chain-error write targets %0d",
+             handovers, redirects, resumes, chain_error_walks);
     if (walked_targets != added_targets) fail("targets added and answered differ");
+    if (handovers == 0) fail("no write-target handover was exercised");
+    if (resumes == 0) fail("no held entry was parked and released");
     if (same_cycle_marks == 0) fail("no mark in a last-beat cycle was exercised");
     if (same_cycle_merges == 0) fail("no merge in a last-beat cycle was exercised");
     if (same_cycle_add_fetch == 0) fail("no add_fetch at issue was exercised");
