@@ -56,15 +56,24 @@ module bzm_axi_read
     return first;
   endfunction
 
-  function automatic logic [SECTOR_W-1:0] last_sector(input logic [SECTORS-1:0] sectors);
-    logic [SECTOR_W-1:0] last;
-    last = '0;
-    for (int s = 0; s < SECTORS; s++) begin
-      if (sectors[s]) begin
-        last = SECTOR_W'(s);
+  // The fetch sectors of a new read can arrive late in the cycle, so the burst length
+  // is formed from the spans between set sectors rather than by a subtract.
+  function automatic logic [AXI_LEN_W-1:0] burst_len(input logic [SECTORS-1:0] sectors);
+    logic [SECTORS-1:0] span;
+    logic [AXI_LEN_W-1:0] len;
+    span = '0;
+    for (int d = 1; d < SECTORS; d++) begin
+      for (int s = 0; s + d < SECTORS; s++) begin
+        span[d] = span[d] | (sectors[s] & sectors[s+d]);
       end
     end
-    return last;
+    len = '0;
+    for (int d = 1; d < SECTORS; d++) begin
+      if (span[d]) begin
+        len = AXI_LEN_W'(d);
+      end
+    end
+    return len;
   endfunction
 
   function automatic logic [ADDR_W-1:0] sector_addr(input logic [LINE_W-1:0] line,
@@ -223,7 +232,7 @@ module bzm_axi_read
     if (ar_load) begin
       arid_r     <= AXI_ID_W'(ar_next.entry);
       araddr_r   <= sector_addr(ar_next.line, first_sector(ar_next.fetch));
-      arlen_r    <= AXI_LEN_W'(last_sector(ar_next.fetch) - first_sector(ar_next.fetch));
+      arlen_r    <= burst_len(ar_next.fetch);
       aruser_r   <= AXI_USER_W'(ar_next.scope);
       ar_first_r <= first_sector(ar_next.fetch);
     end
