@@ -224,10 +224,11 @@ became valid and dirty in the line only at N's completion.
        acquire a read returns W's stale sector, and an eviction writes it over
        the remote bytes.
      - high
-     - An entry that handed its write targets over walks only after its
-       successor has been released, that is, filled and itself not held. O
-       therefore stays allocated until N's fill has made W's sector dirty, and
-       the drain, which waits for O, covers N's fill as well.
+     - An entry that handed its write targets over walks only after the
+       entry that carries them into the line has taken its last beat. When
+       that entry is superseded in turn, the waiting entries move on to the
+       newest one. O therefore stays allocated until N's fill has made W's
+       sector dirty, and the drain, which waits for O, covers N's fill as well.
      - ``supersede_wt_region_change``
    * - R2
      - As R1, but after W's answer the writer reads its bytes as uncached. The
@@ -236,16 +237,22 @@ became valid and dirty in the line only at N's completion.
      - high
      - The fix of R1. W is answered only when the line holds its bytes as a
        valid, dirty sector, so a read accepted after the answer finds them.
+       A read of W's own group accepted before the answer must see W as well,
+       so a read that does not allocate now waits while an entry of its line
+       holds write targets in a sector it needs. Without that wait the same
+       stale read was possible with no supersede at all, from a write target
+       still pending when the region changed.
      - ``supersede_wt_uncached_read``
    * - R3
      - N's fill returns SLVERR. W was answered OKAY by O, yet N's completion
        poisons W's sector, and the poisoned dirty sector is dropped at
        eviction, so an acknowledged write is lost.
      - medium
-     - A handed-over write target takes the error of O or of any entry in its
-       successor chain, which the held entry stores when its successor is
-       released. W now receives the error together with the poison. Read
-       targets of O keep O's status, because their data comes from O's fill.
+     - A handed-over write target takes the error of O or of the entry that
+       carries its bytes into the line, which the held entry stores when that
+       entry's fill ends. W now receives the error together with the poison.
+       Read targets of O keep O's status, because their data comes from O's
+       fill.
      - ``supersede_wt_fill_error``
    * - R4
      - ``superseded_mid_fill`` checks the rule before this change (a read waits
@@ -292,6 +299,8 @@ P4     entry superseded after its first beat            ``superseded_mid_fill`` 
                                                         earlier rule, fails on this one)
 P5     write targets left behind by the new entry       no directed test yet
 P6     write-target sector missing from the copy        no directed test yet
+P7     handed-over write answered before its fill       ``supersede_wt_region_change``,
+                                                        ``supersede_wt_uncached_read``
 =====  ===============================================  ==================================
 
 In the slice as built, a write-through, streaming or uncached write waits for a

@@ -446,6 +446,11 @@ The outcome of every meeting seen at the ports:
 * A read never merges into an entry that a newer entry of its line has taken
   over. A read that follows its own requester's write-back write, which joined
   the newer entry, therefore sees that write.
+* A read that does not allocate and cannot merge (an uncached read, or a
+  streaming read with no open entry to join) waits while an entry of its line
+  holds write targets in a sector it needs, because those bytes are only in
+  the cache until a fill completes. This happens only after a region has left
+  write-back.
 * Evictions and write-through writes to one line reach memory in the order the
   slice issued them. A downstream read waits for the B of every write to its
   line that the slice issued before the read's entry was queued for issue, or is
@@ -480,11 +485,10 @@ whether or not the line has write-back writes waiting in O as write targets.
 * O is closed at once. Its own targets, which all joined O before N's point of
   order, are answered by O in list order once O's last beat is taken. When O
   has write targets, their bytes reach the line only through N, so O answers
-  its targets only after N is released as well. An entry is released when its
-  last beat has been taken and it handed no write targets over, or when the
-  entry that took them over has been released. A chain O, N, N2 is thus
-  released from N2 back to O, and a write target is never answered before the
-  line holds its bytes as a valid, dirty sector. A read
+  its targets only after N's last beat has been taken as well. When a third
+  entry N2 supersedes N in turn, O and N both wait for N2's last beat instead.
+  A write target is thus never answered before the line holds its bytes as a
+  valid, dirty sector. A read
   target of O receives, for each sector O fetched, O's R data, except bytes
   written by a write-back write that joined O or an older entry of the line as
   a write target before N's point of order, which it receives as written. For
@@ -511,9 +515,9 @@ whether or not the line has write-back writes waiting in O as write targets.
   nothing. SLVERR or DECERR on N gives every target of N an error response and
   poisons every sector N fetched, including the sectors holding write-target
   bytes of O. A write target of O is answered with an error when O's fill or
-  the fill of any entry in its chain of successors (N, and an entry that
-  superseded N after taking the bytes over) returned an error. A read target
-  of O takes O's status alone, because its data comes from O's fill.
+  the fill of the entry that carries its bytes into the line (N, or the
+  newest entry of a chain of supersedes) returned an error. A read target of O
+  takes O's status alone, because its data comes from O's fill.
 * A third entry that supersedes N takes over N in the same way, and with it
   the write-target bytes that N took over from O.
 
@@ -530,8 +534,8 @@ SLVERR or DECERR on a fill                 every target of the entry gets an err
                                            sectors brought by an allocating fill are poisoned;
                                            ERR_STATUS.RD_ERR, CNT_RD_ERR
 the same on the fill of an entry that      the write targets of every superseded entry whose
-took write targets over by a supersede     write targets it carries also get an error
-                                           response (see Superseding)
+took write targets over by a supersede     bytes it carries also get an error response
+                                           (see Superseding)
 read of a poisoned sector                  error response
 full-sector write to a poisoned sector     clears the poison
 eviction of a poisoned dirty sector        the sector is dropped; ERR_STATUS.POISON_DROP,

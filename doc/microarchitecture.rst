@@ -89,7 +89,9 @@ T2 outcomes:
   ``wt_handover``, and the data unit copies the older entry's write-target mask
   to the new entry (``wt_heir``). The line is present in this case, so the data
   command carries no victim capture. A no-allocate read allocates past such an
-  entry and supersedes nothing.
+  entry and supersedes nothing, unless it needs a sector in the line's
+  ``wt_sectors``. It then goes to the replay queue on ``WAKE_NAMED`` for
+  ``line_entry``, because those bytes are only in the way.
 * The mask copy uses the write port of the mask RAM two cycles after the
   command, so a write that would record write-target bytes (a write target or
   a write allocation) in the T2 cycle right after a handover goes to the replay
@@ -321,18 +323,23 @@ registered, so ``o_t2`` leaves registers.
   queue, unless it is held.
 * An allocation with ``supersede`` and a non-empty ``wt_sectors`` is a handover.
   The superseded writer then sets its hold bit and records the new entry as its
-  successor. A held entry never joins the walk queue. Its last beat sets its
-  parked bit instead, and its fill done, tag fill and fence counts are as for
-  any superseded entry.
+  successor, and every held entry whose successor was that writer takes the new
+  entry as its successor. A successor is therefore never held itself. A held
+  entry never joins the walk queue. Its last beat sets its parked bit instead,
+  and its fill done, tag fill and fence counts are as for any superseded entry.
 * The walk queue takes one entry a cycle. A last beat of an entry that is not
-  held (and not held in that cycle) has priority. In a cycle without a last
-  beat the lowest parked entry that is no longer held is pushed and leaves the
-  parked state. Every push is compared with the successor index of every held
-  entry, and the matching entry drops its hold and stores the pushed entry's
-  error, OR its chain error, as its own chain error. A chain O, N, N2 therefore
-  resolves when N2 fills, then N, then O, one push at a time. Only younger
-  entries of the line are ever waited for, and nothing a successor needs waits
-  for the held entry, so no cycle of waits can form.
+  held has priority. In a cycle without a last beat the lowest parked entry
+  that is no longer held is pushed and leaves the parked state. Every push is
+  compared with the successor index of every held entry, and the matching
+  entries drop their hold and store the pushed entry's error as their chain
+  error. The compare uses the push before the late T2 allocation is known. A
+  handover in the cycle of the writer's own last beat takes the push away from
+  the queue, and the same handover moves every entry that the compare released
+  on to the new successor, so the release is undone.
+* Only a younger entry of the line is ever waited for, and nothing that entry
+  needs waits for a held one, so no cycle of waits can form. A held entry keeps
+  its way pinned and its target slots until it walks, and needs no other
+  resource.
 * The walk issues one target a cycle on ``o_walk``, from the array for
   allocating entries that are not superseded and from the fill buffer otherwise.
   The error bit is the entry's own error, and for a write target also its chain
