@@ -291,6 +291,12 @@ module bzm_req_decide
           wake.kind      = WAKE_TARGET;
           short_of_entry = 1'b1;
         end
+      end else if (!allocating && (need & i_mshr_t2.wt_sectors) != '0) begin
+        // Write-target bytes live only in the way until a fill completes, so a read
+        // that fetches from memory waits for the entries that hold them.
+        outcome    = DO_REQUEUE;
+        wake.kind  = WAKE_NAMED;
+        wake.entry = i_mshr_t2.line_entry;
       end else if (allocating && !way_ok) begin
         outcome    = DO_REQUEUE;
         wake.kind  = WAKE_NAMED;
@@ -702,6 +708,10 @@ module bzm_req_decide
     (i_mshr_t2.wt_sectors & ~o_mshr_alloc.wt_sectors) == '0 &&
     (i_mshr_t2.wt_sectors == '0 || o_dcmd.wt_handover && o_dcmd.wt_heir == i_mshr_free_entry))
   else $error("bzm_req_decide: superseding entry does not take over the older fetch or write targets");
+  a_no_allocate_past_write_targets :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mshr_alloc_valid && !o_mshr_alloc.allocating |-> (o_mshr_alloc.fetch & i_mshr_t2.wt_sectors) == '0)
+  else $error("bzm_req_decide: no-allocate read fetches a sector with pending write-target bytes");
   a_handover_no_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_decide && i_handover_busy |-> !(o_dcmd_valid && o_dcmd.wt))
