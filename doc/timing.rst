@@ -11,41 +11,67 @@ make a path pass.
 Latest run
 ----------
 
-The last ``make synth SYNTH_THREADS=3`` on the current RTL gives 330,949 cells
-(66,861 registers) and these worst slacks per unit at 2.5 ns, slow corner, netlist
-view. All rows are from that one run, and no endpoint fails. The layout estimate
-of the same run meets the clock with 48 ps to spare, on a path from the tag
-array's deferred write into the CAM stage of ``bzm_mshr``.
+The last ``make synth SYNTH_THREADS=3`` on the current RTL, with the hold of
+handed-over write targets, gives 341,178 cells (68,341 registers) and these
+worst slacks per unit at 2.5 ns, slow corner, netlist view. All rows are from
+that one run. Three units fail in the netlist view, so the clock is not met
+there. The layout estimate of the same run meets the clock with 13 ps to
+spare, on a path from the tag array's deferred write into the CAM stage of
+``bzm_mshr``.
 
 =========  ===========  =================  ==================================
 unit       worst (ps)   failing endpoints  worst endpoint
 =========  ===========  =================  ==================================
-bzm_req    +18.5        0                  T2 tag entries, from the T1 record
-bzm_mshr   +158.6       0                  CAM stage 2 registers
-bzm_scope  +116.5       0                  fence slot fields
-bzm_fair   +3.2         0                  ``grant_group_r``
-bzm_data   +307.7       0                  command queue
-bzm_wb     +119.2       0                  ``fwt_line_r``
-bzm_axi    +133.5       0                  ``arlen_r``
-bzm_csr    +500.7       0                  ``alloc_count_r``
-ports      +995.9       0                  ``o_bready``
+bzm_req    +71.4        0                  T2 tag entries
+bzm_mshr   -13.6        1                  CAM stage 2 registers
+bzm_scope  -30.8        7                  ``werror_r``
+bzm_fair   +157.4       0                  ``grant_group_r``
+bzm_data   +54.5        0                  command queue
+bzm_wb     +116.9       0                  ``evict_r``
+bzm_axi    -214.4       41                 ``araddr_r``
+bzm_csr    +571.4       0                  ``prdata_r``
+ports      +1000.4      0                  ``o_bready``
 =========  ===========  =================  ==================================
 
 The five worst paths of the run:
 
-=  ========================  ===============================  ==========  =====
-#  start                     end                              slack (ps)  cells
-=  ========================  ===============================  ==========  =====
-1  ``u_fair.valid_r``        ``u_fair.grant_group_r``         +3.2        34
-2  ``u_fair.valid_r``        ``u_fair.grant_group_r``         +4.1        35
-3  ``u_req.t1_r``            ``u_req.t2_entries_r``           +18.5       31
-4  ``u_req.t1_r``            ``u_req.t2_entries_r``           +18.5       31
-5  ``u_req.t1_r``            ``u_req.t2_entries_r``           +18.5       31
-=  ========================  ===============================  ==========  =====
+=  ==========================  ============================  ==========  =====
+#  start                       end                           slack (ps)  cells
+=  ==========================  ============================  ==========  =====
+1  ``u_mshr.ar_line_r``        ``u_axi.u_read.araddr_r``     -214.4      25
+2  ``u_mshr.ar_line_r``        ``u_axi.u_read.araddr_r``     -214.4      25
+3  ``u_mshr.ar_line_r``        ``u_axi.u_read.araddr_r``     -214.4      25
+4  ``u_mshr.ar_line_r``        ``u_axi.u_read.araddr_r``     -214.4      25
+5  ``u_mshr.ar_line_r``        ``u_axi.u_read.araddr_r``     -214.4      25
+=  ==========================  ============================  ==========  =====
 
-Paths 1 and 2 are the admission arbiter's choice of group from the queue's valid
-bits. Paths 3 to 5 are the T1 to T2 merge described under the set visits. Both
-pass by less than the spread between netlists that the next section describes.
+The five paths are bits of one path. The line of the presented read runs through
+the write buffer and failed-write checks into the load enable of the AR issue
+registers, and most of its time is spent on nets of fan-out 30 to 70 with small
+drivers. The ``bzm_scope`` path starts at ``accept_r`` and the ``bzm_mshr``
+path is the deferred tag write into the CAM stage named above.
+
+The tree before the hold (the merge of the superseding change and the request
+port stage) failed as well: ``bzm_req`` by 31.3 ps on the T2 tag entries and
+``bzm_axi`` by 44.8 ps on ``arlen_r``, both behind the T2 decision. The hold and
+its fixes were measured on the way:
+
+* The first hold pushed a last beat into the walk queue only when no handover
+  held the entry in the same cycle, and the release compares of all 128
+  entries used that push, so the late T2 allocation reached them (-250.4 ps
+  at ``free_entry_r``). The compares now use the push before the allocation is
+  known, and a handover in the writer's last-beat cycle moves the entries that
+  the compare released on to the new successor.
+* The pick of a parked entry ran a priority search over 128 entries, its index
+  and error into the release compares in one cycle (-163.9 ps at
+  ``chain_error_r``). The pick is now registered a cycle ahead.
+* ``arlen_r`` is formed from the spans between fetched sectors instead of a
+  subtract of the last and first sector. No later run lists it among its
+  failing registers.
+
+The runs moved the units that the change did not touch by up to about 200 ps,
+as the next section describes, so the three failing paths are left open. None
+of them runs through the hold logic.
 
 Two changes came with the request port stage, because the runs on the way
 failed on paths that the stage did not touch:
