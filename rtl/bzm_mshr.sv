@@ -129,6 +129,16 @@ module bzm_mshr
   logic               push_valid;
   logic [ENTRY_W-1:0] push_entry;
   logic               push_error;
+  logic [ENTRIES-1:0] resume_ready;
+  logic [ENTRIES-1:0] resume_onehot;
+  logic               resume_fire;
+  logic               pick_take;
+  logic [ENTRIES-1:0] pick_nxt;
+  logic               pick_valid_r;
+  logic [ENTRIES-1:0] pick_onehot_r;
+  logic [ENTRY_W-1:0] pick_entry_r;
+  logic               pick_error_r;
+  logic               fill_writer;
   logic               ar_fire;
   logic               ar_valid_r;
   logic [ENTRY_W-1:0] ar_entry_r;
@@ -256,18 +266,18 @@ module bzm_mshr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r      <= '0;
-      allocating_r <= '0;
-      closed_r     <= '0;
-      superseded_r <= '0;
-      issued_r     <= '0;
-      filled_r     <= '0;
-      started_r    <= '0;
-      error_r      <= '0;
+      valid_r       <= '0;
+      allocating_r  <= '0;
+      closed_r      <= '0;
+      superseded_r  <= '0;
+      issued_r      <= '0;
+      filled_r      <= '0;
+      started_r     <= '0;
+      error_r       <= '0;
       held_r        <= '0;
       parked_r      <= '0;
       chain_error_r <= '0;
-      free_count_r <= ENTRY_CNT_W'(ENTRIES);
+      free_count_r  <= ENTRY_CNT_W'(ENTRIES);
       for (int i = 0; i < ENTRIES; i++) begin
         line_r[i]        <= '0;
         way_r[i]         <= '0;
@@ -572,17 +582,6 @@ module bzm_mshr
   // that is already filled is parked and pushed in a cycle with no last beat.
   // The parked entry to push is picked a cycle ahead, because the pick is a priority
   // search over every entry. A picked entry stays ready until its push.
-  logic [ENTRIES-1:0] resume_ready;
-  logic [ENTRIES-1:0] resume_onehot;
-  logic               resume_fire;
-  logic               pick_take;
-  logic [ENTRIES-1:0] pick_nxt;
-  logic               pick_valid_r;
-  logic [ENTRIES-1:0] pick_onehot_r;
-  logic [ENTRY_W-1:0] pick_entry_r;
-  logic               pick_error_r;
-  logic               fill_writer;
-
   assign resume_ready   = parked_r & ~held_r;
   assign resume_fire    = pick_valid_r && !last_fire;
   assign resume_onehot  = resume_fire ? pick_onehot_r : '0;
@@ -609,8 +608,8 @@ module bzm_mshr
   // A handover in the cycle of the writer's last beat holds it, so only the queue's
   // push sees the late allocation. The release compares use the candidate, and an
   // entry released by it is redirected to the new entry in the same cycle.
-  assign push_valid     = push_candidate && !(last_fire && handover && fill_writer);
-  assign push_error    = last_fire ? fill_error || chain_error_r[fill_entry] : pick_error_r;
+  assign push_valid = push_candidate && !(last_fire && handover && fill_writer);
+  assign push_error = last_fire ? fill_error || chain_error_r[fill_entry] : pick_error_r;
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
