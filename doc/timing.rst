@@ -69,9 +69,20 @@ its fixes were measured on the way:
   subtract of the last and first sector. No later run lists it among its
   failing registers.
 
-The runs moved the units that the change did not touch by up to about 200 ps,
-as the next section describes, so the three failing paths are left open. None
-of them runs through the hold logic.
+Two further changes were each measured by one run and not kept:
+
+* The AR issue registers loaded in every cycle the slot is free, with the line
+  checks of a new read only selecting the source. ``bzm_axi`` went to -0.1 ps,
+  but ``bzm_req`` failed by 122.6 ps at 616 endpoints and ``bzm_mshr`` by 24.9 ps
+  on the successor index, whose enable still waited for the T2 allocation.
+* With that, the successor index also loaded in every cycle its entry was the
+  line's writer. ``bzm_req`` then failed by 181.3 ps, ``bzm_mshr`` by 126.4 ps in
+  the CAM stage, ``bzm_axi`` by 63.1 ps and ``bzm_scope`` by 7.3 ps.
+
+Neither run had fewer failing endpoints than the run above, so the RTL of the
+run above is kept. The runs moved the units that the changes did not touch by
+up to about 200 ps, as the next section describes, so the three failing paths
+are left open. None of them runs through the hold logic.
 
 Two changes came with the request port stage, because the runs on the way
 failed on paths that the stage did not touch:
