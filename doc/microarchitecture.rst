@@ -89,7 +89,9 @@ T2 outcomes:
   ``wt_handover``, and the data unit copies the older entry's write-target mask
   to the new entry (``wt_heir``). The line is present in this case, so the data
   command carries no victim capture. A no-allocate read allocates past such an
-  entry and supersedes nothing.
+  entry and supersedes nothing, unless it needs a sector in the line's
+  ``wt_sectors``. It then goes to the replay queue on ``WAKE_NAMED`` for
+  ``line_entry``, because those bytes are only in the way.
 * The mask copy uses the write port of the mask RAM two cycles after the
   command, so a write that would record write-target bytes (a write target or
   a write allocation) in the T2 cycle right after a handover goes to the replay
@@ -248,7 +250,9 @@ MSHR file (bzm_mshr)
 Each entry holds the line, way and allocating flag, scope, issue epoch,
 merge-closed and superseded bits, fetch and copied sectors, write-target
 sectors, issued, started and filled flags, error flag, the fence wait mask and
-the head and tail of its target list. Targets live in a 512-slot table as linked
+the head and tail of its target list. An entry that handed its write targets
+over by a supersede also keeps a hold bit, its successor's index, a parked bit
+and the error of its successor chain. Targets live in a 512-slot table as linked
 lists with a free list.
 
 The address CAM compares ``lookup`` with every entry in T1 and makes the picks
@@ -316,9 +320,30 @@ registered, so ``o_t2`` leaves registers.
   fetched sectors become valid, write-target sectors dirty, those of a write
   target merged in that cycle included, poisoned on error, line scope and epoch
   from the entry) and ``o_fill_done`` are pulsed and the entry joins the walk
-  queue.
+  queue, unless it is held.
+* An allocation with ``supersede`` and a non-empty ``wt_sectors`` is a handover.
+  The superseded writer then sets its hold bit and records the new entry as its
+  successor, and every held entry whose successor was that writer takes the new
+  entry as its successor. A successor is therefore never held itself. A held
+  entry never joins the walk queue. Its last beat sets its parked bit instead,
+  and its fill done, tag fill and fence counts are as for any superseded entry.
+* The walk queue takes one entry a cycle. A last beat of an entry that is not
+  held has priority. In a cycle without a last beat the lowest parked entry
+  that is no longer held is pushed and leaves the parked state. Every push is
+  compared with the successor index of every held entry, and the matching
+  entries drop their hold and store the pushed entry's error as their chain
+  error. The compare uses the push before the late T2 allocation is known. A
+  handover in the cycle of the writer's own last beat takes the push away from
+  the queue, and the same handover moves every entry that the compare released
+  on to the new successor, so the release is undone.
+* Only a younger entry of the line is ever waited for, and nothing that entry
+  needs waits for a held one, so no cycle of waits can form. A held entry keeps
+  its way pinned and its target slots until it walks, and needs no other
+  resource.
 * The walk issues one target a cycle on ``o_walk``, from the array for
   allocating entries that are not superseded and from the fill buffer otherwise.
+  The error bit is the entry's own error, and for a write target also its chain
+  error.
   The entry is freed (``o_freed``) when its last target is accepted, and its way
   is unpinned then.
 
