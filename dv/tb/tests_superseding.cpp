@@ -228,6 +228,19 @@ void expect_offsets(const std::set<int64_t>& reached, const char* what) {
   TB_INFO("%s: offsets from the DIE fill's first beat:%s", what, offsets(reached).c_str());
 }
 
+// A target of an entry that handed write targets over is answered only after the last beat of
+// the entry that carries their bytes into the line.
+void expect_answer_after(Harness& h, const ReadTrace& trace, int burst, int id, int tag, const char* target,
+                         const char* what) {
+  auto it = h.answer_cycle.find(Harness::key(id, tag));
+  if (it == h.answer_cycle.end()) return;
+  uint64_t last = trace.bursts[size_t(burst)].last;
+  if (it->second <= last)
+    TB_ERROR("%s: %s answered @%llu, not after the last beat of the %s fill carrying the write-target bytes (%s)",
+             what, target, (unsigned long long)it->second, scope_name(trace.bursts[size_t(burst)].scope),
+             last == kNever ? "still in flight" : std::to_string(last).c_str());
+}
+
 }  // namespace
 
 // WIDE READ AFTER A STARTED DIE FILL
@@ -520,9 +533,11 @@ BZM_TEST(supersede_random_errors) {
 // and SLVERR is forced on E1 or on the newer entry E2. On write-through lines E1 has read
 // targets on both halves. On write-back lines E1 has a read target on sector 0 and a partial
 // write to the upper half as a write target. An error on E1 gives E1's targets an error and
-// poisons nothing. An error on E2 gives E2's target an error, answers E1's targets with their
-// data and E1's write without error, and poisons the whole line until whole-sector writes
-// clear it. CNT_RD_ERR counts one burst per round.
+// poisons nothing. An error on E2 gives E2's target an error, answers E1's read targets with
+// their data and no error, and poisons the whole line until whole-sector writes clear it.
+// E1's write reaches the line only through E2, so it is answered after E2's last beat, with an
+// error when either fill failed, and E1's read target waits for E2 as well. CNT_RD_ERR counts
+// one burst per round.
 BZM_TEST(supersede_fill_error) {
   standard_setup(h);
   h.response_stall = 0.0;
@@ -570,7 +585,7 @@ BZM_TEST(supersede_fill_error) {
     Request wide = make_request(kOpRead, scope, addr + 64, ~0ull, wide_reader, tag);
     release_and_post(h, trace, trace.bursts[size_t(older)].id, 2, wide);
     while (!h.accept_cycle.count(Harness::key(wide_reader, tag)) && !h.stop()) h.tick();
-    expect_early_ar(h, trace, older, scope, h.accept_cycle[Harness::key(wide_reader, tag)], what);
+    int newer = expect_early_ar(h, trace, older, scope, h.accept_cycle[Harness::key(wide_reader, tag)], what);
 
     Response rsp = result(h, reader, lower);
     expect_error(rsp, !newer_fails, what);
@@ -580,7 +595,15 @@ BZM_TEST(supersede_fill_error) {
       expect_error(rsp, !newer_fails, what);
       if (newer_fails) expect_bytes(rsp, ~0ull, expected + 64, what);
     }
-    if (write >= 0) expect_error(result(h, writer, write), !newer_fails, what);
+    if (write >= 0) {
+      // "A write target of O is answered with an error when O's fill or the fill of the entry
+      // that carries its bytes into the line (N ...) returned an error."
+      expect_error(result(h, writer, write), true, what);
+      if (newer >= 0) {
+        expect_answer_after(h, trace, newer, writer, write, "E1's write", what);
+        expect_answer_after(h, trace, newer, reader, lower, "E1's read", what);
+      }
+    }
     rsp = result(h, wide_reader, tag);
     expect_error(rsp, newer_fails, what);
     if (!newer_fails) expect_bytes(rsp, ~0ull, expected + 64, what);
@@ -754,9 +777,11 @@ BZM_TEST(supersede_case_p4) {
 
 // P5: a partial write-back write W to sector 0 of an absent line allocates E0 with W as its
 // write target, and a DEVICE read R1 of sector 0 follows before E0's fill ends (before E0's
-// first beat, and after it). R1 must issue its own AR while E0 is in flight. E0 ends first and
-// the writer reads sector 0 at DIE after W is acknowledged, or the newer fill ends first. Every
-// read returns W in bytes 0 to 7, and memory holds W once the line is evicted.
+// first beat, and after it). R1 must issue its own AR while E0 is in flight. W's bytes reach the
+// line only through E1, so W is answered after E1's last beat, without error. E0 ends first and
+// the writer reads sector 0 at DIE while W waits for E1, or the newer fill ends first and the
+// writer reads after W's answer. Every read returns W in bytes 0 to 7, and memory holds W once
+// the line is evicted.
 BZM_TEST(supersede_case_p5) {
   setup_case(h);
   ReadTrace trace(h);
@@ -806,11 +831,16 @@ BZM_TEST(supersede_case_p5) {
 
       int own = -1;
       if (older_first) {
+        // W cannot be answered before E1's last beat, so the writer's read follows W unanswered
+        // and sees W by the merge rule.
         held.finish(older);
-        expect_error(result(h, writer, write), false, what);
+        h.run(30);
+        if (h.answers.count(Harness::key(writer, write)))
+          TB_ERROR("%s: W answered while E1 still held its bytes", what);
         own = post(h, kOpRead, kScopeDie, addr, kLowSector, writer);
         h.run(30);
         held.finish(newer);
+        expect_error(result(h, writer, write), false, what);
       } else {
         held.finish(newer);
         held.finish(older);
@@ -818,6 +848,7 @@ BZM_TEST(supersede_case_p5) {
         own = post(h, kOpRead, kScopeDie, addr, kLowSector, writer);
       }
       held.stop_holding();
+      expect_answer_after(h, trace, newer, writer, write, "W", what);
       Response rsp = result(h, writer, own);
       expect_error(rsp, false, what);
       expect_bytes(rsp, kLowSector, expected, what);
@@ -835,10 +866,11 @@ BZM_TEST(supersede_case_p5) {
     }
 }
 
-// P6: as P5, then E0 ends, W is acknowledged, and a SYSTEM read of sector 0 by the writer
-// supersedes the DEVICE entry E1 before E1's fill ends. E1 and the SYSTEM entry E2 end in
-// either order. R1 and the SYSTEM read both return W in bytes 0 to 7, and the line ends with W,
-// which the eviction writes to memory.
+// P6: as P5, then E0 ends and a SYSTEM read of sector 0 by the writer, which follows W
+// unanswered, supersedes the DEVICE entry E1 before E1's fill ends. E1 and the SYSTEM entry E2
+// end in either order. E2 carries W's bytes into the line, so W and R1 wait for E2's last beat,
+// and W is answered without error. R1 and the SYSTEM read both return W in bytes 0 to 7, and
+// the line ends with W, which the eviction writes to memory.
 BZM_TEST(supersede_case_p6) {
   setup_case(h);
   ReadTrace trace(h);
@@ -872,8 +904,10 @@ BZM_TEST(supersede_case_p6) {
       held.finish_all();
       continue;
     }
+    // "When a third entry N2 supersedes N in turn, O and N both wait for N2's last beat."
     held.finish(e0);
-    expect_error(result(h, writer, write), false, what);
+    h.run(30);
+    if (h.answers.count(Harness::key(writer, write))) TB_ERROR("%s: W answered while E1 still held its bytes", what);
     int system = post(h, kOpRead, kScopeSystem, addr, kLowSector, writer);
     int e2 = expect_ar_before_last(h, trace, e1, size_t(e1) + 1, kScopeSystem, what);
     if (e2 < 0) {
@@ -884,7 +918,10 @@ BZM_TEST(supersede_case_p6) {
     held.finish(first_newer_first ? e1 : e2);
     held.stop_holding();
 
+    expect_error(result(h, writer, write), false, what);
+    expect_answer_after(h, trace, e2, writer, write, "W", what);
     Response rsp = result(h, device_reader, r1);
+    expect_answer_after(h, trace, e2, device_reader, r1, "R1", what);
     expect_error(rsp, false, what);
     expect_bytes(rsp, kLowSector, expected, what);
     rsp = result(h, writer, system);
