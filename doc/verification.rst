@@ -581,12 +581,17 @@ fail unless offsets 1, 2, 3 and 8 were reached.
   them back.
 * ``supersede_fill_error``: SLVERR is forced on the older or on the newer fill.
   An error on the older fill fails only its targets and poisons nothing. An
-  error on the newer fill fails its target, leaves the older targets and the
-  older write target without error, and poisons the line until whole-sector
-  writes clear it. CNT_RD_ERR rises by one per round.
+  error on the newer fill fails its target, leaves the older read targets
+  without error, and poisons the line until whole-sector writes clear it. The
+  older write target is answered with an error in both cases, and it and the
+  older read target only after the newer fill's last beat. CNT_RD_ERR rises
+  by one per round.
 * ``supersede_case_p4``, ``supersede_case_p5`` and ``supersede_case_p6``: the
   three counterexamples of the pipeline model, with both orders of the two
-  fills forced by holding their R beats.
+  fills forced by holding their R beats. In P5 and P6 the write's WRITE_ACK
+  must not come before the last beat of the newest entry of the chain (and in
+  P6 neither must the DEVICE read's answer), so the writer's later read follows
+  the unanswered write and must still see it.
 * ``supersede_around_last_beat``: the older fill's four beats come back to
   back, and a DEVICE or SYSTEM read of the line is accepted from 7 cycles
   before to 3 cycles after its last beat, so the read's point of order meets
