@@ -1233,7 +1233,12 @@ each asserted and so proved with them:
   matches the valid bits, the CAM's registered line match agrees with the entry
   lines, every entry in the read-issue or walk queue or presented on AR is valid
   and queued once, and the reads in flight are exactly the issued, unfilled
-  entries.
+  entries. A held entry is superseded, out of the walk queue and waits for a
+  valid, unfilled successor that is not held itself; a held entry that is filled
+  is parked, and a parked entry is filled, superseded and not yet in the walk
+  queue. The pick made a cycle ahead is one-hot and names a parked, released
+  entry with that entry's error. A line has at most one unfilled, allocating
+  entry that is not superseded, and T2's writer for its line is that entry.
 * ``scope_fence``, acquire: every busy fence slot agrees with the reference
   check in state and kind, a waiting acquire slot's count equals the reference
   count of its unfilled entries, the counts of unfilled entries by scope agree
@@ -1274,7 +1279,8 @@ Assumptions
   up one cycle earlier, and an allocation on that line (``bzm_mshr_cam``
   asserts both). An allocation needs a free entry and a free target slot. A way
   allocation supersedes the line's writer exactly when the CAM reports one, at
-  any point of the writer's fill. A merge goes to the CAM's
+  any point of the writer's fill, with any write-target sectors, so any supersede
+  may hand write targets over. A merge goes to the CAM's
   candidate and adds sectors only to a no-allocate entry before its read is
   issued. Fill beats come only for reads in flight. The marks of an acquire come
   with its close. Lookups, ready signals and the AXI side are otherwise free.

@@ -151,7 +151,8 @@ module mshr_file_harness
       assume (!i_alloc_valid || i_alloc.scope != scope_e'(2'd3));
       assume (!i_close.valid || i_close.scope != scope_e'(2'd3));
 
-      // a way allocation supersedes the line's writer, at any point of its fill
+      // a way allocation supersedes the line's writer, at any point of its fill;
+      // its write-target sectors are free, so any supersede may hand over
       assume (!i_alloc_valid || i_alloc.supersede == (i_alloc.allocating && t2.writer_valid));
 
       // a merge goes to the CAM's candidate, adds sectors only before issue of a
@@ -205,8 +206,9 @@ module mshr_file_harness
 
   // INVARIANTS
   // The free entry, the CAM's registered line match, the read-issue and walk
-  // queues and the reads in flight agree with the entries, so the properties are
-  // proved by induction.
+  // queues, the reads in flight, the held and parked entries, the parked pick and
+  // the line's writer agree with the entries, so the properties are proved by
+  // induction.
 `ifdef MSHR_INDUCTION
   localparam int unsigned INDEX_W = $clog2(ENTRIES);
 
@@ -220,6 +222,11 @@ module mshr_file_harness
   logic [ENTRIES-1:0] entries_agree;
   logic [ENTRY_W:0]   ar_count;
   logic [ENTRY_W:0]   walk_count;
+  logic [ENTRIES-1:0] holds_agree;
+  logic               pick_agrees;
+  logic [ENTRIES-1:0] writers;  // unfilled allocating entries not superseded
+  logic               writer_once;
+  logic               writer_agrees;
 
   function automatic logic [ENTRY_W:0] queue_count(input logic [INDEX_W-1:0] head,
                                                    input logic head_lap,
@@ -267,8 +274,9 @@ module mshr_file_harness
     end
 
     for (int i = 0; i < ENTRIES; i++) begin
-      logic presented;
-      logic walking;
+      logic               presented;
+      logic               walking;
+      logic [ENTRY_W-1:0] successor;
       presented = u_mshr.ar_valid_r && u_mshr.ar_entry_r == ENTRY_W'(i);
       walking   = u_mshr.walk_valid_r && u_mshr.walk_entry_r == ENTRY_W'(i);
       match_agrees[i] = !u_mshr.valid_r[i] || u_mshr.u_cam.line_match_r[i]
@@ -279,7 +287,46 @@ module mshr_file_harness
                       && (!u_mshr.filled_r[i] || u_mshr.issued_r[i])
                       && (!walk_queued[i] || (u_mshr.valid_r[i] && u_mshr.filled_r[i] && !walking))
                       && (!walking || (u_mshr.valid_r[i] && u_mshr.filled_r[i]));
+
+      // held: superseded, waits for a valid, unfilled, unheld successor and is not queued;
+      // parked: filled while held, not yet pushed; a filled held entry is parked
+      successor = u_mshr.successor_r[i];
+      holds_agree[i] = (!u_mshr.held_r[i] || (u_mshr.valid_r[i] && u_mshr.superseded_r[i]
+                                              && successor != ENTRY_W'(i)
+                                              && u_mshr.valid_r[successor]
+                                              && !u_mshr.filled_r[successor]
+                                              && !u_mshr.held_r[successor]
+                                              && !walk_queued[i] && !walking))
+                    && (!u_mshr.parked_r[i] || (u_mshr.valid_r[i] && u_mshr.filled_r[i]
+                                                && u_mshr.superseded_r[i]
+                                                && !walk_queued[i] && !walking))
+                    && (!(u_mshr.valid_r[i] && u_mshr.filled_r[i] && u_mshr.held_r[i])
+                        || u_mshr.parked_r[i]);
     end
+
+    // writer: at most one a line, and the one that T2 shows for its line
+    writers     = u_mshr.valid_r & u_mshr.allocating_r & ~u_mshr.filled_r & ~u_mshr.superseded_r;
+    writer_once = 1'b1;
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int j = i + 1; j < ENTRIES; j++) begin
+        if (writers[i] && writers[j] && u_mshr.line_r[i] == u_mshr.line_r[j]) begin
+          writer_once = 1'b0;
+        end
+      end
+    end
+    writer_agrees = !t2_valid_r
+                 || (u_mshr.u_cam.t2_r.writer_valid == ((u_mshr.writer_now & writers) != '0)
+                     && (!u_mshr.u_cam.t2_r.writer_valid
+                         || (u_mshr.writer_now[u_mshr.u_cam.t2_r.writer_entry]
+                             && writers[u_mshr.u_cam.t2_r.writer_entry])));
+
+    // pick: one hot, a parked and released entry, with that entry's error
+    pick_agrees = u_mshr.pick_onehot_r == (u_mshr.pick_valid_r ? ENTRIES'(1) << u_mshr.pick_entry_r
+                                                                : ENTRIES'(0))
+               && (!u_mshr.pick_valid_r
+                   || (u_mshr.parked_r[u_mshr.pick_entry_r] && !u_mshr.held_r[u_mshr.pick_entry_r]
+                       && u_mshr.pick_error_r == (u_mshr.error_r[u_mshr.pick_entry_r]
+                                                  || u_mshr.chain_error_r[u_mshr.pick_entry_r])));
   end
 
   always_comb begin
@@ -290,6 +337,8 @@ module mshr_file_harness
                             && u_mshr.u_cam.t2_line_r == t2_line_r);
       i_queues_once : assert (ar_queue_once && walk_queue_once);
       i_entries_agree : assert (entries_agree == '1);
+      i_holds_agree : assert (holds_agree == '1 && pick_agrees);
+      i_writer_agrees : assert (writer_once && writer_agrees);
     end
   end
 `endif
