@@ -11,13 +11,13 @@ make a path pass.
 Latest run
 ----------
 
-The last ``make synth SYNTH_THREADS=3`` on the current RTL, with the hold of
+The last ``make synth SYNTH_THREADS=4`` on the current RTL, with the hold of
 handed-over write targets, gives 341,178 cells (68,341 registers) and these
 worst slacks per unit at 2.5 ns, slow corner, netlist view. All rows are from
-that one run. Three units fail in the netlist view, so the clock is not met
-there. The layout estimate of the same run meets the clock with 13 ps to
-spare, on a path from the tag array's deferred write into the CAM stage of
-``bzm_mshr``.
+that one run, and ``SYNTH_THREADS=3`` gave the same figures. Three units fail
+in the netlist view, so the clock is not met there. The layout estimate of the
+same run meets the clock with 13 ps to spare, on a path from the tag array's
+deferred write into the CAM stage of ``bzm_mshr``.
 
 =========  ===========  =================  ==================================
 unit       worst (ps)   failing endpoints  worst endpoint
@@ -83,6 +83,41 @@ Neither run had fewer failing endpoints than the run above, so the RTL of the
 run above is kept. The runs moved the units that the changes did not touch by
 up to about 200 ps, as the next section describes, so the three failing paths
 are left open. None of them runs through the hold logic.
+
+Two later changes to the read issue path were each measured by one run of
+``make synth SYNTH_THREADS=4`` and not kept either. Both left the ports and
+every cycle of behaviour as they were.
+
+* The line compares of the presented read were made a cycle ahead. The MSHR
+  file gave the line it loads next, and the write buffer entries, the
+  failed-write table and the parked reads stored their compare with it, so the
+  AR check read flops. A write buffer entry allocated in the cycle before was
+  still compared in the check cycle. ``bzm_axi`` went to -416.1 ps (130
+  endpoints), from that compare through the forward logic into the AR
+  registers. The stored compares failed by up to 250.6 ps, because the next
+  line comes through two 128-way selects (the read-issue queue head, then the
+  entry's line). ``bzm_req`` failed by 231.4 ps and ``bzm_mshr`` by 121.5 ps on
+  the T2 decision.
+* The AR check took one line-hit output of the write buffer in place of its
+  block and forward results, which carry the newest-entry and sector logic, and
+  the check of the new read became the last select of the AR registers. A
+  waiting release in ``bzm_scope`` also tested its own counter instead of the
+  decoded zero flags. The path from ``ar_line_r`` no longer failed. Of the 15
+  failing registers, 11 were reached from the T2 decision at
+  ``u_req.t2_entries_r``, three from ``u_req.t1_r``, and ``werror_r`` (-81.9 ps)
+  from the slot fields through the new release test, which reads one of 256
+  counters for each of 16 slots. The units failed as follows: ``bzm_req``
+  -164.5 ps (362 endpoints), ``bzm_mshr`` -148.1 ps (83), ``bzm_scope``
+  -114.7 ps (100), ``bzm_axi`` -112.6 ps (23, the merge sectors into
+  ``arlen_r``), ``bzm_data`` -41.7 ps (2) and ``bzm_fair`` -13.2 ps (1). The
+  netlist grew by 17,142 cells to 358,320.
+
+The first run had 1,453 failing endpoints and the second 571, against 49 in the
+run above, so the RTL of the run above is kept. The layout estimate met the
+clock in both runs, with 2 and 4 ps to spare. The second version passed
+rand_mixed, rand_errors, read_after_write_in_flight and uc1_stream_bw (0.9499)
+on seed 1. Its line-hit output and AR select are worth a run of their own,
+without the release test.
 
 Two changes came with the request port stage, because the runs on the way
 failed on paths that the stage did not touch:

@@ -75,7 +75,7 @@ The interface is specified in `doc/interface.rst` and the units in
 | line and branch coverage of `rtl/` | at least 90% | 99.1% of lines, 99.4% of branches | `make coverage` |
 | formal proofs at reduced size | every proof passes | 4 of 4 (2 unbounded, 2 bounded at depth 10 and 18) | `make formal` |
 | mutants killed | 30, at most 2 waived | 27 of 29, 2 waived; one row left the table when its line was replaced (see `doc/verification.rst`) | `make mutants` |
-| worst setup slack at 2.5 ns, slow corner | at least 0 | +15.3 ps in the netlist view (tag pipeline), no failing endpoint; the synthesis estimate of the layout misses by 6.9 ps on the request port | `make synth` |
+| worst setup slack at 2.5 ns, slow corner | at least 0 | -214.4 ps in the netlist view (read issue into the AR registers), 49 failing endpoints in three units; the synthesis estimate of the layout meets the clock with 13 ps to spare (see known issues) | `make synth` |
 
 `make uc1` also reads the bandwidth of use case 1 from the CNT_RD_BYTES counter
 over the same cycles and fails if it differs from the testbench's count of R
@@ -106,7 +106,7 @@ notes), `syn/` (constraints), `tools/` (tool commands).
 | issue | reason |
 |---|---|
 | Use case 4 judges only the odd groups' split | Under the hot-spot load only the odd groups are backlogged in any window (seeds 1 to 5 of `make uc4`). Reads of the hot lines are mostly covered by an AXI read of their line in flight, so an even group's share equals its own allocations and the test cannot tell whether the even groups are held below a fair level. |
-| The request port's ready misses 2.5 ns in the layout estimate | `make synth` meets the clock in the netlist view (worst +15.3 ps), but its estimate of the layout misses by 6.9 ps on the path from `i_req_id` to `o_req_ready`; the register stage at the request port that would remove it is not built, and margins of tens of picoseconds can move with unrelated changes (see `doc/timing.rst`) |
+| The netlist misses 2.5 ns | `make synth` fails in the netlist view in `bzm_axi` (-214.4 ps, 41 endpoints, the read's line through the write buffer checks into the AR registers), `bzm_scope` (-30.8 ps, 7) and `bzm_mshr` (-13.6 ps, 1); its layout estimate meets the clock. Two RTL changes to the read issue path were measured and not kept, because other units failed at more endpoints (see `doc/timing.rst`) |
 | A read can wait for an older narrower entry | a read at scope S that finds only a narrower entry of its line whose fill has started waits for the rest of that fill before it allocates its own entry, where the requirements let it allocate at once |
 | The mutant table holds 29 rows | M10's line was replaced by a timing change in the target slot list, so the row left the table as its rules allow; a new row is to be drawn |
 | Two mutants are waived, not killed | M23 and M24 change reset values that no test tells apart, and no equivalence proof was made (reasons in `dv/mutants/waivers.tsv`) |
