@@ -1083,6 +1083,12 @@ twice. The row now names that test. For the other rows the kill was seen from
 one random initial state each, and from the fixed one of the earlier run; we did
 not measure whether it holds from every initial state.
 
+Every row's top-level test now starts from one fixed random initial state
+(``MUTANT_INIT_SEED``, default 1), so a kill repeats from run to run. From that
+state ``rand_mixed`` no longer catches M02, which makes a request waiting for a
+write buffer entry wake only while the buffer is full. ``rand_full_queues`` keeps
+the buffer full under traffic and catches it, and the row now names that test.
+
 With this, the run gives 28 killed and 2 waived of 30.
 
 Run times
