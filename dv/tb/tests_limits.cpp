@@ -37,12 +37,6 @@ RegisterKind register_kind(uint32_t addr) {
   return {false, false, 0};
 }
 
-Response result(Harness& h, int id, int tag) {
-  Response rsp;
-  h.wait_response(id, tag, &rsp);
-  return rsp;
-}
-
 uint64_t latency_of(Harness& h, int id, int tag) {
   return h.answer_cycle[Harness::key(id, tag)] - h.accept_cycle[Harness::key(id, tag)];
 }

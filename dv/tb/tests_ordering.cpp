@@ -9,10 +9,6 @@ constexpr uint64_t kSwitchBase = 0x000000500000ull;  // region 5, starts write-b
 constexpr uint64_t kLowSector = 0x00000000FFFFFFFFull;
 constexpr uint64_t kHighSector = 0xFFFFFFFF00000000ull;
 
-void random_chunk(Harness& h, uint8_t* data) {
-  for (int i = 0; i < kChunkBytes; ++i) data[i] = uint8_t(h.rng.next());
-}
-
 // Writes every byte of `mask` remotely with a value that differs from memory, released at `scope`.
 void remote_chunk(Harness& h, uint64_t addr, uint64_t mask, int scope, uint8_t* written) {
   for (int i = 0; i < kChunkBytes; ++i) {
@@ -22,12 +18,6 @@ void remote_chunk(Harness& h, uint64_t addr, uint64_t mask, int scope, uint8_t* 
     written[i] = uint8_t(old ^ uint8_t(h.rng.range(1, 255)));
     h.mem->remote_write(h.cycle, addr + uint64_t(i), written[i], scope);
   }
-}
-
-Response result(Harness& h, int id, int tag) {
-  Response rsp;
-  h.wait_response(id, tag, &rsp);
-  return rsp;
 }
 
 // A 64 B read after the region left write-back spans a dirty sector and a clean one. The dirty

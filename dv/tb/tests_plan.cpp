@@ -8,40 +8,6 @@ namespace {
 
 constexpr uint64_t kWalkBase = 0x000000600000ull;  // region 6, starts write-back
 
-Response result(Harness& h, int id, int tag) {
-  Response rsp;
-  h.wait_response(id, tag, &rsp);
-  return rsp;
-}
-
-void memory_line(Harness& h, uint64_t line, uint8_t* out) {
-  for (int i = 0; i < kLineBytes; ++i) out[i] = h.mem->peek(line_addr(line) + uint64_t(i));
-}
-
-void remote_line(Harness& h, uint64_t line, int scope, uint8_t* written) {
-  for (int i = 0; i < kLineBytes; ++i) {
-    uint64_t addr = line_addr(line) + uint64_t(i);
-    written[i] = uint8_t(h.mem->peek(addr) ^ uint8_t(h.rng.range(1, 255)));
-    h.mem->remote_write(h.cycle, addr, written[i], scope);
-  }
-}
-
-int wait_line_ar(Harness& h, uint64_t line, uint64_t limit = 2000) {
-  uint64_t seen = h.mem->ar_count;
-  for (uint64_t start = h.cycle; h.cycle - start <= limit && !h.stop();) {
-    h.tick();
-    if (h.mem->ar_count != seen) {
-      seen = h.mem->ar_count;
-      if (line_of(h.mem->last_ar_addr) == line) return h.mem->last_ar_id;
-    }
-  }
-  return -1;
-}
-
-void random_chunk(Harness& h, uint8_t* data) {
-  for (int i = 0; i < kChunkBytes; ++i) data[i] = uint8_t(h.rng.next());
-}
-
 }  // namespace
 
 // SECOND ENTRY ON A LINE

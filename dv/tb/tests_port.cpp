@@ -24,10 +24,6 @@ class AcceptLog {
   Harness& h_;
 };
 
-void random_chunk(Harness& h, uint8_t* data) {
-  for (int i = 0; i < kChunkBytes; ++i) data[i] = uint8_t(h.rng.next());
-}
-
 // Whole-line writes make the lines valid and dirty without a fetch, so every later read at any
 // scope and every whole-chunk write hits.
 void make_hit_lines(Harness& h, const std::vector<uint64_t>& lines) {

@@ -12,42 +12,6 @@ namespace {
 constexpr uint64_t kLowSector = 0x00000000FFFFFFFFull;
 constexpr uint64_t kHighSector = 0xFFFFFFFF00000000ull;
 
-Response result(Harness& h, int id, int tag) {
-  Response rsp;
-  h.wait_response(id, tag, &rsp);
-  return rsp;
-}
-
-void random_chunk(Harness& h, uint8_t* data) {
-  for (int i = 0; i < kChunkBytes; ++i) data[i] = uint8_t(h.rng.next());
-}
-
-void memory_line(Harness& h, uint64_t line, uint8_t* out) {
-  for (int i = 0; i < kLineBytes; ++i) out[i] = h.mem->peek(line_addr(line) + uint64_t(i));
-}
-
-// Writes every byte of a remote line with a value that differs from memory, released at `scope`.
-void remote_line(Harness& h, uint64_t line, int scope, uint8_t* written) {
-  for (int i = 0; i < kLineBytes; ++i) {
-    uint64_t addr = line_addr(line) + uint64_t(i);
-    written[i] = uint8_t(h.mem->peek(addr) ^ uint8_t(h.rng.range(1, 255)));
-    h.mem->remote_write(h.cycle, addr, written[i], scope);
-  }
-}
-
-// Ticks until the next AR of `line` and returns its id, or -1 after `limit` cycles.
-int wait_line_ar(Harness& h, uint64_t line, uint64_t limit = 2000) {
-  uint64_t seen = h.mem->ar_count;
-  for (uint64_t start = h.cycle; h.cycle - start <= limit && !h.stop();) {
-    h.tick();
-    if (h.mem->ar_count != seen) {
-      seen = h.mem->ar_count;
-      if (line_of(h.mem->last_ar_addr) == line) return h.mem->last_ar_id;
-    }
-  }
-  return -1;
-}
-
 uint64_t latency(Harness& h, int id, int tag) {
   return h.answer_cycle[Harness::key(id, tag)] - h.accept_cycle[Harness::key(id, tag)];
 }

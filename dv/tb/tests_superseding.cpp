@@ -97,28 +97,6 @@ class ReadTrace {
   std::map<int, int> open_;  // ARID to burst index
 };
 
-Response result(Harness& h, int id, int tag) {
-  Response rsp;
-  h.wait_response(id, tag, &rsp);
-  return rsp;
-}
-
-void random_chunk(Harness& h, uint8_t* data) {
-  for (int i = 0; i < kChunkBytes; ++i) data[i] = uint8_t(h.rng.next());
-}
-
-void memory_line(Harness& h, uint64_t line, uint8_t* out) {
-  for (int i = 0; i < kLineBytes; ++i) out[i] = h.mem->peek(line_addr(line) + uint64_t(i));
-}
-
-void remote_line(Harness& h, uint64_t line, int scope, uint8_t* written) {
-  for (int i = 0; i < kLineBytes; ++i) {
-    uint64_t addr = line_addr(line) + uint64_t(i);
-    written[i] = uint8_t(h.mem->peek(addr) ^ uint8_t(h.rng.range(1, 255)));
-    h.mem->remote_write(h.cycle, addr, written[i], scope);
-  }
-}
-
 // Ticks until the trace holds a burst of `line` at index `from` or later; returns it or -1.
 int wait_burst(Harness& h, const ReadTrace& trace, uint64_t line, size_t from, uint64_t limit) {
   for (uint64_t start = h.cycle; h.cycle - start <= limit && !h.stop(); h.tick()) {

@@ -5,10 +5,6 @@ namespace {
 
 constexpr uint64_t kLowSector = 0x00000000FFFFFFFFull;
 
-void random_chunk(Harness& h, uint8_t* data) {
-  for (int i = 0; i < kChunkBytes; ++i) data[i] = uint8_t(h.rng.next());
-}
-
 // Ticks until the request is accepted; false when it never is.
 bool wait_accept(Harness& h, int id, int tag, uint64_t limit = 2000) {
   uint64_t start = h.cycle;

@@ -79,3 +79,12 @@ Response transact(Harness& h, int op, int scope, uint64_t addr, uint64_t mask, i
                   const uint8_t* data = nullptr);
 void expect_error(const Response& rsp, bool error, const char* what);
 void expect_bytes(const Response& rsp, uint64_t mask, const uint8_t* expected, const char* what);
+
+// Shared steps of the directed tests
+Response result(Harness& h, int id, int tag);  // waits for the answer of (id, tag)
+void random_chunk(Harness& h, uint8_t* data);
+void memory_line(Harness& h, uint64_t line, uint8_t* out);  // the line in memory now
+// Writes every byte of a remote line with a value that differs from memory, released at `scope`.
+void remote_line(Harness& h, uint64_t line, int scope, uint8_t* written);
+// Ticks until the next AR of `line` and returns its id, or -1 after `limit` cycles.
+int wait_line_ar(Harness& h, uint64_t line, uint64_t limit = 2000);
