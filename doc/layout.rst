@@ -119,6 +119,28 @@ unrouted nets                      0               0 of 174,689
 routed netlist equal to the RTL    proved          proved
 =================================  ==============  ==================================
 
+The table is the run on the tree before the request port stage, the bounded
+clean walk and the superseding changes. ``make pnr`` was run twice more with
+the same settings as those changes landed:
+
+=========================================  =================  ============================
+tree                                       router violations  other figures
+=========================================  =================  ============================
+with the port stage, walk bound and        123                every net routed; worst
+superseding, before the write-target hold                     slack +562.3 ps setup and
+                                                              +16.2 ps hold over both
+                                                              corners (estimated);
+                                                              routed netlist proved equal
+this release (with the write-target hold)  546                detailed routing ends with
+                                                              unrouted nets, so the flow
+                                                              stops and no slack or
+                                                              equivalence result is made
+=========================================  =================  ============================
+
+The violations of every run lie in the channels beside the macro pins, and the
+router reports for the last run that its count stopped falling there. No third
+floorplan was tried.
+
 The layout misses on DRC. The violations lie in the channels beside the pin edges
 of the tag slices (fakeregfile_128x64), where the 2 um halos of the platform
 settings leave the router too little room. Two layouts were tried:

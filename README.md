@@ -29,6 +29,9 @@ APB.
 
 ## Features
 
+- Request port with a two-place staging register, so `o_req_ready` comes from a
+  flop and one request per cycle is still accepted; acquires leave the stage
+  ahead of other requests. Every output of `bzm_top` leaves a register.
 - Two-stage tag pipeline at one request per cycle with forwarding, so requests to
   one set or line never stall for a hazard; way-sliced tag array with per-sector
   valid, dirty and poison bits and per-line freshness scope and epoch.
@@ -37,14 +40,19 @@ APB.
   write-validate and partial-write fetch and merge.
 - Set visits in the tag pipeline: an epoch scrubber that demotes stale lines once
   per 128 device or system acquires, and a clean walk that writes back the dirty
-  lines of a region leaving write-back and reports completion in CTRL.CLEAN_BUSY.
+  lines of a region leaving write-back, reports completion in CTRL.CLEAN_BUSY and
+  finishes within 32,768 counted cycles of the end of its drain under any
+  traffic.
 - 128 MSHR entries with a two-stage address CAM, scope tag, issue epoch and
   merge-closed bit; 512 targets in linked lists; one target answered per cycle.
 - Scoped reads (a valid sector serves a read at S when it is dirty, S is DIE, or
   the line is fresh at S in the current acquire epoch), merging into open entries
-  of the read's scope or wider, and superseding: a new allocating entry takes
-  over the array writes of the older pending entries of its line, which answer
-  from the fill buffer.
+  of the read's scope or wider, and superseding at any point of an older fill: a
+  read that finds only a narrower entry allocates its own entry and issues its AR
+  at once, takes over the array writes and write targets of the older entries of
+  its line, and those answer from their fill buffer lines. A write target handed
+  over is answered once the line holds its bytes, with the error of the fill that
+  brought them.
 - Fence engine with 16 slots: acquires wait on per-fence counters fed by the
   entries' wait masks (scoped, conservative or no-merge mode), releases wait on
   per-requester write counters.
@@ -64,23 +72,35 @@ The interface is specified in `doc/interface.rst` and the units in
 
 ## Measured results
 
+Release 1.0. The figures below come from the make targets named, run on this
+release. Runs start from a random initial state whose seed is printed, so the
+figures of the load tests move a little from run to run (`doc/verification.rst`,
+"Initial state").
+
 | figure | target | measured | make target |
 |---|---|---|---|
 | use case 1: downstream read bandwidth, streaming sector reads, 128-cycle round trip, 200,000 cycles | at least 0.90 | 0.950 | `make uc1` |
-| use case 2: device acquire with only die-scope fills pending | at most 8 cycles | 4 cycles (conservative mode: 334) | `make test` (uc2_acquire_latency) |
+| use case 2: device acquire with only die-scope fills pending, from request to response handshake | at most 8 cycles | 5 cycles (conservative mode: 334) | `make test` (uc2_acquire_latency) |
 | use case 3: downstream reads per line and scope, 64 requesters on 8 lines | at most 1 | 1 | `make test` (uc3_hot_merge) |
-| use case 4: deviation from the fair share of allocations in every 4,096-cycle window | at most 10% (rounded up to a whole allocation) | 4.1% worst over seeds 1 to 5, 8 of 8 windows judged on each (see known issues) | `make uc4` (uc4_fairness) |
-| use case 5: requests accepted per cycle on all-hit traffic with 25% partial writes | at least 0.95 | 0.981 | `make uc5` |
+| use case 4, hot-spot load of the requirements: deviation from the fair share of allocations in every 4,096-cycle window | at most 10% (rounded up to a whole allocation) | 3.5% worst over seeds 1 to 5, the odd groups backlogged | `make uc4` (uc4_fairness) |
+| use case 4, second load with all 16 groups backlogged in every window | at most 10% | 12.0% to 13.1% worst per seed, 2 to 5 of 128 group windows outside (missed, see known issues) | `make uc4` (uc4_fairness_all_groups) |
+| use case 5: requests accepted per cycle on all-hit traffic with 25% partial writes | at least 0.95 | 0.980 | `make uc5` |
 | use case 6: region and merge-mode writes under traffic (every pair of policies and of modes) | scoreboard clean | clean | `make test` (uc6_mode_changes, uc6_wb_exit_remote) |
-| line and branch coverage of `rtl/` | at least 90% | 99.1% of lines, 99.4% of branches | `make coverage` |
-| formal proofs at reduced size | every proof passes | 4 of 4 (2 unbounded, 2 bounded at depth 10 and 18) | `make formal` |
-| mutants killed | 30, at most 2 waived | 27 of 29, 2 waived; one row left the table when its line was replaced (see `doc/verification.rst`) | `make mutants` |
-| worst setup slack at 2.5 ns, slow corner | at least 0 | -214.4 ps in the netlist view (read issue into the AR registers), 49 failing endpoints in three units; the synthesis estimate of the layout meets the clock with 13 ps to spare (see known issues) | `make synth` |
+| line and branch coverage of `rtl/` | at least 90% | 99.3% of lines, 99.2% of branches | `make coverage` |
+| cover points of the test plan | every point reached | 109 of 109 reached | `make coverage` |
+| formal proofs at reduced size | every proof passes | 9 proofs pass: 7 unbounded, 2 bounded at depths 10 and 18 | `make formal` |
+| mutants killed | 30, at most 2 waived | 28 of 30 killed, 2 waived | `make mutants` |
+| worst setup slack at 2.5 ns, slow corner, full size | at least 0 | -214.4 ps in the netlist view, 49 failing endpoints in three units (missed, see known issues); the layout estimate meets the clock with 13 ps to spare | `make synth` |
+| layout at reduced size, 2.5 ns, slow and fast corners | no DRC violation, every net routed, no negative slack | missed: on this release detailed routing stops with 546 violations and unrouted nets, so no slack is reported. Earlier trees of the same flow routed every net: 64 violations before this release's RTL changes, 123 on the tree before the write-target hold (worst slack +562.3 ps setup and +16.2 ps hold over both corners, from estimated parasitics); see known issues | `make pnr` |
+| routed netlist equal to its RTL | proved | proved on both earlier layouts; not reached on this release, whose routing stops | `make pnr` |
+| synthesized full slice: one top-level test, and control outputs known after reset from X | pass | pass (netlist of 341,178 cells; ready first high in cycle 257, an acquire answered 5 cycles after acceptance) | `make gates` |
 
 `make uc1` also reads the bandwidth of use case 1 from the CNT_RD_BYTES counter
 over the same cycles and fails if it differs from the testbench's count of R
-beats (0.950 both ways on seed 1). `make uc5` does the same for the downstream
-bytes of its window, which are zero on all-hit traffic.
+beats. `make uc5` does the same for the downstream bytes of its window, which are
+zero on all-hit traffic. The layout is made at reduced sizes of the whole top
+level, from the same package through its size reduction; `doc/layout.rst` gives
+the sizes and why they stand for the full slice.
 
 ## Building and testing
 
@@ -92,26 +112,31 @@ runs the unit testbenches (RAM wrappers, registers, MSHR file, fence engine,
 replacement) and the top-level regression under Verilator and the simulator.
 `make lint` runs Verilator with `-Wall` and slang, `make elab` checks the design
 for latches, combinational loops and undriven or multiply driven nets,
-`make formal` runs the proofs, `make coverage` and `make mutants` measure the
-testbench, and `make model` runs the protocol models (outside CI). The tools and
-the steps they run are listed in `tools/README.rst`.
+`make formal` runs the proofs, and `make coverage` and `make mutants` measure the
+testbench. Outside CI, `make model` runs the protocol models, `make synth`
+synthesizes the full slice, `make gates` runs its netlist in the simulator, and
+`make pnr` lays out the slice at reduced sizes and proves the routed netlist equal
+to its RTL. The tools and the steps they run are listed in `tools/README.rst`.
 
 Repository layout: `rtl/` (RTL and file lists, `rtl/macros/` simulation models of
 the macros), `include/` (register header), `dv/` (testbenches, test lists,
 formal harnesses, protocol models, mutant table), `doc/` (specification and
-notes), `syn/` (constraints), `tools/` (tool commands).
+notes), `syn/` (constraints), `pnr/` (layout settings and checks), `tools/`
+(tool commands).
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| Use case 4 judges only the odd groups' split | Under the hot-spot load only the odd groups are backlogged in any window (seeds 1 to 5 of `make uc4`). Reads of the hot lines are mostly covered by an AXI read of their line in flight, so an even group's share equals its own allocations and the test cannot tell whether the even groups are held below a fair level. |
-| The netlist misses 2.5 ns | `make synth` fails in the netlist view in `bzm_axi` (-214.4 ps, 41 endpoints, the read's line through the write buffer checks into the AR registers), `bzm_scope` (-30.8 ps, 7) and `bzm_mshr` (-13.6 ps, 1); its layout estimate meets the clock. Two RTL changes to the read issue path were measured and not kept, because other units failed at more endpoints (see `doc/timing.rst`) |
-| A read can wait for an older narrower entry | a read at scope S that finds only a narrower entry of its line whose fill has started waits for the rest of that fill before it allocates its own entry, where the requirements let it allocate at once |
-| The mutant table holds 29 rows | M10's line was replaced by a timing change in the target slot list, so the row left the table as its rules allow; a new row is to be drawn |
-| Two mutants are waived, not killed | M23 and M24 change reset values that no test tells apart, and no equivalence proof was made (reasons in `dv/mutants/waivers.tsv`) |
-| The fence engine's proofs are bounded | at depth 10 and 18 at reduced size; the MSHR queue and the target slot list are proved unbounded |
-| The clean walk can be delayed by traffic | a line whose dirty way is replaced between the walk's two visits is looked at again, so traffic that keeps doing so could delay completion without bound; seen in no test |
+| Use case 4 misses 10% when every group is backlogged | Under the second load the port accepts as many reads from every group, and the even groups merge 10 to 14% of theirs into pending entries, so they allocate about 134 a window against 151 for the odd groups. An admission that holds at most 33 misses cannot move that gap; two changes of the credit backlog were measured and made it worse (`doc/verification.rst`, "Every group backlogged"). |
+| The netlist view of `make synth` misses 2.5 ns | worst -214.4 ps on the AR address of `bzm_axi` (the presented read's line through the write buffer and failed-write checks into the AR load enable, over high fan-out nets), -30.8 ps in `bzm_scope` and -13.6 ps in `bzm_mshr`, 49 failing endpoints; the layout estimate of the same run meets the clock. Two RTL changes of the AR issue were measured and failed more endpoints, so they were not kept (`doc/timing.rst`). |
+| The layout has router DRC violations | two layouts of the same flow were tried: halos shared between neighbouring tag macros left 1,526 violations, full halos on every side left 64 with every net routed. On this release the same settings leave 546 violations and unrouted nets in the channels beside the macro pins, and the flow stops after detailed routing (`doc/layout.rst`). |
+| The layout's slacks come from estimated parasitics | extraction refuses a layout with shorts, so the flow's final report stops and the slacks of `make pnr` are timed with parasitics estimated from placement; on this release routing stops first and no slack is reported |
+| The reduced layout is not under 40,000 cells | the full-width data path keeps about 12,000 registers, so the smallest sizes that keep every structure give about 150,000 cells (`doc/layout.rst`) |
+| Two mutants are waived, not killed | M23 and M24 change reset values that no test tells apart; an equivalence check of each unit alone finds differences only under traffic that the slice never gives it during reset (`dv/mutants/waivers.tsv`) |
+| Part of the fence engine's proof is bounded | the release half and the answer bound of the fence engine are proved to depths 10 and 18 at reduced size; the other proofs are unbounded |
+| The replay queue's service bound assumes no re-armed older entry | a replayed request that fails T2 again keeps its age, so older entries that keep failing with their wake condition true could hold a younger one back; no bound is proved for that case and no test has shown it |
 | Tag writes of T2 and a fill to one way slice in different sets | T2 pauses one cycle instead of queueing and forwarding the later write |
 | Writes wait longer than needed on superseded entries | a write to a sector that a superseded entry fetches waits for that fill, and a write-target wait lasts until the entry is freed |
-| Place and route is not set up | `make pnr`, the gate-level test and the equivalence check of the routed netlist are owed before a release |
+| A write answered with an error can still take effect | with SLVERR on the fill of the entry that took a write target first, the write is answered with the error while a superseding entry carries its bytes into the line, where later reads find them |
+| The gate-level runs check function only | both runs are zero-delay with timing checks off, and the run from unknown values drives no AXI traffic |
