@@ -88,6 +88,7 @@ figures of the load tests move a little from run to run (`doc/verification.rst`,
 | use case 6: region and merge-mode writes under traffic (every pair of policies and of modes) | scoreboard clean | clean | `make test` (uc6_mode_changes, uc6_wb_exit_remote) |
 | line and branch coverage of `rtl/` | at least 90% | 99.3% of lines, 99.2% of branches | `make coverage` |
 | cover points of the test plan | every point reached | 109 of 109 reached | `make coverage` |
+| protocol models (scope messages with two and three requesters, the T1/T2 pipeline) | every run passes | 5 of 5 pass, the longest in 197 s | `make model` |
 | formal proofs at reduced size | every proof passes | 9 proofs pass: 7 unbounded, 2 bounded at depths 10 and 18 | `make formal` |
 | mutants killed | 30, at most 2 waived | 28 of 30 killed, 2 waived | `make mutants` |
 | worst setup slack at 2.5 ns, slow corner, full size | at least 0 | -214.4 ps in the netlist view, 49 failing endpoints in three units (missed, see known issues); the layout estimate meets the clock with 13 ps to spare | `make synth` |
@@ -134,7 +135,7 @@ notes), `syn/` (constraints), `pnr/` (layout settings and checks), `tools/`
 | The layout's slacks come from estimated parasitics | extraction refuses a layout with shorts, so the flow's final report stops and the slacks of `make pnr` are timed with parasitics estimated from placement; on this release routing stops first and no slack is reported |
 | The reduced layout is not under 40,000 cells | the full-width data path keeps about 12,000 registers, so the smallest sizes that keep every structure give about 150,000 cells (`doc/layout.rst`) |
 | Two mutants are waived, not killed | M23 and M24 change reset values that no test tells apart; an equivalence check of each unit alone finds differences only under traffic that the slice never gives it during reset (`dv/mutants/waivers.tsv`) |
-| Part of the fence engine's proof is bounded | the release half and the answer bound of the fence engine are proved to depths 10 and 18 at reduced size; the other proofs are unbounded |
+| Part of the fence engine's proof is bounded | the release half and the answer bound of the fence engine are checked to depths 10 and 18 at reduced size with no failure; the other proofs are unbounded |
 | The replay queue's service bound assumes no re-armed older entry | a replayed request that fails T2 again keeps its age, so older entries that keep failing with their wake condition true could hold a younger one back; no bound is proved for that case and no test has shown it |
 | Tag writes of T2 and a fill to one way slice in different sets | T2 pauses one cycle instead of queueing and forwarding the later write |
 | Writes wait longer than needed on superseded entries | a write to a sector that a superseded entry fetches waits for that fill, and a write-target wait lasts until the entry is freed |
