@@ -1113,10 +1113,12 @@ the whole slice with the simulator and 5 run a unit testbench. The mutant run
 used 20 CPU minutes in all, so on eight idle cores it should take a few minutes.
 That was not measured.
 
-A whole ``.ci/run`` on a clean clone, with an empty home folder, on the idle
-8-core machine (``JOBS`` 8) took 693 s: lint, elaboration check, formal proofs,
-coverage, the 29 mutant rows and ``make test`` with 109 regression runs, all
-passing. Before the parallel runs it took 18 minutes with 12 mutant rows.
+A whole ``.ci/run`` on a clean clone, with an empty home folder, on the 8-core
+machine (``JOBS`` 8) took 970 s while a layout run used three of the cores: lint,
+elaboration check, the nine formal proofs, coverage with its 109 cover points,
+the 30 mutant rows and ``make test`` with 139 regression runs, all passing but the
+one listed known failure. An earlier run of 29 mutant rows and 109 regression
+runs on the idle machine took 693 s.
 
 With few build jobs Verilator concatenates its generated files into a few large
 groups, and the compiler takes far longer on them: the Verilator build of the
