@@ -5,25 +5,6 @@ namespace {
 
 constexpr uint64_t kFirstBytes = 0xFFull;  // bytes 0-7, inside sector 0
 
-Response answer(Harness& h, int id, int tag) {
-  Response rsp;
-  h.wait_response(id, tag, &rsp);
-  return rsp;
-}
-
-// Ticks until the next AR of `line` and returns its id, or -1 after `limit` cycles.
-int next_line_ar(Harness& h, uint64_t line, uint64_t limit) {
-  uint64_t seen = h.mem->ar_count;
-  for (uint64_t start = h.cycle; h.cycle - start <= limit && !h.stop();) {
-    h.tick();
-    if (h.mem->ar_count != seen) {
-      seen = h.mem->ar_count;
-      if (line_of(h.mem->last_ar_addr) == line) return h.mem->last_ar_id;
-    }
-  }
-  return -1;
-}
-
 }  // namespace
 
 // WRITE TARGETS UNDER A SUPERSEDE
@@ -46,7 +27,7 @@ BZM_TEST(supersede_write_targets) {
     char what[96];
 
     int write = post(h, kOpWrite, kScopeDie, addr, kFirstBytes, writer, data);
-    int first = next_line_ar(h, line, 2000);
+    int first = wait_line_ar(h, line, 2000);
     if (first < 0) {
       TB_ERROR("round %d: the partial write allocated no entry", round);
       break;
@@ -62,14 +43,14 @@ BZM_TEST(supersede_write_targets) {
     h.run(1 + round % 3);
 
     int device = post(h, kOpRead, kScopeDevice, addr, ~0ull, device_reader);
-    int second = next_line_ar(h, line, 300);
+    int second = wait_line_ar(h, line, 300);
     if (second < 0) TB_ERROR("round %d: DEVICE read allocated no entry while E0 held %d beats", round, beats);
     bool third_entry = round & 4;
     int system = -1;
     if (third_entry && second >= 0) {
       h.mem->hold_read_id(second);
       system = post(h, kOpRead, kScopeSystem, addr, ~0ull, system_reader);
-      if (next_line_ar(h, line, 300) < 0) TB_ERROR("round %d: SYSTEM read allocated no entry past E1", round);
+      if (wait_line_ar(h, line, 300) < 0) TB_ERROR("round %d: SYSTEM read allocated no entry past E1", round);
     }
     h.run(40);
 
@@ -82,14 +63,14 @@ BZM_TEST(supersede_write_targets) {
     if (second >= 0) h.mem->release_read_id(second);
 
     std::snprintf(what, sizeof what, "round %d: write target under a supersede", round);
-    expect_error(answer(h, writer, write), false, what);
+    expect_error(result(h, writer, write), false, what);
     std::snprintf(what, sizeof what, "round %d: DEVICE read that took over a write target", round);
-    Response rsp = answer(h, device_reader, device);
+    Response rsp = result(h, device_reader, device);
     expect_error(rsp, false, what);
     expect_bytes(rsp, kFirstBytes, data, what);
     if (system >= 0) {
       std::snprintf(what, sizeof what, "round %d: SYSTEM read past the DEVICE entry", round);
-      rsp = answer(h, system_reader, system);
+      rsp = result(h, system_reader, system);
       expect_error(rsp, false, what);
       expect_bytes(rsp, kFirstBytes, data, what);
     }

@@ -11,25 +11,6 @@ constexpr uint64_t kRegionBase = 0x000000700000ull;
 constexpr int kWriter = 16;
 constexpr int kReader = 8;
 
-Response answer(Harness& h, int id, int tag) {
-  Response rsp;
-  h.wait_response(id, tag, &rsp);
-  return rsp;
-}
-
-// Ticks until the next AR of `line` and returns its id, or -1 after `limit` cycles.
-int next_line_ar(Harness& h, uint64_t line, uint64_t limit) {
-  uint64_t seen = h.mem->ar_count;
-  for (uint64_t start = h.cycle; h.cycle - start <= limit && !h.stop();) {
-    h.tick();
-    if (h.mem->ar_count != seen) {
-      seen = h.mem->ar_count;
-      if (line_of(h.mem->last_ar_addr) == line) return h.mem->last_ar_id;
-    }
-  }
-  return -1;
-}
-
 // Runs up to `limit` cycles and returns whether the request was answered in them.
 bool answered_within(Harness& h, int id, int tag, int limit) {
   for (int i = 0; i < limit && !h.stop(); ++i) {
@@ -57,7 +38,7 @@ struct Handover {
 bool hand_over_write(Harness& h, uint64_t addr, const uint8_t* data, Handover* out) {
   uint64_t line = line_of(addr);
   out->write = post(h, kOpWrite, kScopeDie, addr, kFirstBytes, kWriter, data);
-  out->older = next_line_ar(h, line, 2000);
+  out->older = wait_line_ar(h, line, 2000);
   if (out->older < 0) {
     TB_ERROR("the partial write to line %llx allocated no entry", (unsigned long long)line);
     return false;
@@ -65,7 +46,7 @@ bool hand_over_write(Harness& h, uint64_t addr, const uint8_t* data, Handover* o
   h.mem->hold_read_id(out->older);
   h.run(5);
   out->read = post(h, kOpRead, kScopeDevice, addr, ~0ull, kReader);
-  out->newer = next_line_ar(h, line, 300);
+  out->newer = wait_line_ar(h, line, 300);
   if (out->newer < 0) {
     TB_ERROR("the DEVICE read of line %llx allocated no entry past the write's entry", (unsigned long long)line);
     return false;
@@ -105,8 +86,8 @@ BZM_TEST(supersede_wt_region_change) {
   if (!(h.apb_read(kRegCtrl) & kCtrlCleanBusy))
     TB_ERROR("the region change finished while the superseding entry held the write's bytes");
   h.mem->release_read_id(hand.newer);
-  expect_error(answer(h, kWriter, hand.write), false, "handed-over write");
-  Response rsp = answer(h, kReader, hand.read);
+  expect_error(result(h, kWriter, hand.write), false, "handed-over write");
+  Response rsp = result(h, kReader, hand.read);
   expect_error(rsp, false, "superseding DEVICE read");
   expect_bytes(rsp, kFirstBytes, data, "superseding DEVICE read");
   wait_clean_done(h);
@@ -168,12 +149,12 @@ BZM_TEST(supersede_wt_uncached_read) {
     h.run(300);
     h.mem->release_read_id(hand.newer);
     std::snprintf(what, sizeof what, "policy %d: handed-over write", policy);
-    expect_error(answer(h, kWriter, hand.write), false, what);
-    Response rsp = answer(h, kWriter, own);
+    expect_error(result(h, kWriter, hand.write), false, what);
+    Response rsp = result(h, kWriter, own);
     std::snprintf(what, sizeof what, "policy %d: writer's read after the change", policy);
     expect_error(rsp, false, what);
     if (acked) expect_bytes(rsp, kFirstBytes, data, what);
-    answer(h, kReader, hand.read);
+    result(h, kReader, hand.read);
     wait_clean_done(h);
 
     // read again now that W is answered
@@ -206,7 +187,7 @@ BZM_TEST(supersede_wt_fill_error) {
 
     if (!error_on_newer) h.mem->force_read_error(line, kRespSlvErr);
     int write = post(h, kOpWrite, kScopeDie, addr, kFirstBytes, kWriter, data);
-    int older = next_line_ar(h, line, 2000);
+    int older = wait_line_ar(h, line, 2000);
     if (older < 0) {
       TB_ERROR("round %d: the partial write allocated no entry", round);
       break;
@@ -215,7 +196,7 @@ BZM_TEST(supersede_wt_fill_error) {
     h.run(5);
     if (error_on_newer) h.mem->force_read_error(line, kRespSlvErr);
     int read = post(h, kOpRead, kScopeDevice, addr, ~0ull, kReader);
-    int newer = next_line_ar(h, line, 300);
+    int newer = wait_line_ar(h, line, 300);
     if (newer < 0) {
       TB_ERROR("round %d: the DEVICE read allocated no entry past the write's entry", round);
       break;
@@ -227,9 +208,9 @@ BZM_TEST(supersede_wt_fill_error) {
     h.mem->release_read_id(newer_first ? older : newer);
 
     std::snprintf(what, sizeof what, "round %d: handed-over write", round);
-    expect_error(answer(h, kWriter, write), true, what);
+    expect_error(result(h, kWriter, write), true, what);
     std::snprintf(what, sizeof what, "round %d: superseding DEVICE read", round);
-    Response rsp = answer(h, kReader, read);
+    Response rsp = result(h, kReader, read);
     expect_error(rsp, error_on_newer, what);
     if (!error_on_newer) expect_bytes(rsp, kFirstBytes, data, what);
     h.run(50);
