@@ -6,6 +6,7 @@ JOBS        ?= 2
 include tools/tools.mk
 -include syn/syn.mk
 -include pnr/pnr.mk
+include rtl/amo/amo.mk
 
 RTL_F       := rtl/bzm.f
 RTL_SIM_F   := rtl/bzm_sim.f

@@ -1,0 +1,2 @@
+-F ../bzm_macros.f
+-F bzm_amo.f
