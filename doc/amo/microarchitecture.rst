@@ -82,7 +82,15 @@ Blocks
 
 Every block has ``i_clk`` and ``i_rst_n``. Records are those of
 ``bzm_amo_pkg``; ``bzm_pkg`` types are marked ``bzm_pkg::``. A valid/ready pair
-transfers in a cycle where both are high, and valid is never withdrawn.
+transfers in a cycle where both are high. A ready never depends on the valid or
+payload offered in the same cycle. Valid is never withdrawn, except on the
+outputs of I2 (``o_pass``, ``o_local``, ``o_far`` and ``o_rsp`` of
+``bzm_amo_hold``), which are the decision of the cycle and can change when the
+state they were formed from changes.
+
+Single-cycle commands (``alloc``, ``clean``, ``free``, ``acq_clean``, ``leave_wb``,
+``region_change``) have no ready and are taken in the cycle they are valid. A
+``done`` pulse follows its request at the earliest in the next cycle.
 
 bzm_amo_in
 ~~~~~~~~~~
@@ -181,7 +189,10 @@ The 32 entries: tags, states, per-byte dirty bits, busy counts, write counts,
 ages and the write-back flag in flops, and data in a 32 x 512 bit 1R1W RAM behind
 ``bzm_ram_1r1w``. The RAM's read port serves L1 first, and a write-out or the
 copy of a write takes it in a cycle where L1 is empty or forwarded. Victim choice
-and the next free entry are registered, so ``o_alloc_entry`` is a flop. Fill data
+and the next free entry are registered, so ``o_alloc_entry`` is a flop.
+``o_alloc_ok`` is low in a cycle where that entry took an operation, an
+allocation, a clean or a free in the cycle before, so I2 never allocates an entry
+that its previous decision used. Fill data
 and ALU results share the write port, ALU results first.
 
 ======================  =========  =====  =====================================================
