@@ -82,8 +82,8 @@ Blocks
 
 Every block has ``i_clk`` and ``i_rst_n``. Records are those of
 ``bzm_amo_pkg``; ``bzm_pkg`` types are marked ``bzm_pkg::``. A valid/ready pair
-transfers in a cycle where both are high. A ready never depends on the valid or
-payload offered in the same cycle. Valid is never withdrawn, except on the
+transfers in a cycle where both are high. A valid never depends on the ready of
+the same cycle. Valid is never withdrawn, except on the
 outputs of I2 (``o_pass``, ``o_local``, ``o_far`` and ``o_rsp`` of
 ``bzm_amo_hold``), which are the decision of the cycle and can change when the
 state they were formed from changes.

@@ -1,0 +1,806 @@
+// Slice side of the atomic unit: request arbiter, answer router, passed-request counts and responses.
+module bzm_amo_down
+  import bzm_amo_pkg::*;
+#(
+    parameter int unsigned AMO_OWN_ID = OWN_ID_DEFAULT
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // PASSED REQUESTS FROM I2
+    input  logic                      i_pass_valid,
+    output logic                      o_pass_ready,
+    input  amo_req_t                  i_pass,
+    output logic     [   BUCKETS-1:0] o_bucket_block,
+    output logic     [REQUESTERS-1:0] o_rel_room,
+
+    // RELEASE PARTS
+    input  logic   i_fence_valid,
+    output logic   o_fence_ready,
+    input  fence_t i_fence,
+    output logic   o_fence_done_valid,
+    output logic   o_fence_done_error,
+
+    // RESPONSES OF THE UNIT
+    input  logic     i_err_valid,
+    output logic     o_err_ready,
+    input  rsp_t     i_err,
+    input  logic     i_hold_rsp_valid,
+    output logic     o_hold_rsp_ready,
+    input  rsp_t     i_hold_rsp,
+    input  logic     i_alu_rsp_valid,
+    output logic     o_alu_rsp_ready,
+    input  amo_rsp_t i_alu_rsp,
+    input  logic     i_far_rsp_valid,
+    output logic     o_far_rsp_ready,
+    input  amo_rsp_t i_far_rsp,
+
+    // CHUNK BUFFER
+    input  logic        i_fetch_valid,
+    output logic        o_fetch_ready,
+    input  fetch_t      i_fetch,
+    output logic        o_fill_valid,
+    input  logic        i_fill_ready,
+    output fill_t       o_fill,
+    input  logic        i_write_valid,
+    output logic        o_write_ready,
+    input  write_t      i_write,
+    output logic        o_write_done_valid,
+    output write_done_t o_write_done,
+    output logic        o_acq_clean,
+
+    // FAR ENGINE
+    input  logic       i_drop_valid,
+    output logic       o_drop_ready,
+    input  drop_t      i_drop,
+    output logic       o_drop_done_valid,
+    output drop_done_t o_drop_done,
+
+    // SLICE REQUEST
+    output logic                  o_dn_req_valid,
+    input  logic                  i_dn_req_ready,
+    output logic [           2:0] o_dn_req_op,
+    output logic [           1:0] o_dn_req_scope,
+    output logic [    ADDR_W-1:0] o_dn_req_addr,
+    output logic [    MASK_W-1:0] o_dn_req_mask,
+    output logic [CHUNK_BITS-1:0] o_dn_req_data,
+    output logic [  REQ_ID_W-1:0] o_dn_req_id,
+    output logic [ TXN_TAG_W-1:0] o_dn_req_tag,
+
+    // SLICE RESPONSE
+    input  logic                  i_dn_rsp_valid,
+    output logic                  o_dn_rsp_ready,
+    input  logic [           1:0] i_dn_rsp_op,
+    input  logic [  REQ_ID_W-1:0] i_dn_rsp_id,
+    input  logic [ TXN_TAG_W-1:0] i_dn_rsp_tag,
+    input  logic [CHUNK_BITS-1:0] i_dn_rsp_data,
+    input  logic                  i_dn_rsp_error,
+
+    // UPSTREAM RESPONSE
+    output logic                  o_rsp_valid,
+    input  logic                  i_rsp_ready,
+    output logic [           1:0] o_rsp_op,
+    output logic [  REQ_ID_W-1:0] o_rsp_id,
+    output logic [ TXN_TAG_W-1:0] o_rsp_tag,
+    output logic [CHUNK_BITS-1:0] o_rsp_data,
+    output logic                  o_rsp_error
+);
+
+  localparam logic [REQ_ID_W-1:0] OWN_ID = REQ_ID_W'(AMO_OWN_ID);
+  localparam int unsigned PLACES = 2;
+  localparam int unsigned FRESH_W = PASS_W + 1;
+  localparam int unsigned SOURCES = 5;
+
+  typedef enum logic [1:0] {
+    SLOT_PASS,  // answer goes upstream
+    SLOT_RELEASE,  // release of a release part
+    SLOT_ACQUIRE  // acquire part of a parked response
+  } slot_kind_e;
+
+  // what a downstream tag of a requester-id request stands for
+  typedef struct packed {
+    slot_kind_e           kind;
+    logic                 counted;      // a plain request in its bucket's count
+    logic                 force_error;  // its release part's own release failed
+    logic [TXN_TAG_W-1:0] tag;          // the requester's tag
+    logic [BUCKET_W-1:0]  aux;          // bucket, or parked entry
+  } slot_t;
+
+  // one entry of the pass queue
+  typedef struct packed {
+    dn_req_t             req;
+    logic                own;          // release under the unit's own id
+    logic                part;         // release of a release part
+    logic                counted;
+    logic [BUCKET_W-1:0] bucket;
+    logic                force_error;
+  } pass_t;
+
+  typedef enum logic [2:0] {
+    SRC_WRITE,
+    SRC_FETCH,
+    SRC_DROP,
+    SRC_ACQUIRE,
+    SRC_PASS,
+    SRC_NONE
+  } src_e;
+
+  // PASS QUEUE
+  logic            [       PLACES-1:0] pq_valid_r;
+  logic            [       PLACES-1:0] pq_valid_nxt;
+  logic                                pq_old_r;
+  logic                                pq_old_nxt;
+  logic                                pq_room_r;
+  pass_t                               pq_r                                     [       PLACES];
+  pass_t                               pq_in;
+  logic                                pq_push;
+  logic                                pq_pop;
+  logic                                pq_free;
+  pass_t                               pq_head;
+
+  // TAG POOL
+  slot_t                               slots_r                                  [   PASS_SLOTS];
+  logic            [      FRESH_W-1:0] fresh_r;  // slots never used since reset
+  logic            [       PASS_W-1:0] freed_r                                  [   PASS_SLOTS];
+  logic            [       PASS_W-1:0] freed_head_r;
+  logic            [       PASS_W-1:0] freed_tail_r;
+  logic            [      FRESH_W-1:0] freed_count_r;
+  logic                                pool_ready;
+  logic            [       PASS_W-1:0] pool_slot;
+  logic                                pool_take;
+  logic                                pool_give;
+  slot_t                               pool_record;
+
+  // COUNTS
+  logic            [ BUCKET_CNT_W-1:0] bucket_count_r                           [      BUCKETS];
+  logic            [    REL_CNT_W-1:0] rel_count_r                              [   REQUESTERS];
+  logic            [     BUCKET_W-1:0] write_bucket;
+  logic            [     BUCKET_W-1:0] fetch_bucket;
+  logic            [     BUCKET_W-1:0] drop_bucket;
+  logic                                write_clear;
+  logic                                fetch_clear;
+  logic                                drop_clear;
+  logic                                rel_push;
+  logic            [     REQ_ID_W-1:0] rel_push_id;
+  logic                                rel_done;
+
+  // PARKED ACQUIRE PARTS
+  logic            [FENCE_ENTRIES-1:0] park_valid_r;
+  logic            [FENCE_ENTRIES-1:0] park_issued_r;
+  logic            [FENCE_ENTRIES-1:0] park_answered_r;
+  rsp_t                                park_rsp_r                               [FENCE_ENTRIES];
+  bzm_pkg::scope_e                     park_scope_r                             [FENCE_ENTRIES];
+  logic                                park_free_valid;
+  logic            [      FENCE_W-1:0] park_free;
+  logic                                park_issue_valid;
+  logic            [      FENCE_W-1:0] park_issue_r;
+  logic            [      FENCE_W-1:0] park_issue;
+  logic                                park_out_valid;
+  logic            [      FENCE_W-1:0] park_out;
+  logic                                park_alloc;
+  rsp_t                                park_alloc_rsp;
+  bzm_pkg::scope_e                     park_alloc_scope;
+  logic                                park_answer;
+  logic                                park_leave;
+
+  // SLICE REQUEST ARBITER
+  src_e                                sel;
+  src_e                                sel_r;
+  logic                                locked_r;
+  logic                                take;
+  dn_req_t                             offer;
+
+  // ANSWER ROUTER
+  logic                                rin;
+  logic                                rin_own;
+  own_kind_e                           rin_kind;
+  logic            [              4:0] rin_index;
+  slot_t                               rin_slot;
+  logic                                rin_upstream;
+  logic                                rin_fill;
+  rsp_t                                rin_rsp;
+  logic                                rsp_room_r;
+  logic                                fill_valid_r;
+  fill_t                               fill_r;
+  logic                                fill_valid_nxt;
+
+  // RESPONSE ARBITER AND OUTPUT QUEUE
+  logic            [      SOURCES-1:0] want;
+  logic            [      SOURCES-1:0] grant;
+  logic            [      SOURCES-1:0] rr_r;  // one-hot source served last
+  rsp_t                                internal_rsp;
+  logic                                internal_push;
+  logic                                internal_waiting;
+  logic                                out_blocked;
+  logic                                yield_r;
+  logic            [       PLACES-1:0] out_valid_r;
+  logic            [       PLACES-1:0] out_valid_nxt;
+  logic                                out_old_r;
+  logic                                out_old_nxt;
+  logic                                out_room_r;
+  rsp_t                                out_r                                    [       PLACES];
+  logic                                out_push;
+  rsp_t                                out_in;
+  logic                                out_pop;
+  logic                                out_free;
+
+  // PASS QUEUE
+  // Release parts enter the same queue as passed requests, so a release never
+  // overtakes a request of its requester that was passed before it.
+  assign o_pass_ready = pq_room_r;
+  assign o_fence_ready = pq_room_r && !i_pass_valid;
+  assign pq_push = (i_pass_valid && o_pass_ready) || (i_fence_valid && o_fence_ready);
+  assign pq_free = pq_valid_r[0];
+
+  always_comb begin
+    pq_in = '0;
+    if (i_pass_valid) begin
+      pq_in.req.op    = 3'(i_pass.op);
+      pq_in.req.scope = i_pass.scope;
+      pq_in.req.chunk = i_pass.chunk;
+      pq_in.req.mask  = i_pass.mask;
+      pq_in.req.data  = i_pass.data;
+      pq_in.req.id    = i_pass.id;
+      pq_in.req.tag   = i_pass.tag;
+      pq_in.counted   = i_pass.op == REQ_READ || i_pass.op == REQ_WRITE || i_pass.op == REQ_DROP;
+      pq_in.bucket    = bucket_of(line_of(i_pass.chunk));
+      pq_in.force_error = i_pass.rel_error;
+    end else begin
+      pq_in.req.op    = 3'(REQ_RELEASE);
+      pq_in.req.scope = i_fence.scope;
+      pq_in.req.id    = i_fence.own ? OWN_ID : i_fence.id;
+      pq_in.req.tag   = {3'(OWN_RELEASE), 5'd0};
+      pq_in.own       = i_fence.own;
+      pq_in.part      = !i_fence.own;
+    end
+  end
+
+  assign pq_head = pq_r[pq_old_r];
+
+  always_comb begin
+    pq_valid_nxt = pq_valid_r;
+    if (pq_pop) begin
+      pq_valid_nxt[pq_old_r] = 1'b0;
+    end
+    if (pq_push) begin
+      pq_valid_nxt[pq_free] = 1'b1;
+    end
+  end
+
+  assign pq_old_nxt = (pq_valid_r[pq_old_r] && !pq_pop) ? pq_old_r :
+                      (pq_valid_r[!pq_old_r] ? !pq_old_r : pq_free);
+
+  // TAG POOL
+  // Slots come from a count of never-used slots first and then from the queue of
+  // freed ones, so reset needs no walk over the pool.
+  assign pool_ready = fresh_r < FRESH_W'(PASS_SLOTS) || freed_count_r != '0;
+  assign pool_slot = fresh_r < FRESH_W'(PASS_SLOTS) ? PASS_W'(fresh_r) : freed_r[freed_head_r];
+
+  // SLICE REQUEST ARBITER
+  assign write_bucket = bucket_of(line_of(i_write.chunk));
+  assign fetch_bucket = bucket_of(line_of(i_fetch.chunk));
+  assign drop_bucket = bucket_of(line_of(i_drop.chunk));
+  assign write_clear = bucket_count_r[write_bucket] == '0;
+  assign fetch_clear = bucket_count_r[fetch_bucket] == '0;
+  assign drop_clear = bucket_count_r[drop_bucket] == '0;
+
+  always_comb begin
+    park_issue_valid = 1'b0;
+    park_issue       = '0;
+    for (int f = FENCE_ENTRIES - 1; f >= 0; f--) begin
+      if (park_valid_r[f] && !park_issued_r[f]) begin
+        park_issue_valid = 1'b1;
+        park_issue       = FENCE_W'(f);
+      end
+    end
+    if (locked_r && sel_r == SRC_ACQUIRE) begin
+      park_issue = park_issue_r;
+    end
+  end
+
+  // An offer stays the same until the slice takes it, so a bucket count that rises
+  // behind an offered unit request does not take the offer back.
+  always_comb begin
+    if (locked_r) begin
+      sel = sel_r;
+    end else if (i_write_valid && write_clear) begin
+      sel = SRC_WRITE;
+    end else if (i_fetch_valid && fetch_clear) begin
+      sel = SRC_FETCH;
+    end else if (i_drop_valid && drop_clear) begin
+      sel = SRC_DROP;
+    end else if (park_issue_valid && pool_ready) begin
+      sel = SRC_ACQUIRE;
+    end else if (pq_valid_r[pq_old_r] && (pq_head.own || pool_ready)) begin
+      sel = SRC_PASS;
+    end else begin
+      sel = SRC_NONE;
+    end
+  end
+
+  always_comb begin
+    offer = '0;
+    case (sel)
+      SRC_WRITE: begin
+        offer.op    = 3'(REQ_WRITE);
+        offer.chunk = i_write.chunk;
+        offer.mask  = i_write.mask;
+        offer.data  = i_write.data;
+        offer.id    = OWN_ID;
+        offer.tag   = {3'(OWN_WRITE), i_write.entry};
+      end
+      SRC_FETCH: begin
+        offer.op    = 3'(REQ_READ);
+        offer.chunk = i_fetch.chunk;
+        offer.mask  = '1;
+        offer.id    = OWN_ID;
+        offer.tag   = {3'(OWN_FETCH), i_fetch.entry};
+      end
+      SRC_DROP: begin
+        offer.op    = 3'(REQ_DROP);
+        offer.chunk = i_drop.chunk;
+        offer.mask  = '1;
+        offer.id    = OWN_ID;
+        offer.tag   = {3'(OWN_DROP), i_drop.slot};
+      end
+      SRC_ACQUIRE: begin
+        offer.op    = 3'(REQ_ACQUIRE);
+        offer.scope = park_scope_r[park_issue];
+        offer.id    = park_rsp_r[park_issue].id;
+        offer.tag   = pool_slot;
+      end
+      SRC_PASS: begin
+        offer     = pq_head.req;
+        offer.tag = pq_head.own ? pq_head.req.tag : pool_slot;
+      end
+      default: offer = '0;
+    endcase
+  end
+
+  assign o_dn_req_valid = sel != SRC_NONE;
+  assign o_dn_req_op = offer.op;
+  assign o_dn_req_scope = 2'(offer.scope);
+  assign o_dn_req_addr = {offer.chunk, 6'd0};
+  assign o_dn_req_mask = offer.mask;
+  assign o_dn_req_data = offer.data;
+  assign o_dn_req_id = offer.id;
+  assign o_dn_req_tag = offer.tag;
+  assign take = o_dn_req_valid && i_dn_req_ready;
+
+  assign o_write_ready = take && sel == SRC_WRITE;
+  assign o_fetch_ready = take && sel == SRC_FETCH;
+  assign o_drop_ready = take && sel == SRC_DROP;
+  assign pq_pop = take && sel == SRC_PASS;
+  assign o_acq_clean   = take && offer.op == 3'(REQ_ACQUIRE) &&
+                         (offer.scope == bzm_pkg::SCOPE_DEVICE ||
+                          offer.scope == bzm_pkg::SCOPE_SYSTEM);
+
+  assign pool_take = take && (sel == SRC_ACQUIRE || (sel == SRC_PASS && !pq_head.own));
+
+  always_comb begin
+    pool_record = '0;
+    if (sel == SRC_ACQUIRE) begin
+      pool_record.kind = SLOT_ACQUIRE;
+      pool_record.aux  = BUCKET_W'(park_issue);
+    end else begin
+      pool_record.kind        = pq_head.part ? SLOT_RELEASE : SLOT_PASS;
+      pool_record.counted     = pq_head.counted;
+      pool_record.force_error = pq_head.force_error;
+      pool_record.tag         = pq_head.req.tag;
+      pool_record.aux         = pq_head.bucket;
+    end
+  end
+
+  // ANSWER ROUTER
+  assign o_dn_rsp_ready = rsp_room_r;
+  assign rin            = i_dn_rsp_valid && rsp_room_r;
+  assign rin_own        = i_dn_rsp_id == OWN_ID;
+  assign rin_kind       = own_kind_e'(i_dn_rsp_tag[7:5]);
+  assign rin_index      = i_dn_rsp_tag[4:0];
+  assign rin_slot       = slots_r[i_dn_rsp_tag];
+
+  assign rin_upstream   = rin && !rin_own && rin_slot.kind == SLOT_PASS;
+  assign rin_fill       = rin && rin_own && rin_kind == OWN_FETCH;
+  assign pool_give      = rin && !rin_own;
+  assign park_answer    = rin && !rin_own && rin_slot.kind == SLOT_ACQUIRE;
+
+  always_comb begin
+    rin_rsp       = '0;
+    rin_rsp.op    = bzm_pkg::rsp_op_e'(i_dn_rsp_op);
+    rin_rsp.id    = i_dn_rsp_id;
+    rin_rsp.tag   = rin_slot.tag;
+    rin_rsp.data  = i_dn_rsp_data;
+    rin_rsp.error = i_dn_rsp_error || rin_slot.force_error;
+  end
+
+  assign o_write_done_valid = rin && rin_own && rin_kind == OWN_WRITE;
+  assign o_write_done.entry = BUF_W'(rin_index);
+  assign o_write_done.error = i_dn_rsp_error;
+  assign o_drop_done_valid = rin && rin_own && rin_kind == OWN_DROP;
+  assign o_drop_done.slot = FAR_SLOT_W'(rin_index);
+  assign o_drop_done.error = i_dn_rsp_error;
+  assign o_fence_done_valid = rin && ((rin_own && rin_kind == OWN_RELEASE) ||
+                                      (!rin_own && rin_slot.kind == SLOT_RELEASE));
+  assign o_fence_done_error = i_dn_rsp_error;
+
+  assign o_fill_valid = fill_valid_r;
+  assign o_fill = fill_r;
+  assign fill_valid_nxt = rin_fill || (fill_valid_r && !i_fill_ready);
+
+  assign rel_done = rin && i_dn_rsp_op == 2'(bzm_pkg::RSP_RELEASE_ACK);
+
+  // PARKED ACQUIRE PARTS
+  always_comb begin
+    park_free_valid = 1'b0;
+    park_free       = '0;
+    park_out_valid  = 1'b0;
+    park_out        = '0;
+    for (int f = FENCE_ENTRIES - 1; f >= 0; f--) begin
+      if (!park_valid_r[f]) begin
+        park_free_valid = 1'b1;
+        park_free       = FENCE_W'(f);
+      end
+      if (park_valid_r[f] && park_answered_r[f]) begin
+        park_out_valid = 1'b1;
+        park_out       = FENCE_W'(f);
+      end
+    end
+  end
+
+  // RESPONSE ARBITER
+  // Sources: refused requests, failed fetches, local results, far results and
+  // answered acquire parts. A result with an acquire part goes to a parked entry
+  // instead of the output queue.
+  assign out_blocked = rin || !out_room_r;
+  assign want[0] = i_err_valid && !out_blocked;
+  assign want[1] = i_hold_rsp_valid && !out_blocked;
+  assign want[2] = i_alu_rsp_valid && (i_alu_rsp.acquire ? park_free_valid : !out_blocked);
+  assign want[3] = i_far_rsp_valid && (i_far_rsp.acquire ? park_free_valid : !out_blocked);
+  assign want[4] = park_out_valid && !out_blocked;
+  assign internal_waiting = i_err_valid || i_hold_rsp_valid || i_alu_rsp_valid ||
+                            i_far_rsp_valid || park_out_valid;
+
+  // round robin from the source after the one served last
+  always_comb begin
+    logic [2*SOURCES-1:0] doubled;
+    logic [2*SOURCES-1:0] mask_after;
+    logic [2*SOURCES-1:0] first_after;
+    doubled    = {want, want};
+    mask_after = '0;
+    for (int s = 0; s < 2 * SOURCES; s++) begin
+      for (int p = 0; p < SOURCES; p++) begin
+        if (rr_r[p] && s > p) begin
+          mask_after[s] = 1'b1;
+        end
+      end
+    end
+    first_after = '0;
+    for (int s = 2 * SOURCES - 1; s >= 0; s--) begin
+      if (doubled[s] && mask_after[s]) begin
+        first_after    = '0;
+        first_after[s] = 1'b1;
+      end
+    end
+    grant = first_after[SOURCES-1:0] | first_after[2*SOURCES-1:SOURCES];
+  end
+
+  assign o_err_ready      = grant[0];
+  assign o_hold_rsp_ready = grant[1];
+  assign o_alu_rsp_ready  = grant[2];
+  assign o_far_rsp_ready  = grant[3];
+  assign park_leave       = grant[4];
+
+  assign park_alloc       = (grant[2] && i_alu_rsp.acquire) || (grant[3] && i_far_rsp.acquire);
+  assign park_alloc_rsp   = grant[2] ? i_alu_rsp.rsp : i_far_rsp.rsp;
+  assign park_alloc_scope = grant[2] ? i_alu_rsp.scope : i_far_rsp.scope;
+
+  always_comb begin
+    internal_rsp = '0;
+    if (grant[0]) begin
+      internal_rsp = i_err;
+    end else if (grant[1]) begin
+      internal_rsp = i_hold_rsp;
+    end else if (grant[2]) begin
+      internal_rsp = i_alu_rsp.rsp;
+    end else if (grant[3]) begin
+      internal_rsp = i_far_rsp.rsp;
+    end else if (grant[4]) begin
+      internal_rsp = park_rsp_r[park_out];
+      if (internal_rsp.error) begin
+        internal_rsp.data = '0;
+      end
+    end
+  end
+
+  assign internal_push = |grant && !park_alloc;
+
+  // OUTPUT QUEUE
+  assign out_push = rin_upstream || internal_push;
+  assign out_in   = rin_upstream ? rin_rsp : internal_rsp;
+  assign out_free = out_valid_r[0];
+  assign out_pop  = o_rsp_valid && i_rsp_ready;
+
+  assign o_rsp_valid = out_valid_r[out_old_r];
+  assign o_rsp_op    = 2'(out_r[out_old_r].op);
+  assign o_rsp_id    = out_r[out_old_r].id;
+  assign o_rsp_tag   = out_r[out_old_r].tag;
+  assign o_rsp_data  = out_r[out_old_r].data;
+  assign o_rsp_error = out_r[out_old_r].error;
+
+  always_comb begin
+    out_valid_nxt = out_valid_r;
+    if (out_pop) begin
+      out_valid_nxt[out_old_r] = 1'b0;
+    end
+    if (out_push) begin
+      out_valid_nxt[out_free] = 1'b1;
+    end
+  end
+
+  assign out_old_nxt = (out_valid_r[out_old_r] && !out_pop) ? out_old_r :
+                       (out_valid_r[!out_old_r] ? !out_old_r : out_free);
+
+  // COUNT UPDATES
+  assign rel_push = pq_push && pq_in.req.op == 3'(REQ_RELEASE);
+  assign rel_push_id = pq_in.req.id;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int b = 0; b < BUCKETS; b++) begin
+        bucket_count_r[b] <= '0;
+      end
+      for (int r = 0; r < REQUESTERS; r++) begin
+        rel_count_r[r] <= '0;
+      end
+    end else begin
+      for (int b = 0; b < BUCKETS; b++) begin
+        if ((pq_push && pq_in.counted && pq_in.bucket == BUCKET_W'(b)) &&
+            !(pool_give && rin_slot.counted && rin_slot.aux == BUCKET_W'(b))) begin
+          bucket_count_r[b] <= bucket_count_r[b] + 1'b1;
+        end else if (!(pq_push && pq_in.counted && pq_in.bucket == BUCKET_W'(b)) &&
+                     (pool_give && rin_slot.counted && rin_slot.aux == BUCKET_W'(b))) begin
+          bucket_count_r[b] <= bucket_count_r[b] - 1'b1;
+        end
+      end
+      for (int r = 0; r < REQUESTERS; r++) begin
+        if ((rel_push && rel_push_id == REQ_ID_W'(r)) &&
+            !(rel_done && i_dn_rsp_id == REQ_ID_W'(r))) begin
+          rel_count_r[r] <= rel_count_r[r] + 1'b1;
+        end else if (!(rel_push && rel_push_id == REQ_ID_W'(r)) &&
+                     (rel_done && i_dn_rsp_id == REQ_ID_W'(r))) begin
+          rel_count_r[r] <= rel_count_r[r] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < REQUESTERS; r++) begin
+      o_rel_room[r] = rel_count_r[r] < REL_CNT_W'(REL_LIMIT);
+    end
+  end
+
+  // CONTROL STATE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pq_valid_r      <= '0;
+      pq_old_r        <= 1'b0;
+      pq_room_r       <= 1'b0;
+      fresh_r         <= '0;
+      freed_head_r    <= '0;
+      freed_tail_r    <= '0;
+      freed_count_r   <= '0;
+      locked_r        <= 1'b0;
+      sel_r           <= SRC_NONE;
+      park_issue_r    <= '0;
+      park_valid_r    <= '0;
+      park_issued_r   <= '0;
+      park_answered_r <= '0;
+      rsp_room_r      <= 1'b0;
+      fill_valid_r    <= 1'b0;
+      yield_r         <= 1'b0;
+      rr_r            <= SOURCES'(1);
+      out_valid_r     <= '0;
+      out_old_r       <= 1'b0;
+      out_room_r      <= 1'b0;
+      o_bucket_block  <= '0;
+    end else begin
+      pq_valid_r <= pq_valid_nxt;
+      pq_old_r   <= pq_old_nxt;
+      pq_room_r  <= !(&pq_valid_nxt);
+
+      if (pool_take && fresh_r < FRESH_W'(PASS_SLOTS)) begin
+        fresh_r <= fresh_r + 1'b1;
+      end
+      if (pool_take && fresh_r == FRESH_W'(PASS_SLOTS)) begin
+        freed_head_r <= freed_head_r + 1'b1;
+      end
+      if (pool_give) begin
+        freed_tail_r <= freed_tail_r + 1'b1;
+      end
+      freed_count_r <= freed_count_r + FRESH_W'(pool_give) -
+                       FRESH_W'(pool_take && fresh_r == FRESH_W'(PASS_SLOTS));
+
+      locked_r <= o_dn_req_valid && !i_dn_req_ready;
+      sel_r <= sel;
+
+      if (park_alloc) begin
+        park_valid_r[park_free]    <= 1'b1;
+        park_issued_r[park_free]   <= 1'b0;
+        park_answered_r[park_free] <= 1'b0;
+      end
+      if (take && sel == SRC_ACQUIRE) begin
+        park_issued_r[park_issue] <= 1'b1;
+      end
+      if (park_answer) begin
+        park_answered_r[rin_slot.aux[FENCE_W-1:0]] <= 1'b1;
+      end
+      if (park_leave) begin
+        park_valid_r[park_out] <= 1'b0;
+      end
+
+      // The answer port takes one answer a cycle while the output queue and the
+      // fill register have room, and leaves one cycle to waiting results after
+      // each upstream answer, so results are never starved by passed traffic.
+      yield_r <= internal_waiting && rin_upstream && !yield_r;
+      rsp_room_r   <= !(&out_valid_nxt) && !fill_valid_nxt &&
+                      !(internal_waiting && rin_upstream && !yield_r);
+      fill_valid_r <= fill_valid_nxt;
+
+      if (|grant) begin
+        rr_r <= grant;
+      end
+
+      out_valid_r <= out_valid_nxt;
+      out_old_r   <= out_old_nxt;
+      out_room_r  <= !(&out_valid_nxt);
+
+      for (int b = 0; b < BUCKETS; b++) begin
+        o_bucket_block[b] <= (i_write_valid && !write_clear && write_bucket == BUCKET_W'(b)) ||
+                             (i_fetch_valid && !fetch_clear && fetch_bucket == BUCKET_W'(b)) ||
+                             (i_drop_valid && !drop_clear && drop_bucket == BUCKET_W'(b));
+      end
+    end
+  end
+
+  // RECORDS
+  always_ff @(posedge i_clk) begin
+    if (pq_push) begin
+      pq_r[pq_free] <= pq_in;
+    end
+    if (pool_take) begin
+      slots_r[pool_slot] <= pool_record;
+    end
+    if (pool_give) begin
+      freed_r[freed_tail_r] <= i_dn_rsp_tag;
+    end
+    if (park_alloc) begin
+      park_rsp_r[park_free]   <= park_alloc_rsp;
+      park_scope_r[park_free] <= park_alloc_scope;
+    end
+    if (park_answer) begin
+      park_rsp_r[rin_slot.aux[FENCE_W-1:0]].error <=
+          park_rsp_r[rin_slot.aux[FENCE_W-1:0]].error || i_dn_rsp_error;
+    end
+    if (rin_fill) begin
+      fill_r.entry <= BUF_W'(rin_index);
+      fill_r.data  <= i_dn_rsp_data;
+      fill_r.error <= i_dn_rsp_error;
+    end
+    if (out_push) begin
+      out_r[out_free] <= out_in;
+    end
+  end
+
+  // Passed requests carry the whole decoded record, of which the slice needs only its fields.
+  logic unused_pass;
+  assign unused_pass = ^{i_pass.cls, i_pass.amo_op, i_pass.amo_type, i_pass.sem, i_pass.cmp,
+                         i_pass.policy};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [PASS_SLOTS-1:0] slot_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_busy_r <= '0;
+    end else begin
+      if (pool_take) begin
+        slot_busy_r[pool_slot] <= 1'b1;
+      end
+      if (pool_give) begin
+        slot_busy_r[i_dn_rsp_tag] <= 1'b0;
+      end
+    end
+  end
+
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dn_req_valid && !i_dn_req_ready |=> o_dn_req_valid && $stable(
+      o_dn_req_op
+  ) && $stable(
+      o_dn_req_scope
+  ) && $stable(
+      o_dn_req_addr
+  ) && $stable(
+      o_dn_req_mask
+  ) && $stable(
+      o_dn_req_data
+  ) && $stable(
+      o_dn_req_id
+  ) && $stable(
+      o_dn_req_tag
+  ))
+  else $error("bzm_amo_down: slice request withdrawn or changed before it was taken");
+  a_rsp_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(
+      o_rsp_op
+  ) && $stable(
+      o_rsp_id
+  ) && $stable(
+      o_rsp_tag
+  ) && $stable(
+      o_rsp_data
+  ) && $stable(
+      o_rsp_error
+  ))
+  else $error("bzm_amo_down: upstream response withdrawn or changed before it was taken");
+  a_fill_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fill_valid && !i_fill_ready |=> o_fill_valid && $stable(
+      o_fill
+  ))
+  else $error("bzm_amo_down: fill withdrawn or changed before the buffer took it");
+  a_pool_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pool_take |-> !slot_busy_r[pool_slot])
+  else $error("bzm_amo_down: downstream tag %0d given out twice", pool_slot);
+  a_answer_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pool_give |-> slot_busy_r[i_dn_rsp_tag])
+  else $error("bzm_amo_down: slice answer for tag %0d, which is not outstanding", i_dn_rsp_tag);
+  a_own_answer_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rin && rin_own |-> rin_kind inside {OWN_FETCH, OWN_WRITE, OWN_DROP, OWN_RELEASE})
+  else $error("bzm_amo_down: answer under the unit's id with an unknown tag");
+  a_pass_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pq_push |-> !pq_valid_r[pq_free])
+  else $error("bzm_amo_down: pass queue overflow");
+  a_out_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> !out_valid_r[out_free])
+  else $error("bzm_amo_down: output queue overflow");
+  a_one_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rin_upstream && internal_push))
+  else $error("bzm_amo_down: two responses for the output queue in one cycle");
+  a_fill_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rin_fill |-> !fill_valid_r || i_fill_ready)
+  else $error("bzm_amo_down: fill arrived with the fill register full");
+  a_park_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) park_alloc |-> park_free_valid)
+  else $error("bzm_amo_down: acquire part parked with the table full");
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant))
+  else $error("bzm_amo_down: two response sources served in one cycle");
+  a_fourth_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rel_push |-> rel_count_r[rel_push_id] < REL_CNT_W'(REL_LIMIT))
+  else $error("bzm_amo_down: a fourth release of id %0d", rel_push_id);
+  a_release_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rel_done |-> rel_count_r[i_dn_rsp_id] != '0)
+  else $error("bzm_amo_down: release answer for id %0d with none outstanding", i_dn_rsp_id);
+  a_unit_request_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take && !locked_r && sel inside {SRC_WRITE, SRC_FETCH, SRC_DROP} |->
+      bucket_count_r[bucket_of(
+      line_of(offer.chunk)
+  )] == '0)
+  else $error("bzm_amo_down: unit request sent while passed requests of its bucket are unanswered");
+  c_yield :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) yield_r && internal_waiting);
+  c_parked :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) &park_valid_r);
+  c_pool_reuse :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pool_take && fresh_r == FRESH_W'(PASS_SLOTS));
+`endif
+
+endmodule
