@@ -35,3 +35,32 @@ amo-synth:
 	  SYNTH_LEFS="$(SYNTH_LEFS)" SYNTH_SDC="$(AMO_SYNTH_SDC)" SYNTH_DONT_USE="$(ASAP7_DONT_USE)" \
 	  SYNTH_RESET=i_rst_n SYNTH_UNITS="$(AMO_SYNTH_UNITS)" SYNTH_THREADS=$(SYNTH_THREADS) \
 	  SYNTH_OUT="$(AMO_SYNTH_DIR)" sh tools/synth.sh
+
+# UNIT CHECKS
+# Directed checks of single units, built with Verilator and run in both simulators.
+AMO_UNITS     := in
+AMO_UNIT_OUT  := $(BUILD)/amo/unit
+AMO_UNIT_SEED ?= 1
+
+.PHONY: amo-test amo-unit-test $(addprefix amo-unit-,$(AMO_UNITS))
+
+amo-test: amo-unit-test
+
+amo-unit-test: $(addprefix amo-unit-,$(AMO_UNITS))
+
+define amo_unit_rules
+amo-unit-$(1):
+	@mkdir -p $(AMO_UNIT_OUT)/$(1)
+	$(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal --Mdir $(AMO_UNIT_OUT)/$(1)/vl -o tb \
+	  -f dv/amo/unit/$(1)/files.f dv/amo/unit/$(1)/tb.sv --top-module tb \
+	  > $(AMO_UNIT_OUT)/$(1)/vl-build.log 2>&1 || (tail -30 $(AMO_UNIT_OUT)/$(1)/vl-build.log; exit 1)
+	@echo "amo unit $(1) verilator"
+	@$(AMO_UNIT_OUT)/$(1)/vl/tb > $(AMO_UNIT_OUT)/$(1)/vl.log 2>&1 || { tail -20 $(AMO_UNIT_OUT)/$(1)/vl.log; exit 1; }
+	@grep -q '^PASS ' $(AMO_UNIT_OUT)/$(1)/vl.log || { tail -20 $(AMO_UNIT_OUT)/$(1)/vl.log; exit 1; }
+	@echo "amo unit $(1) simulator seed $(AMO_UNIT_SEED)"
+	@$(SIM) -f dv/amo/unit/$(1)/files.f dv/amo/unit/$(1)/tb.sv --top tb --seed $(AMO_UNIT_SEED) \
+	  > $(AMO_UNIT_OUT)/$(1)/sim.log 2>&1 || { tail -20 $(AMO_UNIT_OUT)/$(1)/sim.log; exit 1; }
+	@grep -q '^PASS ' $(AMO_UNIT_OUT)/$(1)/sim.log || { tail -20 $(AMO_UNIT_OUT)/$(1)/sim.log; exit 1; }
+endef
+
+$(foreach u,$(AMO_UNITS),$(eval $(call amo_unit_rules,$(u))))
