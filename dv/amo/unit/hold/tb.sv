@@ -1,0 +1,388 @@
+// Conflict check and hold queue testbench: routing, wake-ups, per-line order and limits.
+module tb;
+  import bzm_amo_pkg::*;
+
+  typedef enum logic [2:0] {
+    OUT_PASS,
+    OUT_LOCAL,
+    OUT_FAR,
+    OUT_RSP
+  } out_e;
+
+  // one request that left I2
+  typedef struct {
+    out_e                  kind;
+    logic [TXN_TAG_W-1:0]  tag;
+    logic [BUF_W-1:0]      entry;
+    logic                  error;
+  } left_t;
+
+  // DUT PORTS
+  logic                       clk;
+  logic                       rst_n;
+  logic                       dec_valid;
+  logic                       dec_ready;
+  amo_req_t                   dec;
+  buf_tag_t [BUF_ENTRIES-1:0] buf_tags;
+  logic [BUF_ENTRIES-1:0]     buf_wake;
+  logic [BUF_ENTRIES-1:0]     buf_fail;
+  logic                       alloc_valid;
+  chunk_t                     alloc_chunk;
+  logic                       alloc_wb;
+  logic                       alloc_ok;
+  logic [BUF_W-1:0]           alloc_entry;
+  logic                       clean_valid;
+  logic [BUF_W-1:0]           clean_entry;
+  logic                       free_valid;
+  logic [BUF_W-1:0]           free_entry;
+  far_tag_t [FAR_SLOTS-1:0]   far_tags;
+  logic [FAR_SLOTS-1:0]       far_wake;
+  logic [BUCKETS-1:0]         bucket_block;
+  logic                       pass_valid;
+  logic                       pass_ready;
+  amo_req_t                   pass;
+  logic                       local_valid;
+  logic                       local_ready;
+  local_op_t                  local_op;
+  logic                       far_valid;
+  logic                       far_ready;
+  far_req_t                   far_req;
+  logic                       rsp_valid;
+  logic                       rsp_ready;
+  rsp_t                       rsp;
+  logic [REQUESTERS-1:0]      held_ids;
+  logic                       evt_hold;
+  logic                       evt_buf_hit;
+  logic                       evt_buf_miss;
+
+  int unsigned                errors;
+  int unsigned                cycle;
+  left_t                      left[$];
+  int unsigned                allocs;
+  int unsigned                cleans;
+  int unsigned                frees;
+  logic [BUF_W-1:0]           last_clean;
+  logic [BUF_W-1:0]           last_free;
+
+  bzm_amo_hold u_dut (
+    .i_clk         (clk),
+    .i_rst_n       (rst_n),
+    .i_dec_valid   (dec_valid),
+    .o_dec_ready   (dec_ready),
+    .i_dec         (dec),
+    .i_buf_tags    (buf_tags),
+    .i_buf_wake    (buf_wake),
+    .i_buf_fail    (buf_fail),
+    .o_alloc_valid (alloc_valid),
+    .o_alloc_chunk (alloc_chunk),
+    .o_alloc_wb    (alloc_wb),
+    .i_alloc_ok    (alloc_ok),
+    .i_alloc_entry (alloc_entry),
+    .o_clean_valid (clean_valid),
+    .o_clean_entry (clean_entry),
+    .o_free_valid  (free_valid),
+    .o_free_entry  (free_entry),
+    .i_far_tags    (far_tags),
+    .i_far_wake    (far_wake),
+    .i_bucket_block(bucket_block),
+    .o_pass_valid  (pass_valid),
+    .i_pass_ready  (pass_ready),
+    .o_pass        (pass),
+    .o_local_valid (local_valid),
+    .i_local_ready (local_ready),
+    .o_local       (local_op),
+    .o_far_valid   (far_valid),
+    .i_far_ready   (far_ready),
+    .o_far         (far_req),
+    .o_rsp_valid   (rsp_valid),
+    .i_rsp_ready   (rsp_ready),
+    .o_rsp         (rsp),
+    .o_held_ids    (held_ids),
+    .o_evt_hold    (evt_hold),
+    .o_evt_buf_hit (evt_buf_hit),
+    .o_evt_buf_miss(evt_buf_miss)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // OUTPUT MONITOR
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      if (pass_valid && pass_ready) begin
+        left.push_back('{OUT_PASS, pass.tag, '0, 1'b0});
+      end
+      if (local_valid && local_ready) begin
+        left.push_back('{OUT_LOCAL, local_op.req.tag, local_op.entry, 1'b0});
+      end
+      if (far_valid && far_ready) begin
+        left.push_back('{OUT_FAR, far_req.req.tag, far_req.buf_entry, 1'b0});
+      end
+      if (rsp_valid && rsp_ready) begin
+        left.push_back('{OUT_RSP, rsp.tag, '0, rsp.error});
+      end
+      if (alloc_valid) begin
+        allocs++;
+      end
+      if (clean_valid) begin
+        cleans++;
+        last_clean = clean_entry;
+      end
+      if (free_valid) begin
+        frees++;
+        last_free = free_entry;
+      end
+    end
+  end
+
+  task automatic check(input logic condition, input string what);
+    if (!condition) begin
+      errors++;
+      $display("FAIL cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  task automatic wait_cycles(input int unsigned n);
+    repeat (n) @(posedge clk);
+    #1;
+  endtask
+
+  function automatic chunk_t chunk_at(input int unsigned line, input logic half);
+    return {LINE_W'(line), half};
+  endfunction
+
+  function automatic amo_req_t make(input req_op_e op, input class_e cls, input chunk_t chunk,
+                                    input logic [REQ_ID_W-1:0] id,
+                                    input logic [TXN_TAG_W-1:0] tag);
+    amo_req_t r;
+    r        = '0;
+    r.op     = op;
+    r.cls    = cls;
+    r.chunk  = chunk;
+    r.mask   = '1;
+    r.id     = id;
+    r.tag    = tag;
+    r.policy = bzm_pkg::POLICY_WB;
+    return r;
+  endfunction
+
+  // offer a request as the stage head until I2 takes it
+  task automatic offer(input amo_req_t r);
+    int unsigned waited = 0;
+    dec_valid = 1'b1;
+    dec       = r;
+    #1;
+    while (!dec_ready && waited < 50) begin
+      @(posedge clk);
+      #1;
+      waited++;
+    end
+    check(dec_ready, $sformatf("tag %0d never taken by I2", r.tag));
+    @(posedge clk);
+    #1;
+    dec_valid = 1'b0;
+  endtask
+
+  task automatic expect_left(input out_e kind, input logic [TXN_TAG_W-1:0] tag, input string what);
+    int unsigned waited = 0;
+    while (left.size() == 0 && waited < 30) begin
+      @(posedge clk);
+      #1;
+      waited++;
+    end
+    if (left.size() == 0) begin
+      check(1'b0, {what, ": nothing left I2"});
+    end else begin
+      left_t l = left.pop_front();
+      check(l.kind == kind && l.tag == tag,
+            $sformatf("%s: left as %s tag %0d, expected %s tag %0d", what, l.kind.name(), l.tag,
+                      kind.name(), tag));
+    end
+  endtask
+
+  task automatic expect_quiet(input string what);
+    wait_cycles(3);
+    check(left.size() == 0, $sformatf("%s: %0d requests left I2", what, left.size()));
+    left.delete();
+  endtask
+
+  task automatic pulse_wake(input int unsigned entry);
+    buf_wake[entry] = 1'b1;
+    wait_cycles(1);
+    buf_wake[entry] = 1'b0;
+  endtask
+
+  initial begin
+    errors       = 0;
+    cycle        = 0;
+    allocs       = 0;
+    cleans       = 0;
+    frees        = 0;
+    rst_n        = 1'b0;
+    dec_valid    = 1'b0;
+    dec          = '0;
+    buf_tags     = '0;
+    buf_wake     = '0;
+    buf_fail     = '0;
+    alloc_ok     = 1'b0;
+    alloc_entry  = '0;
+    far_tags     = '0;
+    far_wake     = '0;
+    bucket_block = '0;
+    pass_ready   = 1'b1;
+    local_ready  = 1'b1;
+    far_ready    = 1'b1;
+    rsp_ready    = 1'b1;
+    wait_cycles(3);
+    rst_n = 1'b1;
+    wait_cycles(1);
+
+    // PLAIN REQUEST WITH NO CONFLICT LEAVES AT ONCE
+    offer(make(REQ_READ, CLASS_PASS, chunk_at(10, 0), 6'd1, 8'd1));
+    check(left.size() == 1, "plain read did not leave in its first I2 cycle");
+    expect_left(OUT_PASS, 8'd1, "plain read");
+
+    // LOCAL ATOMIC ON A VALID ENTRY
+    buf_tags[3].valid = 1'b1;
+    buf_tags[3].chunk = chunk_at(20, 1);
+    offer(make(REQ_ATOMIC, CLASS_LOCAL, chunk_at(20, 1), 6'd2, 8'd2));
+    expect_left(OUT_LOCAL, 8'd2, "atomic on a valid entry");
+
+    // MISS: ALLOCATE, HOLD, WAKE ON THE FETCH, THEN THE PLAIN READ BEHIND IT
+    alloc_ok    = 1'b1;
+    alloc_entry = 5'd5;
+    offer(make(REQ_ATOMIC, CLASS_LOCAL, chunk_at(30, 0), 6'd3, 8'd3));
+    check(allocs == 1, "no allocation for a missing chunk");
+    alloc_ok = 1'b0;
+    buf_tags[5].valid    = 1'b1;
+    buf_tags[5].chunk    = chunk_at(30, 0);
+    buf_tags[5].fetching = 1'b1;
+    wait_cycles(1);
+    check(held_ids[3] && evt_hold, "missing atomic not held");
+    offer(make(REQ_READ, CLASS_PASS, chunk_at(30, 1), 6'd4, 8'd4));
+    expect_quiet("read and atomic before the fetch");
+    buf_tags[5].fetching = 1'b0;
+    pulse_wake(5);
+    expect_left(OUT_LOCAL, 8'd3, "atomic after its fetch");
+    expect_left(OUT_PASS, 8'd4, "read behind the atomic of its line");
+    check(!evt_hold, "queue not empty after both left");
+
+    // PLAIN WRITE MEETS DIRTY BYTES: CLEAN, WAIT FOR THE WRITE, THEN FREE THE ENTRY
+    buf_tags[5].dirty = 1'b1;
+    offer(make(REQ_WRITE, CLASS_PASS, chunk_at(30, 0), 6'd5, 8'd5));
+    check(cleans == 1 && last_clean == 5'd5, "no clean request for dirty bytes");
+    buf_tags[5].dirty   = 1'b0;
+    buf_tags[5].writing = 1'b1;
+    expect_quiet("write while the unit's write is unanswered");
+    buf_tags[5].writing = 1'b0;
+    pulse_wake(5);
+    expect_left(OUT_PASS, 8'd5, "write after the unit's write");
+    check(frees == 1 && last_free == 5'd5, "plain write did not free the clean entry");
+    buf_tags[5] = '0;
+
+    // FAR SLOT: FAR ATOMIC GOES, LOCAL ATOMIC AND READ OF THE LINE WAIT FOR THE SLOT
+    far_tags[2].valid = 1'b1;
+    far_tags[2].chunk = chunk_at(40, 0);
+    offer(make(REQ_ATOMIC, CLASS_FAR, chunk_at(40, 0), 6'd6, 8'd6));
+    expect_left(OUT_FAR, 8'd6, "far atomic of a held chunk");
+    offer(make(REQ_ATOMIC, CLASS_LOCAL, chunk_at(40, 1), 6'd7, 8'd7));
+    offer(make(REQ_READ, CLASS_PASS, chunk_at(40, 0), 6'd8, 8'd8));
+    expect_quiet("local atomic and read of a far-held line");
+    buf_tags[9].valid = 1'b1;
+    buf_tags[9].chunk = chunk_at(40, 1);
+    far_tags[2] = '0;
+    far_wake[2] = 1'b1;
+    wait_cycles(1);
+    far_wake[2] = 1'b0;
+    expect_left(OUT_LOCAL, 8'd7, "local atomic after the far slot");
+    expect_left(OUT_PASS, 8'd8, "read after the far slot");
+    buf_tags[9] = '0;
+
+    // FAILED FETCH ANSWERS THE WAITING ATOMIC WITH ERROR
+    alloc_ok    = 1'b1;
+    alloc_entry = 5'd7;
+    offer(make(REQ_ATOMIC, CLASS_LOCAL, chunk_at(50, 0), 6'd9, 8'd9));
+    alloc_ok = 1'b0;
+    buf_tags[7].valid    = 1'b1;
+    buf_tags[7].chunk    = chunk_at(50, 0);
+    buf_tags[7].fetching = 1'b1;
+    wait_cycles(2);
+    buf_tags[7] = '0;
+    buf_fail[7] = 1'b1;
+    buf_wake[7] = 1'b1;
+    wait_cycles(1);
+    buf_fail[7] = 1'b0;
+    buf_wake[7] = 1'b0;
+    expect_left(OUT_RSP, 8'd9, "atomic whose fetch failed");
+
+    // BUCKET BLOCK HOLDS A PLAIN REQUEST
+    bucket_block[bucket_of(LINE_W'(60))] = 1'b1;
+    offer(make(REQ_READ, CLASS_PASS, chunk_at(60, 0), 6'd10, 8'd10));
+    expect_quiet("read of a blocked bucket");
+    bucket_block = '0;
+    expect_left(OUT_PASS, 8'd10, "read after its bucket cleared");
+
+    // PER-LINE ORDER: A READ WITH NO CONFLICT OF ITS OWN WAITS BEHIND AN ATOMIC OF ITS LINE
+    offer(make(REQ_ATOMIC, CLASS_LOCAL, chunk_at(70, 0), 6'd13, 8'd13));
+    offer(make(REQ_READ, CLASS_PASS, chunk_at(70, 1), 6'd14, 8'd14));
+    expect_quiet("read behind an atomic waiting for an entry");
+    alloc_ok    = 1'b1;
+    alloc_entry = 5'd11;
+    begin
+      int unsigned count_before;
+      count_before = allocs;
+      for (int c = 0; c < 5 && allocs == count_before; c++) begin
+        wait_cycles(1);
+      end
+      check(allocs == count_before + 1, "no allocation once an entry could be allocated");
+    end
+    alloc_ok = 1'b0;
+    buf_tags[11].valid    = 1'b1;
+    buf_tags[11].chunk    = chunk_at(70, 0);
+    buf_tags[11].fetching = 1'b1;
+    expect_quiet("read behind an atomic waiting for its fetch");
+    buf_tags[11].fetching = 1'b0;
+    pulse_wake(11);
+    expect_left(OUT_LOCAL, 8'd13, "atomic first of its line");
+    expect_left(OUT_PASS, 8'd14, "read second of its line");
+    buf_tags[11] = '0;
+
+    // QUEUE FULL: SIXTEEN WAIT FOR AN ENTRY, THE NEXT ONE STALLS, A FENCE STILL PASSES
+    for (int i = 0; i < HOLD_ENTRIES; i++) begin
+      offer(make(REQ_ATOMIC, CLASS_LOCAL, chunk_at(100 + i, 0), 6'd11, 8'(32 + i)));
+    end
+    expect_quiet("atomics waiting for an entry");
+    dec_valid = 1'b1;
+    dec       = make(REQ_ATOMIC, CLASS_LOCAL, chunk_at(200, 0), 6'd12, 8'd60);
+    wait_cycles(3);
+    check(!dec_ready, "request taken into a full hold queue");
+    dec = make(REQ_RELEASE, CLASS_PASS, '0, 6'd12, 8'd61);
+    #1;
+    check(dec_ready, "fence held while the queue is full");
+    wait_cycles(1);
+    dec_valid = 1'b0;
+    expect_left(OUT_PASS, 8'd61, "fence past a full queue");
+    alloc_ok = 1'b1;
+    wait_cycles(40);
+    check(allocs == 3 + HOLD_ENTRIES, $sformatf("%0d allocations for the waiting atomics",
+                                                allocs - 3));
+    alloc_ok = 1'b0;
+
+    wait_cycles(5);
+    if (errors == 0) begin
+      $display("PASS bzm_amo_hold after %0d cycles", cycle);
+    end else begin
+      $display("FAIL bzm_amo_hold: %0d errors", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+  initial begin
+    #200000;
+    $display("FAIL bzm_amo_hold: cycle watchdog");
+    $fatal(1);
+  end
+
+endmodule
