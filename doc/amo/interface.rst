@@ -435,8 +435,9 @@ requests. A request to line L is held when:
 A plain request held for dirty bytes makes the unit write them. A held request
 leaves the queue, oldest first among those of its line, once its reason is gone,
 and ahead of new requests. Requests to other lines pass. When the hold queue is
-full, no request leaves the request stage. Fences (ACQUIRE, RELEASE) have no line
-and are never held.
+full, a request that must be held waits at the head of the request stage, and the
+requests behind it wait with it. Fences (ACQUIRE, RELEASE) have no line and are
+never held.
 
 A plain WRITE or DROP that passes to a chunk with a clean buffer entry frees the
 entry in the cycle it passes, so that later atomics fetch the chunk again after

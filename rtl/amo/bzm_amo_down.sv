@@ -90,6 +90,7 @@ module bzm_amo_down
   localparam int unsigned PLACES = 2;
   localparam int unsigned FRESH_W = PASS_W + 1;
   localparam int unsigned SOURCES = 5;
+  localparam int unsigned SLOT_INFO_W = 2 + 1 + 1 + BUCKET_W;
 
   typedef enum logic [1:0] {
     SLOT_PASS,  // answer goes upstream
@@ -126,103 +127,116 @@ module bzm_amo_down
   } src_e;
 
   // PASS QUEUE
-  logic            [       PLACES-1:0] pq_valid_r;
-  logic            [       PLACES-1:0] pq_valid_nxt;
-  logic                                pq_old_r;
-  logic                                pq_old_nxt;
-  logic                                pq_room_r;
-  pass_t                               pq_r                                     [       PLACES];
-  pass_t                               pq_in;
-  logic                                pq_push;
-  logic                                pq_pop;
-  logic                                pq_free;
-  pass_t                               pq_head;
+  logic [PLACES-1:0] pq_valid_r;
+  logic [PLACES-1:0] pq_valid_nxt;
+  logic pq_old_r;
+  logic pq_old_nxt;
+  logic pq_room_r;
+  pass_t pq_r[PLACES];
+  pass_t pq_in;
+  logic pq_push;
+  logic pq_pop;
+  logic pq_free;
+  pass_t pq_head;
 
   // TAG POOL
-  slot_t                               slots_r                                  [   PASS_SLOTS];
-  logic            [      FRESH_W-1:0] fresh_r;  // slots never used since reset
-  logic            [       PASS_W-1:0] freed_r                                  [   PASS_SLOTS];
-  logic            [       PASS_W-1:0] freed_head_r;
-  logic            [       PASS_W-1:0] freed_tail_r;
-  logic            [      FRESH_W-1:0] freed_count_r;
-  logic                                pool_ready;
-  logic            [       PASS_W-1:0] pool_slot;
-  logic                                pool_take;
-  logic                                pool_give;
-  slot_t                               pool_record;
+  // Tags and kinds are kept apart, because synthesis maps no flop array over 4,096 bits.
+  logic [TXN_TAG_W-1:0] slot_tag_r[PASS_SLOTS];
+  logic [SLOT_INFO_W-1:0] slot_info_r[PASS_SLOTS];
+  logic [FRESH_W-1:0] fresh_r;  // slots never used since reset
+  logic [PASS_W-1:0] freed_r[PASS_SLOTS];
+  logic [PASS_W-1:0] freed_head_r;
+  logic [PASS_W-1:0] freed_tail_r;
+  logic [FRESH_W-1:0] freed_count_r;
+  logic pool_ready;
+  logic [PASS_W-1:0] pool_slot;
+  logic pool_take;
+  logic pool_give;
+  logic give_r;  // an answered slot goes back one cycle later
+  logic [PASS_W-1:0] give_tag_r;
+  logic give_counted_r;
+  logic [BUCKET_W-1:0] give_bucket_r;
+  slot_t pool_record;
 
   // COUNTS
-  logic            [ BUCKET_CNT_W-1:0] bucket_count_r                           [      BUCKETS];
-  logic            [    REL_CNT_W-1:0] rel_count_r                              [   REQUESTERS];
-  logic            [     BUCKET_W-1:0] write_bucket;
-  logic            [     BUCKET_W-1:0] fetch_bucket;
-  logic            [     BUCKET_W-1:0] drop_bucket;
-  logic                                write_clear;
-  logic                                fetch_clear;
-  logic                                drop_clear;
-  logic                                rel_push;
-  logic            [     REQ_ID_W-1:0] rel_push_id;
-  logic                                rel_done;
+  logic [BUCKET_CNT_W-1:0] bucket_count_r[BUCKETS];
+  logic [REL_CNT_W-1:0] rel_count_r[REQUESTERS];
+  logic [BUCKET_W-1:0] write_bucket;
+  logic [BUCKET_W-1:0] fetch_bucket;
+  logic [BUCKET_W-1:0] drop_bucket;
+  logic [BUCKET_CNT_W-1:0] bucket_count_nxt[BUCKETS];
+  logic [BUCKETS-1:0] bucket_zero_r;
+  logic write_clear;
+  logic fetch_clear;
+  logic drop_clear;
+  logic rel_push;
+  logic [REQ_ID_W-1:0] rel_push_id;
+  logic rel_done;
 
   // PARKED ACQUIRE PARTS
-  logic            [FENCE_ENTRIES-1:0] park_valid_r;
-  logic            [FENCE_ENTRIES-1:0] park_issued_r;
-  logic            [FENCE_ENTRIES-1:0] park_answered_r;
-  rsp_t                                park_rsp_r                               [FENCE_ENTRIES];
-  bzm_pkg::scope_e                     park_scope_r                             [FENCE_ENTRIES];
-  logic                                park_free_valid;
-  logic            [      FENCE_W-1:0] park_free;
-  logic                                park_issue_valid;
-  logic            [      FENCE_W-1:0] park_issue_r;
-  logic            [      FENCE_W-1:0] park_issue;
-  logic                                park_out_valid;
-  logic            [      FENCE_W-1:0] park_out;
-  logic                                park_alloc;
-  rsp_t                                park_alloc_rsp;
-  bzm_pkg::scope_e                     park_alloc_scope;
-  logic                                park_answer;
-  logic                                park_leave;
+  logic [FENCE_ENTRIES-1:0] park_valid_r;
+  logic [FENCE_ENTRIES-1:0] park_issued_r;
+  logic [FENCE_ENTRIES-1:0] park_answered_r;
+  // The parked data is kept apart from the heads for the same reason as the tag pool.
+  bzm_pkg::rsp_op_e park_op_r[FENCE_ENTRIES];
+  logic [REQ_ID_W-1:0] park_id_r[FENCE_ENTRIES];
+  logic [TXN_TAG_W-1:0] park_tag_r[FENCE_ENTRIES];
+  logic [FENCE_ENTRIES-1:0] park_error_r;
+  logic [CHUNK_BITS-1:0] park_data_r[FENCE_ENTRIES];
+  bzm_pkg::scope_e park_scope_r[FENCE_ENTRIES];
+  logic park_free_valid;
+  logic [FENCE_W-1:0] park_free;
+  logic park_issue_valid;
+  logic [FENCE_W-1:0] park_issue_r;
+  logic [FENCE_W-1:0] park_issue;
+  logic park_out_valid;
+  logic [FENCE_W-1:0] park_out;
+  logic park_alloc;
+  rsp_t park_alloc_rsp;
+  bzm_pkg::scope_e park_alloc_scope;
+  logic park_answer;
+  logic park_leave;
 
   // SLICE REQUEST ARBITER
-  src_e                                sel;
-  src_e                                sel_r;
-  logic                                locked_r;
-  logic                                take;
-  dn_req_t                             offer;
+  src_e sel;
+  src_e sel_r;
+  logic locked_r;
+  logic take;
+  dn_req_t offer;
 
   // ANSWER ROUTER
-  logic                                rin;
-  logic                                rin_own;
-  own_kind_e                           rin_kind;
-  logic            [              4:0] rin_index;
-  slot_t                               rin_slot;
-  logic                                rin_upstream;
-  logic                                rin_fill;
-  rsp_t                                rin_rsp;
-  logic                                rsp_room_r;
-  logic                                fill_valid_r;
-  fill_t                               fill_r;
-  logic                                fill_valid_nxt;
+  logic rin;
+  logic rin_own;
+  own_kind_e rin_kind;
+  logic [4:0] rin_index;
+  slot_t rin_slot;
+  logic rin_upstream;
+  logic rin_fill;
+  rsp_t rin_rsp;
+  logic rsp_room_r;
+  logic fill_valid_r;
+  fill_t fill_r;
+  logic fill_valid_nxt;
 
   // RESPONSE ARBITER AND OUTPUT QUEUE
-  logic            [      SOURCES-1:0] want;
-  logic            [      SOURCES-1:0] grant;
-  logic            [      SOURCES-1:0] rr_r;  // one-hot source served last
-  rsp_t                                internal_rsp;
-  logic                                internal_push;
-  logic                                internal_waiting;
-  logic                                out_blocked;
-  logic                                yield_r;
-  logic            [       PLACES-1:0] out_valid_r;
-  logic            [       PLACES-1:0] out_valid_nxt;
-  logic                                out_old_r;
-  logic                                out_old_nxt;
-  logic                                out_room_r;
-  rsp_t                                out_r                                    [       PLACES];
-  logic                                out_push;
-  rsp_t                                out_in;
-  logic                                out_pop;
-  logic                                out_free;
+  logic [SOURCES-1:0] want;
+  logic [SOURCES-1:0] grant;
+  logic [SOURCES-1:0] rr_r;  // one-hot source served last
+  rsp_t internal_rsp;
+  logic internal_push;
+  logic internal_waiting;
+  logic out_blocked;
+  logic yield_r;
+  logic [PLACES-1:0] out_valid_r;
+  logic [PLACES-1:0] out_valid_nxt;
+  logic out_old_r;
+  logic out_old_nxt;
+  logic out_room_r;
+  rsp_t out_r[PLACES];
+  logic out_push;
+  rsp_t out_in;
+  logic out_pop;
+  logic out_free;
 
   // PASS QUEUE
   // Release parts enter the same queue as passed requests, so a release never
@@ -280,9 +294,9 @@ module bzm_amo_down
   assign write_bucket = bucket_of(line_of(i_write.chunk));
   assign fetch_bucket = bucket_of(line_of(i_fetch.chunk));
   assign drop_bucket = bucket_of(line_of(i_drop.chunk));
-  assign write_clear = bucket_count_r[write_bucket] == '0;
-  assign fetch_clear = bucket_count_r[fetch_bucket] == '0;
-  assign drop_clear = bucket_count_r[drop_bucket] == '0;
+  assign write_clear = bucket_zero_r[write_bucket];
+  assign fetch_clear = bucket_zero_r[fetch_bucket];
+  assign drop_clear = bucket_zero_r[drop_bucket];
 
   always_comb begin
     park_issue_valid = 1'b0;
@@ -346,7 +360,7 @@ module bzm_amo_down
       SRC_ACQUIRE: begin
         offer.op    = 3'(REQ_ACQUIRE);
         offer.scope = park_scope_r[park_issue];
-        offer.id    = park_rsp_r[park_issue].id;
+        offer.id    = park_id_r[park_issue];
         offer.tag   = pool_slot;
       end
       SRC_PASS: begin
@@ -371,9 +385,6 @@ module bzm_amo_down
   assign o_fetch_ready = take && sel == SRC_FETCH;
   assign o_drop_ready = take && sel == SRC_DROP;
   assign pq_pop = take && sel == SRC_PASS;
-  assign o_acq_clean   = take && offer.op == 3'(REQ_ACQUIRE) &&
-                         (offer.scope == bzm_pkg::SCOPE_DEVICE ||
-                          offer.scope == bzm_pkg::SCOPE_SYSTEM);
 
   assign pool_take = take && (sel == SRC_ACQUIRE || (sel == SRC_PASS && !pq_head.own));
 
@@ -397,12 +408,16 @@ module bzm_amo_down
   assign rin_own        = i_dn_rsp_id == OWN_ID;
   assign rin_kind       = own_kind_e'(i_dn_rsp_tag[7:5]);
   assign rin_index      = i_dn_rsp_tag[4:0];
-  assign rin_slot       = slots_r[i_dn_rsp_tag];
+  always_comb begin
+    {rin_slot.kind, rin_slot.counted, rin_slot.force_error, rin_slot.aux} =
+        slot_info_r[i_dn_rsp_tag];
+    rin_slot.tag = slot_tag_r[i_dn_rsp_tag];
+  end
 
-  assign rin_upstream   = rin && !rin_own && rin_slot.kind == SLOT_PASS;
-  assign rin_fill       = rin && rin_own && rin_kind == OWN_FETCH;
-  assign pool_give      = rin && !rin_own;
-  assign park_answer    = rin && !rin_own && rin_slot.kind == SLOT_ACQUIRE;
+  assign rin_upstream = rin && !rin_own && rin_slot.kind == SLOT_PASS;
+  assign rin_fill     = rin && rin_own && rin_kind == OWN_FETCH;
+  assign pool_give    = rin && !rin_own;
+  assign park_answer  = rin && !rin_own && rin_slot.kind == SLOT_ACQUIRE;
 
   always_comb begin
     rin_rsp       = '0;
@@ -505,7 +520,11 @@ module bzm_amo_down
     end else if (grant[3]) begin
       internal_rsp = i_far_rsp.rsp;
     end else if (grant[4]) begin
-      internal_rsp = park_rsp_r[park_out];
+      internal_rsp.op    = park_op_r[park_out];
+      internal_rsp.id    = park_id_r[park_out];
+      internal_rsp.tag   = park_tag_r[park_out];
+      internal_rsp.data  = park_data_r[park_out];
+      internal_rsp.error = park_error_r[park_out];
       if (internal_rsp.error) begin
         internal_rsp.data = '0;
       end
@@ -554,13 +573,7 @@ module bzm_amo_down
       end
     end else begin
       for (int b = 0; b < BUCKETS; b++) begin
-        if ((pq_push && pq_in.counted && pq_in.bucket == BUCKET_W'(b)) &&
-            !(pool_give && rin_slot.counted && rin_slot.aux == BUCKET_W'(b))) begin
-          bucket_count_r[b] <= bucket_count_r[b] + 1'b1;
-        end else if (!(pq_push && pq_in.counted && pq_in.bucket == BUCKET_W'(b)) &&
-                     (pool_give && rin_slot.counted && rin_slot.aux == BUCKET_W'(b))) begin
-          bucket_count_r[b] <= bucket_count_r[b] - 1'b1;
-        end
+        bucket_count_r[b] <= bucket_count_nxt[b];
       end
       for (int r = 0; r < REQUESTERS; r++) begin
         if ((rel_push && rel_push_id == REQ_ID_W'(r)) &&
@@ -570,6 +583,20 @@ module bzm_amo_down
                      (rel_done && i_dn_rsp_id == REQ_ID_W'(r))) begin
           rel_count_r[r] <= rel_count_r[r] - 1'b1;
         end
+      end
+    end
+  end
+
+  // A passed request counts from the cycle it enters the pass queue, and its answer
+  // takes it off one cycle after the answer, which only delays a waiting unit request.
+  always_comb begin
+    for (int b = 0; b < BUCKETS; b++) begin
+      bucket_count_nxt[b] = bucket_count_r[b];
+      if (pq_push && pq_in.counted && pq_in.bucket == BUCKET_W'(b)) begin
+        bucket_count_nxt[b] = bucket_count_nxt[b] + 1'b1;
+      end
+      if (give_r && give_counted_r && give_bucket_r == BUCKET_W'(b)) begin
+        bucket_count_nxt[b] = bucket_count_nxt[b] - 1'b1;
       end
     end
   end
@@ -604,7 +631,16 @@ module bzm_amo_down
       out_old_r       <= 1'b0;
       out_room_r      <= 1'b0;
       o_bucket_block  <= '0;
+      bucket_zero_r   <= '1;
+      give_r          <= 1'b0;
+      o_acq_clean     <= 1'b0;
     end else begin
+      give_r <= pool_give;
+      o_acq_clean <= take && offer.op == 3'(REQ_ACQUIRE) &&
+                     (offer.scope == bzm_pkg::SCOPE_DEVICE || offer.scope == bzm_pkg::SCOPE_SYSTEM);
+      for (int b = 0; b < BUCKETS; b++) begin
+        bucket_zero_r[b] <= bucket_count_nxt[b] == '0;
+      end
       pq_valid_r <= pq_valid_nxt;
       pq_old_r   <= pq_old_nxt;
       pq_room_r  <= !(&pq_valid_nxt);
@@ -615,10 +651,10 @@ module bzm_amo_down
       if (pool_take && fresh_r == FRESH_W'(PASS_SLOTS)) begin
         freed_head_r <= freed_head_r + 1'b1;
       end
-      if (pool_give) begin
+      if (give_r) begin
         freed_tail_r <= freed_tail_r + 1'b1;
       end
-      freed_count_r <= freed_count_r + FRESH_W'(pool_give) -
+      freed_count_r <= freed_count_r + FRESH_W'(give_r) -
                        FRESH_W'(pool_take && fresh_r == FRESH_W'(PASS_SLOTS));
 
       locked_r <= o_dn_req_valid && !i_dn_req_ready;
@@ -669,18 +705,28 @@ module bzm_amo_down
       pq_r[pq_free] <= pq_in;
     end
     if (pool_take) begin
-      slots_r[pool_slot] <= pool_record;
+      slot_tag_r[pool_slot] <= pool_record.tag;
+      slot_info_r[pool_slot] <= {
+        pool_record.kind, pool_record.counted, pool_record.force_error, pool_record.aux
+      };
     end
-    if (pool_give) begin
-      freed_r[freed_tail_r] <= i_dn_rsp_tag;
+    if (give_r) begin
+      freed_r[freed_tail_r] <= give_tag_r;
     end
+    give_tag_r     <= i_dn_rsp_tag;
+    give_counted_r <= rin_slot.counted;
+    give_bucket_r  <= rin_slot.aux;
     if (park_alloc) begin
-      park_rsp_r[park_free]   <= park_alloc_rsp;
+      park_op_r[park_free] <= park_alloc_rsp.op;
+      park_id_r[park_free] <= park_alloc_rsp.id;
+      park_tag_r[park_free] <= park_alloc_rsp.tag;
+      park_data_r[park_free] <= park_alloc_rsp.data;
+      park_error_r[park_free] <= park_alloc_rsp.error;
       park_scope_r[park_free] <= park_alloc_scope;
     end
     if (park_answer) begin
-      park_rsp_r[rin_slot.aux[FENCE_W-1:0]].error <=
-          park_rsp_r[rin_slot.aux[FENCE_W-1:0]].error || i_dn_rsp_error;
+      park_error_r[rin_slot.aux[FENCE_W-1:0]] <= park_error_r[rin_slot.aux[FENCE_W-1:0]] ||
+                                                 i_dn_rsp_error;
     end
     if (rin_fill) begin
       fill_r.entry <= BUF_W'(rin_index);
@@ -708,8 +754,8 @@ module bzm_amo_down
       if (pool_take) begin
         slot_busy_r[pool_slot] <= 1'b1;
       end
-      if (pool_give) begin
-        slot_busy_r[i_dn_rsp_tag] <= 1'b0;
+      if (give_r) begin
+        slot_busy_r[give_tag_r] <= 1'b0;
       end
     end
   end

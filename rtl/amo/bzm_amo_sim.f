@@ -1,2 +1,2 @@
 -F ../bzm_macros.f
--F bzm_amo.f
+-F bzm_amo_files.f

@@ -426,6 +426,7 @@ module tb;
     next_taken(t, "acquire part");
     check(t.op == 3'(REQ_ACQUIRE) && t.id == 6'd20 && t.scope == 2'(bzm_pkg::SCOPE_SYSTEM),
           "acquire part fields");
+    wait_cycles(1);
     check(acq_cleans == 1, "no clean drop for a SYSTEM acquire");
     wait_cycles(3);
     check(answered.size() == 0, "result sent before its acquire part was answered");
