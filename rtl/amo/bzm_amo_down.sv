@@ -145,9 +145,8 @@ module bzm_amo_down
   logic [SLOT_INFO_W-1:0] slot_info_r[PASS_SLOTS];
   logic [FRESH_W-1:0] fresh_r;  // slots never used since reset
   logic [PASS_W-1:0] freed_r[PASS_SLOTS];
-  logic [PASS_W-1:0] freed_head_r;
-  logic [PASS_W-1:0] freed_tail_r;
-  logic [FRESH_W-1:0] freed_count_r;
+  logic [FRESH_W-1:0] freed_head_r;  // one bit wider than an index, so full and empty differ
+  logic [FRESH_W-1:0] freed_tail_r;
   logic pool_ready;
   logic [PASS_W-1:0] pool_slot;
   logic pool_take;
@@ -287,8 +286,9 @@ module bzm_amo_down
   // TAG POOL
   // Slots come from a count of never-used slots first and then from the queue of
   // freed ones, so reset needs no walk over the pool.
-  assign pool_ready = fresh_r < FRESH_W'(PASS_SLOTS) || freed_count_r != '0;
-  assign pool_slot = fresh_r < FRESH_W'(PASS_SLOTS) ? PASS_W'(fresh_r) : freed_r[freed_head_r];
+  assign pool_ready = fresh_r < FRESH_W'(PASS_SLOTS) || freed_head_r != freed_tail_r;
+  assign pool_slot = fresh_r < FRESH_W'(PASS_SLOTS) ? PASS_W'(fresh_r) :
+                     freed_r[freed_head_r[PASS_W-1:0]];
 
   // SLICE REQUEST ARBITER
   assign write_bucket = bucket_of(line_of(i_write.chunk));
@@ -616,7 +616,6 @@ module bzm_amo_down
       fresh_r         <= '0;
       freed_head_r    <= '0;
       freed_tail_r    <= '0;
-      freed_count_r   <= '0;
       locked_r        <= 1'b0;
       sel_r           <= SRC_NONE;
       park_issue_r    <= '0;
@@ -654,8 +653,6 @@ module bzm_amo_down
       if (give_r) begin
         freed_tail_r <= freed_tail_r + 1'b1;
       end
-      freed_count_r <= freed_count_r + FRESH_W'(give_r) -
-                       FRESH_W'(pool_take && fresh_r == FRESH_W'(PASS_SLOTS));
 
       locked_r <= o_dn_req_valid && !i_dn_req_ready;
       sel_r <= sel;
@@ -711,7 +708,7 @@ module bzm_amo_down
       };
     end
     if (give_r) begin
-      freed_r[freed_tail_r] <= give_tag_r;
+      freed_r[freed_tail_r[PASS_W-1:0]] <= give_tag_r;
     end
     give_tag_r     <= i_dn_rsp_tag;
     give_counted_r <= rin_slot.counted;
