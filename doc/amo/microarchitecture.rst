@@ -88,6 +88,11 @@ outputs of I2 (``o_pass``, ``o_local``, ``o_far`` and ``o_rsp`` of
 ``bzm_amo_hold``), which are the decision of the cycle and can change when the
 state they were formed from changes.
 
+The ``acquire`` flag of ``alu_op_t`` and ``amo_rsp_t`` is set for an ATOMIC or
+REDUCE whose semantics are ACQUIRE or ACQ_REL (``sem[0]``), and ``scope`` is the
+request's scope. ``bzm_amo_down`` then runs the acquire part before the response
+goes upstream.
+
 Single-cycle commands (``alloc``, ``clean``, ``free``, ``acq_clean``, ``leave_wb``,
 ``region_change``) have no ready and are taken in the cycle they are valid. A
 ``done`` pulse follows its request at the earliest in the next cycle.
