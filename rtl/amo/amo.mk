@@ -38,7 +38,7 @@ amo-synth:
 
 # UNIT CHECKS
 # Directed checks of single units, built with Verilator and run in both simulators.
-AMO_UNITS     := in hold down
+AMO_UNITS     := in hold hold_random down
 AMO_UNIT_OUT  := $(BUILD)/amo/unit
 AMO_UNIT_SEED ?= 1
 
@@ -54,11 +54,11 @@ amo-unit-$(1):
 	$(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal --Mdir $(AMO_UNIT_OUT)/$(1)/vl -o tb \
 	  -f dv/amo/unit/$(1)/files.f dv/amo/unit/$(1)/tb.sv --top-module tb \
 	  > $(AMO_UNIT_OUT)/$(1)/vl-build.log 2>&1 || (tail -30 $(AMO_UNIT_OUT)/$(1)/vl-build.log; exit 1)
-	@echo "amo unit $(1) verilator"
-	@$(AMO_UNIT_OUT)/$(1)/vl/tb > $(AMO_UNIT_OUT)/$(1)/vl.log 2>&1 || { tail -20 $(AMO_UNIT_OUT)/$(1)/vl.log; exit 1; }
+	@echo "amo unit $(1) verilator seed $(AMO_UNIT_SEED)"
+	@$(AMO_UNIT_OUT)/$(1)/vl/tb +seed=$(AMO_UNIT_SEED) > $(AMO_UNIT_OUT)/$(1)/vl.log 2>&1 || { tail -20 $(AMO_UNIT_OUT)/$(1)/vl.log; exit 1; }
 	@grep -q '^PASS ' $(AMO_UNIT_OUT)/$(1)/vl.log || { tail -20 $(AMO_UNIT_OUT)/$(1)/vl.log; exit 1; }
 	@echo "amo unit $(1) simulator seed $(AMO_UNIT_SEED)"
-	@$(SIM) -f dv/amo/unit/$(1)/files.f dv/amo/unit/$(1)/tb.sv --top tb --seed $(AMO_UNIT_SEED) \
+	@$(SIM) -f dv/amo/unit/$(1)/files.f dv/amo/unit/$(1)/tb.sv --top tb --seed $(AMO_UNIT_SEED) +seed=$(AMO_UNIT_SEED) \
 	  > $(AMO_UNIT_OUT)/$(1)/sim.log 2>&1 || { tail -20 $(AMO_UNIT_OUT)/$(1)/sim.log; exit 1; }
 	@grep -q '^PASS ' $(AMO_UNIT_OUT)/$(1)/sim.log || { tail -20 $(AMO_UNIT_OUT)/$(1)/sim.log; exit 1; }
 endef

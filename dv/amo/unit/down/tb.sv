@@ -6,13 +6,13 @@ module tb;
 
   // one request taken by the slice port
   typedef struct {
-    logic [2:0]            op;
-    logic [1:0]            scope;
-    logic [ADDR_W-1:0]     addr;
-    logic [MASK_W-1:0]     mask;
-    logic [REQ_ID_W-1:0]   id;
-    logic [TXN_TAG_W-1:0]  tag;
-    int unsigned           cycle;
+    logic [2:0]           op;
+    logic [1:0]           scope;
+    logic [ADDR_W-1:0]    addr;
+    logic [MASK_W-1:0]    mask;
+    logic [REQ_ID_W-1:0]  id;
+    logic [TXN_TAG_W-1:0] tag;
+    int unsigned          cycle;
   } taken_t;
 
   // one upstream response
@@ -26,149 +26,149 @@ module tb;
   } answered_t;
 
   // DUT PORTS
-  logic                   clk;
-  logic                   rst_n;
-  logic                   pass_valid;
-  logic                   pass_ready;
-  amo_req_t               pass;
-  logic [BUCKETS-1:0]     bucket_block;
-  logic [REQUESTERS-1:0]  rel_room;
-  logic                   fence_valid;
-  logic                   fence_ready;
-  fence_t                 fence;
-  logic                   fence_done_valid;
-  logic                   fence_done_error;
-  logic                   err_valid;
-  logic                   err_ready;
-  rsp_t                   err;
-  logic                   hold_rsp_valid;
-  logic                   hold_rsp_ready;
-  rsp_t                   hold_rsp;
-  logic                   alu_rsp_valid;
-  logic                   alu_rsp_ready;
-  amo_rsp_t               alu_rsp;
-  logic                   far_rsp_valid;
-  logic                   far_rsp_ready;
-  amo_rsp_t               far_rsp;
-  logic                   fetch_valid;
-  logic                   fetch_ready;
-  fetch_t                 fetch;
-  logic                   fill_valid;
-  logic                   fill_ready;
-  fill_t                  fill;
-  logic                   write_valid;
-  logic                   write_ready;
-  write_t                 write;
-  logic                   write_done_valid;
-  write_done_t            write_done;
-  logic                   acq_clean;
-  logic                   drop_valid;
-  logic                   drop_ready;
-  drop_t                  drop;
-  logic                   drop_done_valid;
-  drop_done_t             drop_done;
-  logic                   dn_req_valid;
-  logic                   dn_req_ready;
-  logic [2:0]             dn_req_op;
-  logic [1:0]             dn_req_scope;
-  logic [ADDR_W-1:0]      dn_req_addr;
-  logic [MASK_W-1:0]      dn_req_mask;
-  logic [CHUNK_BITS-1:0]  dn_req_data;
-  logic [REQ_ID_W-1:0]    dn_req_id;
-  logic [TXN_TAG_W-1:0]   dn_req_tag;
-  logic                   dn_rsp_valid;
-  logic                   dn_rsp_ready;
-  logic [1:0]             dn_rsp_op;
-  logic [REQ_ID_W-1:0]    dn_rsp_id;
-  logic [TXN_TAG_W-1:0]   dn_rsp_tag;
-  logic [CHUNK_BITS-1:0]  dn_rsp_data;
-  logic                   dn_rsp_error;
-  logic                   rsp_valid;
-  logic                   rsp_ready;
-  logic [1:0]             rsp_op;
-  logic [REQ_ID_W-1:0]    rsp_id;
-  logic [TXN_TAG_W-1:0]   rsp_tag;
-  logic [CHUNK_BITS-1:0]  rsp_data;
-  logic                   rsp_error;
+  logic                         clk;
+  logic                         rst_n;
+  logic                         pass_valid;
+  logic                         pass_ready;
+  amo_req_t                     pass;
+  logic        [   BUCKETS-1:0] bucket_block;
+  logic        [REQUESTERS-1:0] rel_room;
+  logic                         fence_valid;
+  logic                         fence_ready;
+  fence_t                       fence;
+  logic                         fence_done_valid;
+  logic                         fence_done_error;
+  logic                         err_valid;
+  logic                         err_ready;
+  rsp_t                         err;
+  logic                         hold_rsp_valid;
+  logic                         hold_rsp_ready;
+  rsp_t                         hold_rsp;
+  logic                         alu_rsp_valid;
+  logic                         alu_rsp_ready;
+  amo_rsp_t                     alu_rsp;
+  logic                         far_rsp_valid;
+  logic                         far_rsp_ready;
+  amo_rsp_t                     far_rsp;
+  logic                         fetch_valid;
+  logic                         fetch_ready;
+  fetch_t                       fetch;
+  logic                         fill_valid;
+  logic                         fill_ready;
+  fill_t                        fill;
+  logic                         write_valid;
+  logic                         write_ready;
+  write_t                       write;
+  logic                         write_done_valid;
+  write_done_t                  write_done;
+  logic                         acq_clean;
+  logic                         drop_valid;
+  logic                         drop_ready;
+  drop_t                        drop;
+  logic                         drop_done_valid;
+  drop_done_t                   drop_done;
+  logic                         dn_req_valid;
+  logic                         dn_req_ready;
+  logic        [           2:0] dn_req_op;
+  logic        [           1:0] dn_req_scope;
+  logic        [    ADDR_W-1:0] dn_req_addr;
+  logic        [    MASK_W-1:0] dn_req_mask;
+  logic        [CHUNK_BITS-1:0] dn_req_data;
+  logic        [  REQ_ID_W-1:0] dn_req_id;
+  logic        [ TXN_TAG_W-1:0] dn_req_tag;
+  logic                         dn_rsp_valid;
+  logic                         dn_rsp_ready;
+  logic        [           1:0] dn_rsp_op;
+  logic        [  REQ_ID_W-1:0] dn_rsp_id;
+  logic        [ TXN_TAG_W-1:0] dn_rsp_tag;
+  logic        [CHUNK_BITS-1:0] dn_rsp_data;
+  logic                         dn_rsp_error;
+  logic                         rsp_valid;
+  logic                         rsp_ready;
+  logic        [           1:0] rsp_op;
+  logic        [  REQ_ID_W-1:0] rsp_id;
+  logic        [ TXN_TAG_W-1:0] rsp_tag;
+  logic        [CHUNK_BITS-1:0] rsp_data;
+  logic                         rsp_error;
 
-  int unsigned            errors;
-  int unsigned            cycle;
-  taken_t                 taken[$];
-  answered_t              answered[$];
-  int unsigned            fence_dones;
-  logic                   last_fence_error;
-  int unsigned            write_dones;
-  int unsigned            drop_dones;
-  int unsigned            acq_cleans;
-  int unsigned            pass_pushed;
+  int unsigned                  errors;
+  int unsigned                  cycle;
+  taken_t                       taken            [$];
+  answered_t                    answered         [$];
+  int unsigned                  fence_dones;
+  logic                         last_fence_error;
+  int unsigned                  write_dones;
+  int unsigned                  drop_dones;
+  int unsigned                  acq_cleans;
+  int unsigned                  pass_pushed;
 
   bzm_amo_down #(
-    .AMO_OWN_ID(OWN)
+      .AMO_OWN_ID(OWN)
   ) u_dut (
-    .i_clk             (clk),
-    .i_rst_n           (rst_n),
-    .i_pass_valid      (pass_valid),
-    .o_pass_ready      (pass_ready),
-    .i_pass            (pass),
-    .o_bucket_block    (bucket_block),
-    .o_rel_room        (rel_room),
-    .i_fence_valid     (fence_valid),
-    .o_fence_ready     (fence_ready),
-    .i_fence           (fence),
-    .o_fence_done_valid(fence_done_valid),
-    .o_fence_done_error(fence_done_error),
-    .i_err_valid       (err_valid),
-    .o_err_ready       (err_ready),
-    .i_err             (err),
-    .i_hold_rsp_valid  (hold_rsp_valid),
-    .o_hold_rsp_ready  (hold_rsp_ready),
-    .i_hold_rsp        (hold_rsp),
-    .i_alu_rsp_valid   (alu_rsp_valid),
-    .o_alu_rsp_ready   (alu_rsp_ready),
-    .i_alu_rsp         (alu_rsp),
-    .i_far_rsp_valid   (far_rsp_valid),
-    .o_far_rsp_ready   (far_rsp_ready),
-    .i_far_rsp         (far_rsp),
-    .i_fetch_valid     (fetch_valid),
-    .o_fetch_ready     (fetch_ready),
-    .i_fetch           (fetch),
-    .o_fill_valid      (fill_valid),
-    .i_fill_ready      (fill_ready),
-    .o_fill            (fill),
-    .i_write_valid     (write_valid),
-    .o_write_ready     (write_ready),
-    .i_write           (write),
-    .o_write_done_valid(write_done_valid),
-    .o_write_done      (write_done),
-    .o_acq_clean       (acq_clean),
-    .i_drop_valid      (drop_valid),
-    .o_drop_ready      (drop_ready),
-    .i_drop            (drop),
-    .o_drop_done_valid (drop_done_valid),
-    .o_drop_done       (drop_done),
-    .o_dn_req_valid    (dn_req_valid),
-    .i_dn_req_ready    (dn_req_ready),
-    .o_dn_req_op       (dn_req_op),
-    .o_dn_req_scope    (dn_req_scope),
-    .o_dn_req_addr     (dn_req_addr),
-    .o_dn_req_mask     (dn_req_mask),
-    .o_dn_req_data     (dn_req_data),
-    .o_dn_req_id       (dn_req_id),
-    .o_dn_req_tag      (dn_req_tag),
-    .i_dn_rsp_valid    (dn_rsp_valid),
-    .o_dn_rsp_ready    (dn_rsp_ready),
-    .i_dn_rsp_op       (dn_rsp_op),
-    .i_dn_rsp_id       (dn_rsp_id),
-    .i_dn_rsp_tag      (dn_rsp_tag),
-    .i_dn_rsp_data     (dn_rsp_data),
-    .i_dn_rsp_error    (dn_rsp_error),
-    .o_rsp_valid       (rsp_valid),
-    .i_rsp_ready       (rsp_ready),
-    .o_rsp_op          (rsp_op),
-    .o_rsp_id          (rsp_id),
-    .o_rsp_tag         (rsp_tag),
-    .o_rsp_data        (rsp_data),
-    .o_rsp_error       (rsp_error)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_pass_valid      (pass_valid),
+      .o_pass_ready      (pass_ready),
+      .i_pass            (pass),
+      .o_bucket_block    (bucket_block),
+      .o_rel_room        (rel_room),
+      .i_fence_valid     (fence_valid),
+      .o_fence_ready     (fence_ready),
+      .i_fence           (fence),
+      .o_fence_done_valid(fence_done_valid),
+      .o_fence_done_error(fence_done_error),
+      .i_err_valid       (err_valid),
+      .o_err_ready       (err_ready),
+      .i_err             (err),
+      .i_hold_rsp_valid  (hold_rsp_valid),
+      .o_hold_rsp_ready  (hold_rsp_ready),
+      .i_hold_rsp        (hold_rsp),
+      .i_alu_rsp_valid   (alu_rsp_valid),
+      .o_alu_rsp_ready   (alu_rsp_ready),
+      .i_alu_rsp         (alu_rsp),
+      .i_far_rsp_valid   (far_rsp_valid),
+      .o_far_rsp_ready   (far_rsp_ready),
+      .i_far_rsp         (far_rsp),
+      .i_fetch_valid     (fetch_valid),
+      .o_fetch_ready     (fetch_ready),
+      .i_fetch           (fetch),
+      .o_fill_valid      (fill_valid),
+      .i_fill_ready      (fill_ready),
+      .o_fill            (fill),
+      .i_write_valid     (write_valid),
+      .o_write_ready     (write_ready),
+      .i_write           (write),
+      .o_write_done_valid(write_done_valid),
+      .o_write_done      (write_done),
+      .o_acq_clean       (acq_clean),
+      .i_drop_valid      (drop_valid),
+      .o_drop_ready      (drop_ready),
+      .i_drop            (drop),
+      .o_drop_done_valid (drop_done_valid),
+      .o_drop_done       (drop_done),
+      .o_dn_req_valid    (dn_req_valid),
+      .i_dn_req_ready    (dn_req_ready),
+      .o_dn_req_op       (dn_req_op),
+      .o_dn_req_scope    (dn_req_scope),
+      .o_dn_req_addr     (dn_req_addr),
+      .o_dn_req_mask     (dn_req_mask),
+      .o_dn_req_data     (dn_req_data),
+      .o_dn_req_id       (dn_req_id),
+      .o_dn_req_tag      (dn_req_tag),
+      .i_dn_rsp_valid    (dn_rsp_valid),
+      .o_dn_rsp_ready    (dn_rsp_ready),
+      .i_dn_rsp_op       (dn_rsp_op),
+      .i_dn_rsp_id       (dn_rsp_id),
+      .i_dn_rsp_tag      (dn_rsp_tag),
+      .i_dn_rsp_data     (dn_rsp_data),
+      .i_dn_rsp_error    (dn_rsp_error),
+      .o_rsp_valid       (rsp_valid),
+      .i_rsp_ready       (rsp_ready),
+      .o_rsp_op          (rsp_op),
+      .o_rsp_id          (rsp_id),
+      .o_rsp_tag         (rsp_tag),
+      .o_rsp_data        (rsp_data),
+      .o_rsp_error       (rsp_error)
   );
 
   initial clk = 1'b0;
@@ -179,8 +179,8 @@ module tb;
     cycle <= cycle + 1;
     if (rst_n) begin
       if (dn_req_valid && dn_req_ready) begin
-        taken.push_back('{dn_req_op, dn_req_scope, dn_req_addr, dn_req_mask, dn_req_id,
-                          dn_req_tag, cycle});
+        taken.push_back('{dn_req_op, dn_req_scope, dn_req_addr, dn_req_mask, dn_req_id, dn_req_tag,
+                        cycle});
       end
       if (rsp_valid && rsp_ready) begin
         answered.push_back('{rsp_op, rsp_id, rsp_tag, rsp_data, rsp_error, cycle});
@@ -217,8 +217,7 @@ module tb;
   endtask
 
   function automatic amo_req_t make(input req_op_e op, input int unsigned line,
-                                    input logic [REQ_ID_W-1:0] id,
-                                    input logic [TXN_TAG_W-1:0] tag);
+                                    input logic [REQ_ID_W-1:0] id, input logic [TXN_TAG_W-1:0] tag);
     amo_req_t r;
     r       = '0;
     r.op    = op;
@@ -280,41 +279,41 @@ module tb;
     answered_t a;
     int unsigned pushed_at;
     int unsigned answered_at;
-    errors           = 0;
-    cycle            = 0;
-    fence_dones      = 0;
-    write_dones      = 0;
-    drop_dones       = 0;
-    acq_cleans       = 0;
-    pass_pushed      = 0;
-    rst_n            = 1'b0;
-    pass_valid       = 1'b0;
-    pass             = '0;
-    fence_valid      = 1'b0;
-    fence            = '0;
-    err_valid        = 1'b0;
-    err              = '0;
-    hold_rsp_valid   = 1'b0;
-    hold_rsp         = '0;
-    alu_rsp_valid    = 1'b0;
-    alu_rsp          = '0;
-    far_rsp_valid    = 1'b0;
-    far_rsp          = '0;
-    fetch_valid      = 1'b0;
-    fetch            = '0;
-    fill_ready       = 1'b1;
-    write_valid      = 1'b0;
-    write            = '0;
-    drop_valid       = 1'b0;
-    drop             = '0;
-    dn_req_ready     = 1'b1;
-    dn_rsp_valid     = 1'b0;
-    dn_rsp_op        = '0;
-    dn_rsp_id        = '0;
-    dn_rsp_tag       = '0;
-    dn_rsp_data      = '0;
-    dn_rsp_error     = 1'b0;
-    rsp_ready        = 1'b1;
+    errors         = 0;
+    cycle          = 0;
+    fence_dones    = 0;
+    write_dones    = 0;
+    drop_dones     = 0;
+    acq_cleans     = 0;
+    pass_pushed    = 0;
+    rst_n          = 1'b0;
+    pass_valid     = 1'b0;
+    pass           = '0;
+    fence_valid    = 1'b0;
+    fence          = '0;
+    err_valid      = 1'b0;
+    err            = '0;
+    hold_rsp_valid = 1'b0;
+    hold_rsp       = '0;
+    alu_rsp_valid  = 1'b0;
+    alu_rsp        = '0;
+    far_rsp_valid  = 1'b0;
+    far_rsp        = '0;
+    fetch_valid    = 1'b0;
+    fetch          = '0;
+    fill_ready     = 1'b1;
+    write_valid    = 1'b0;
+    write          = '0;
+    drop_valid     = 1'b0;
+    drop           = '0;
+    dn_req_ready   = 1'b1;
+    dn_rsp_valid   = 1'b0;
+    dn_rsp_op      = '0;
+    dn_rsp_id      = '0;
+    dn_rsp_tag     = '0;
+    dn_rsp_data    = '0;
+    dn_rsp_error   = 1'b0;
+    rsp_ready      = 1'b1;
     wait_cycles(3);
     check(!dn_req_valid && !rsp_valid && !dn_rsp_ready && !pass_ready, "port active in reset");
     rst_n = 1'b1;
@@ -328,8 +327,8 @@ module tb;
     #1;
     pass_valid = 1'b0;
     next_taken(t, "passed read");
-    check(t.cycle == pushed_at + 1, $sformatf("passed read reached the slice %0d cycles after I2",
-                                              t.cycle - pushed_at));
+    check(t.cycle == pushed_at + 1, $sformatf(
+          "passed read reached the slice %0d cycles after I2", t.cycle - pushed_at));
     check(t.op == 3'(REQ_READ) && t.id == 6'd9 && t.addr == {LINE_W'(5), 1'b0, 6'd0},
           "passed read changed on its way");
     dn_rsp_valid = 1'b1;
@@ -343,8 +342,8 @@ module tb;
     #1;
     dn_rsp_valid = 1'b0;
     next_answered(a, "passed read");
-    check(a.cycle == answered_at + 1, $sformatf("answer offered %0d cycles after the slice's",
-                                                a.cycle - answered_at));
+    check(a.cycle == answered_at + 1, $sformatf(
+          "answer offered %0d cycles after the slice's", a.cycle - answered_at));
     check(a.tag == 8'hA5 && a.id == 6'd9 && a.data == {16{32'hCAFE_F00D}} && !a.error,
           "passed read answer changed on its way");
 
@@ -360,12 +359,15 @@ module tb;
     answer(bzm_pkg::RSP_WRITE_ACK, 6'd10, t.tag, '0, 1'b0);
     next_taken(t2, "fetch");
     fetch_valid = 1'b0;
-    check(t2.op == 3'(REQ_READ) && t2.id == 6'(OWN) && t2.tag == {3'(OWN_FETCH), 5'd3} &&
-          t2.mask == '1, "fetch request fields");
+    check(
+        t2.op == 3'(REQ_READ) && t2.id == 6'(OWN) && t2.tag == {3'(OWN_FETCH), 5'd3} &&
+          t2.mask == '1,
+        "fetch request fields");
     next_answered(a, "write answer");
     check(a.tag == 8'h01 && a.op == 2'(bzm_pkg::RSP_WRITE_ACK), "write answer");
     answer(bzm_pkg::RSP_READ_DATA, 6'(OWN), t2.tag, {16{32'h1234_5678}}, 1'b0);
-    check(fill_valid && fill.entry == 5'd3 && fill.data == {16{32'h1234_5678}}, "fill to the buffer");
+    check(fill_valid && fill.entry == 5'd3 && fill.data == {16{32'h1234_5678}},
+          "fill to the buffer");
     wait_cycles(2);
     check(answered.size() == 0, "fetch answer sent upstream");
 
@@ -412,14 +414,14 @@ module tb;
     check(fence_dones == 2 && !last_fence_error, "own release answer");
 
     // ACQUIRE PART: THE RESULT WAITS FOR THE ACQUIRE ANSWER
-    alu_rsp_valid         = 1'b1;
-    alu_rsp.rsp.op        = bzm_pkg::RSP_READ_DATA;
-    alu_rsp.rsp.id        = 6'd20;
-    alu_rsp.rsp.tag       = 8'h77;
-    alu_rsp.rsp.data      = {16{32'h0000_0042}};
-    alu_rsp.rsp.error     = 1'b0;
-    alu_rsp.acquire       = 1'b1;
-    alu_rsp.scope         = bzm_pkg::SCOPE_SYSTEM;
+    alu_rsp_valid     = 1'b1;
+    alu_rsp.rsp.op    = bzm_pkg::RSP_READ_DATA;
+    alu_rsp.rsp.id    = 6'd20;
+    alu_rsp.rsp.tag   = 8'h77;
+    alu_rsp.rsp.data  = {16{32'h0000_0042}};
+    alu_rsp.rsp.error = 1'b0;
+    alu_rsp.acquire   = 1'b1;
+    alu_rsp.scope     = bzm_pkg::SCOPE_SYSTEM;
     do @(posedge clk); while (!alu_rsp_ready);
     #1;
     alu_rsp_valid = 1'b0;
@@ -432,8 +434,10 @@ module tb;
     check(answered.size() == 0, "result sent before its acquire part was answered");
     answer(bzm_pkg::RSP_ACQUIRE_ACK, 6'd20, t.tag, '0, 1'b0);
     next_answered(a, "result after its acquire part");
-    check(a.tag == 8'h77 && a.data == {16{32'h0000_0042}} && !a.error &&
-          a.op == 2'(bzm_pkg::RSP_READ_DATA), "parked result fields");
+    check(
+        a.tag == 8'h77 && a.data == {16{32'h0000_0042}} && !a.error &&
+          a.op == 2'(bzm_pkg::RSP_READ_DATA),
+        "parked result fields");
 
     // OWN WRITE AND DROP
     write_valid = 1'b1;
@@ -444,8 +448,10 @@ module tb;
     #1;
     write_valid = 1'b0;
     next_taken(t, "unit write");
-    check(t.op == 3'(REQ_WRITE) && t.id == 6'(OWN) && t.tag == {3'(OWN_WRITE), 5'd9} &&
-          t.mask == 64'h0000_0000_0000_00F0, "unit write fields");
+    check(
+        t.op == 3'(REQ_WRITE) && t.id == 6'(OWN) && t.tag == {3'(OWN_WRITE), 5'd9} &&
+          t.mask == 64'h0000_0000_0000_00F0,
+        "unit write fields");
     answer(bzm_pkg::RSP_WRITE_ACK, 6'(OWN), t.tag, '0, 1'b0);
     drop_valid = 1'b1;
     drop.slot  = 5'd17;
@@ -454,8 +460,10 @@ module tb;
     #1;
     drop_valid = 1'b0;
     next_taken(t, "drop");
-    check(t.op == 3'(REQ_DROP) && t.tag == {3'(OWN_DROP), 5'd17} && t.mask == '1 &&
-          t.addr == {LINE_W'(31), 1'b1, 6'd0}, "drop fields");
+    check(
+        t.op == 3'(REQ_DROP) && t.tag == {3'(OWN_DROP), 5'd17} && t.mask == '1 &&
+          t.addr == {LINE_W'(31), 1'b1, 6'd0},
+        "drop fields");
     answer(bzm_pkg::RSP_WRITE_ACK, 6'(OWN), t.tag, '0, 1'b0);
     wait_cycles(2);
     check(write_dones == 1 && drop_dones == 1 && answered.size() == 0, "own answers routed");
@@ -502,8 +510,8 @@ module tb;
     end
     pass_valid   = 1'b0;
     dn_rsp_valid = 1'b0;
-    check(pass_pushed >= 299, $sformatf("%0d of 300 passed requests taken back to back",
-                                        pass_pushed));
+    check(pass_pushed >= 299, $sformatf("%0d of 300 passed requests taken back to back", pass_pushed
+          ));
     check(answered.size() >= 295, $sformatf("%0d answers in 300 cycles", answered.size()));
 
     wait_cycles(5);

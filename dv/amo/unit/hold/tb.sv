@@ -11,96 +11,96 @@ module tb;
 
   // one request that left I2
   typedef struct {
-    out_e                  kind;
-    logic [TXN_TAG_W-1:0]  tag;
-    logic [BUF_W-1:0]      entry;
-    logic                  error;
+    out_e                 kind;
+    logic [TXN_TAG_W-1:0] tag;
+    logic [BUF_W-1:0]     entry;
+    logic                 error;
   } left_t;
 
   // DUT PORTS
-  logic                       clk;
-  logic                       rst_n;
-  logic                       dec_valid;
-  logic                       dec_ready;
-  amo_req_t                   dec;
-  buf_tag_t [BUF_ENTRIES-1:0] buf_tags;
-  logic [BUF_ENTRIES-1:0]     buf_wake;
-  logic [BUF_ENTRIES-1:0]     buf_fail;
-  logic                       alloc_valid;
-  chunk_t                     alloc_chunk;
-  logic                       alloc_wb;
-  logic                       alloc_ok;
-  logic [BUF_W-1:0]           alloc_entry;
-  logic                       clean_valid;
-  logic [BUF_W-1:0]           clean_entry;
-  logic                       free_valid;
-  logic [BUF_W-1:0]           free_entry;
-  far_tag_t [FAR_SLOTS-1:0]   far_tags;
-  logic [FAR_SLOTS-1:0]       far_wake;
-  logic [BUCKETS-1:0]         bucket_block;
-  logic                       pass_valid;
-  logic                       pass_ready;
-  amo_req_t                   pass;
-  logic                       local_valid;
-  logic                       local_ready;
-  local_op_t                  local_op;
-  logic                       far_valid;
-  logic                       far_ready;
-  far_req_t                   far_req;
-  logic                       rsp_valid;
-  logic                       rsp_ready;
-  rsp_t                       rsp;
-  logic [REQUESTERS-1:0]      held_ids;
-  logic                       evt_hold;
-  logic                       evt_buf_hit;
-  logic                       evt_buf_miss;
+  logic                          clk;
+  logic                          rst_n;
+  logic                          dec_valid;
+  logic                          dec_ready;
+  amo_req_t                      dec;
+  buf_tag_t    [BUF_ENTRIES-1:0] buf_tags;
+  logic        [BUF_ENTRIES-1:0] buf_wake;
+  logic        [BUF_ENTRIES-1:0] buf_fail;
+  logic                          alloc_valid;
+  chunk_t                        alloc_chunk;
+  logic                          alloc_wb;
+  logic                          alloc_ok;
+  logic        [      BUF_W-1:0] alloc_entry;
+  logic                          clean_valid;
+  logic        [      BUF_W-1:0] clean_entry;
+  logic                          free_valid;
+  logic        [      BUF_W-1:0] free_entry;
+  far_tag_t    [  FAR_SLOTS-1:0] far_tags;
+  logic        [  FAR_SLOTS-1:0] far_wake;
+  logic        [    BUCKETS-1:0] bucket_block;
+  logic                          pass_valid;
+  logic                          pass_ready;
+  amo_req_t                      pass;
+  logic                          local_valid;
+  logic                          local_ready;
+  local_op_t                     local_op;
+  logic                          far_valid;
+  logic                          far_ready;
+  far_req_t                      far_req;
+  logic                          rsp_valid;
+  logic                          rsp_ready;
+  rsp_t                          rsp;
+  logic        [ REQUESTERS-1:0] held_ids;
+  logic                          evt_hold;
+  logic                          evt_buf_hit;
+  logic                          evt_buf_miss;
 
-  int unsigned                errors;
-  int unsigned                cycle;
-  left_t                      left[$];
-  int unsigned                allocs;
-  int unsigned                cleans;
-  int unsigned                frees;
-  logic [BUF_W-1:0]           last_clean;
-  logic [BUF_W-1:0]           last_free;
+  int unsigned                   errors;
+  int unsigned                   cycle;
+  left_t                         left         [$];
+  int unsigned                   allocs;
+  int unsigned                   cleans;
+  int unsigned                   frees;
+  logic        [      BUF_W-1:0] last_clean;
+  logic        [      BUF_W-1:0] last_free;
 
   bzm_amo_hold u_dut (
-    .i_clk         (clk),
-    .i_rst_n       (rst_n),
-    .i_dec_valid   (dec_valid),
-    .o_dec_ready   (dec_ready),
-    .i_dec         (dec),
-    .i_buf_tags    (buf_tags),
-    .i_buf_wake    (buf_wake),
-    .i_buf_fail    (buf_fail),
-    .o_alloc_valid (alloc_valid),
-    .o_alloc_chunk (alloc_chunk),
-    .o_alloc_wb    (alloc_wb),
-    .i_alloc_ok    (alloc_ok),
-    .i_alloc_entry (alloc_entry),
-    .o_clean_valid (clean_valid),
-    .o_clean_entry (clean_entry),
-    .o_free_valid  (free_valid),
-    .o_free_entry  (free_entry),
-    .i_far_tags    (far_tags),
-    .i_far_wake    (far_wake),
-    .i_bucket_block(bucket_block),
-    .o_pass_valid  (pass_valid),
-    .i_pass_ready  (pass_ready),
-    .o_pass        (pass),
-    .o_local_valid (local_valid),
-    .i_local_ready (local_ready),
-    .o_local       (local_op),
-    .o_far_valid   (far_valid),
-    .i_far_ready   (far_ready),
-    .o_far         (far_req),
-    .o_rsp_valid   (rsp_valid),
-    .i_rsp_ready   (rsp_ready),
-    .o_rsp         (rsp),
-    .o_held_ids    (held_ids),
-    .o_evt_hold    (evt_hold),
-    .o_evt_buf_hit (evt_buf_hit),
-    .o_evt_buf_miss(evt_buf_miss)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_dec_valid   (dec_valid),
+      .o_dec_ready   (dec_ready),
+      .i_dec         (dec),
+      .i_buf_tags    (buf_tags),
+      .i_buf_wake    (buf_wake),
+      .i_buf_fail    (buf_fail),
+      .o_alloc_valid (alloc_valid),
+      .o_alloc_chunk (alloc_chunk),
+      .o_alloc_wb    (alloc_wb),
+      .i_alloc_ok    (alloc_ok),
+      .i_alloc_entry (alloc_entry),
+      .o_clean_valid (clean_valid),
+      .o_clean_entry (clean_entry),
+      .o_free_valid  (free_valid),
+      .o_free_entry  (free_entry),
+      .i_far_tags    (far_tags),
+      .i_far_wake    (far_wake),
+      .i_bucket_block(bucket_block),
+      .o_pass_valid  (pass_valid),
+      .i_pass_ready  (pass_ready),
+      .o_pass        (pass),
+      .o_local_valid (local_valid),
+      .i_local_ready (local_ready),
+      .o_local       (local_op),
+      .o_far_valid   (far_valid),
+      .i_far_ready   (far_ready),
+      .o_far         (far_req),
+      .o_rsp_valid   (rsp_valid),
+      .i_rsp_ready   (rsp_ready),
+      .o_rsp         (rsp),
+      .o_held_ids    (held_ids),
+      .o_evt_hold    (evt_hold),
+      .o_evt_buf_hit (evt_buf_hit),
+      .o_evt_buf_miss(evt_buf_miss)
   );
 
   initial clk = 1'b0;
@@ -153,8 +153,7 @@ module tb;
   endfunction
 
   function automatic amo_req_t make(input req_op_e op, input class_e cls, input chunk_t chunk,
-                                    input logic [REQ_ID_W-1:0] id,
-                                    input logic [TXN_TAG_W-1:0] tag);
+                                    input logic [REQ_ID_W-1:0] id, input logic [TXN_TAG_W-1:0] tag);
     amo_req_t r;
     r        = '0;
     r.op     = op;
@@ -195,9 +194,14 @@ module tb;
       check(1'b0, {what, ": nothing left I2"});
     end else begin
       left_t l = left.pop_front();
-      check(l.kind == kind && l.tag == tag,
-            $sformatf("%s: left as %s tag %0d, expected %s tag %0d", what, l.kind.name(), l.tag,
-                      kind.name(), tag));
+      check(l.kind == kind && l.tag == tag, $sformatf(
+            "%s: left as %s tag %0d, expected %s tag %0d",
+            what,
+            l.kind.name(),
+            l.tag,
+            kind.name(),
+            tag
+            ));
     end
   endtask
 
@@ -365,8 +369,8 @@ module tb;
     expect_left(OUT_PASS, 8'd61, "fence past a full queue");
     alloc_ok = 1'b1;
     wait_cycles(40);
-    check(allocs == 3 + HOLD_ENTRIES, $sformatf("%0d allocations for the waiting atomics",
-                                                allocs - 3));
+    check(allocs == 3 + HOLD_ENTRIES, $sformatf(
+          "%0d allocations for the waiting atomics", allocs - 3));
     alloc_ok = 1'b0;
 
     wait_cycles(5);

@@ -13,17 +13,17 @@ module tb;
   logic                                    rst_n;
   logic                                    req_valid;
   logic                                    req_ready;
-  logic [2:0]                              req_op;
-  logic [1:0]                              req_scope;
-  logic [ADDR_W-1:0]                       req_addr;
-  logic [MASK_W-1:0]                       req_mask;
-  logic [CHUNK_BITS-1:0]                   req_data;
-  logic [CHUNK_BITS-1:0]                   req_cmp;
-  logic [3:0]                              req_amo_op;
-  logic [2:0]                              req_amo_type;
-  logic [1:0]                              req_sem;
-  logic [REQ_ID_W-1:0]                     req_id;
-  logic [TXN_TAG_W-1:0]                    req_tag;
+  logic             [                 2:0] req_op;
+  logic             [                 1:0] req_scope;
+  logic             [          ADDR_W-1:0] req_addr;
+  logic             [          MASK_W-1:0] req_mask;
+  logic             [      CHUNK_BITS-1:0] req_data;
+  logic             [      CHUNK_BITS-1:0] req_cmp;
+  logic             [                 3:0] req_amo_op;
+  logic             [                 2:0] req_amo_type;
+  logic             [                 1:0] req_sem;
+  logic             [        REQ_ID_W-1:0] req_id;
+  logic             [       TXN_TAG_W-1:0] req_tag;
   logic                                    enable;
   bzm_pkg::region_t [bzm_pkg::REGIONS-1:0] regions;
   logic                                    dec_valid;
@@ -40,9 +40,9 @@ module tb;
   logic                                    flush_valid;
   logic                                    flush_ready;
   logic                                    flush_done;
-  logic [REQUESTERS-1:0]                   held_ids;
-  logic [REQUESTERS-1:0]                   far_busy_ids;
-  logic [REQUESTERS-1:0]                   rel_room;
+  logic             [      REQUESTERS-1:0] held_ids;
+  logic             [      REQUESTERS-1:0] far_busy_ids;
+  logic             [      REQUESTERS-1:0] rel_room;
   logic                                    evt_refused;
   logic                                    evt_reduce;
   logic                                    evt_rel_error;
@@ -51,46 +51,46 @@ module tb;
   int unsigned                             cycle;
 
   bzm_amo_in #(
-    .AMO_OWN_ID(OWN)
+      .AMO_OWN_ID(OWN)
   ) u_dut (
-    .i_clk             (clk),
-    .i_rst_n           (rst_n),
-    .i_req_valid       (req_valid),
-    .o_req_ready       (req_ready),
-    .i_req_op          (req_op),
-    .i_req_scope       (req_scope),
-    .i_req_addr        (req_addr),
-    .i_req_mask        (req_mask),
-    .i_req_data        (req_data),
-    .i_req_cmp         (req_cmp),
-    .i_req_amo_op      (req_amo_op),
-    .i_req_amo_type    (req_amo_type),
-    .i_req_sem         (req_sem),
-    .i_req_id          (req_id),
-    .i_req_tag         (req_tag),
-    .i_enable          (enable),
-    .i_regions         (regions),
-    .i_default_policy  (bzm_pkg::POLICY_WB),
-    .o_dec_valid       (dec_valid),
-    .i_dec_ready       (dec_ready),
-    .o_dec             (dec),
-    .o_err_valid       (err_valid),
-    .i_err_ready       (err_ready),
-    .o_err             (err),
-    .o_fence_valid     (fence_valid),
-    .i_fence_ready     (fence_ready),
-    .o_fence           (fence),
-    .i_fence_done_valid(fence_done_valid),
-    .i_fence_done_error(fence_done_error),
-    .o_flush_valid     (flush_valid),
-    .i_flush_ready     (flush_ready),
-    .i_flush_done      (flush_done),
-    .i_held_ids        (held_ids),
-    .i_far_busy_ids    (far_busy_ids),
-    .i_rel_room        (rel_room),
-    .o_evt_refused     (evt_refused),
-    .o_evt_reduce      (evt_reduce),
-    .o_evt_rel_error   (evt_rel_error)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_req_valid       (req_valid),
+      .o_req_ready       (req_ready),
+      .i_req_op          (req_op),
+      .i_req_scope       (req_scope),
+      .i_req_addr        (req_addr),
+      .i_req_mask        (req_mask),
+      .i_req_data        (req_data),
+      .i_req_cmp         (req_cmp),
+      .i_req_amo_op      (req_amo_op),
+      .i_req_amo_type    (req_amo_type),
+      .i_req_sem         (req_sem),
+      .i_req_id          (req_id),
+      .i_req_tag         (req_tag),
+      .i_enable          (enable),
+      .i_regions         (regions),
+      .i_default_policy  (bzm_pkg::POLICY_WB),
+      .o_dec_valid       (dec_valid),
+      .i_dec_ready       (dec_ready),
+      .o_dec             (dec),
+      .o_err_valid       (err_valid),
+      .i_err_ready       (err_ready),
+      .o_err             (err),
+      .o_fence_valid     (fence_valid),
+      .i_fence_ready     (fence_ready),
+      .o_fence           (fence),
+      .i_fence_done_valid(fence_done_valid),
+      .i_fence_done_error(fence_done_error),
+      .o_flush_valid     (flush_valid),
+      .i_flush_ready     (flush_ready),
+      .i_flush_done      (flush_done),
+      .i_held_ids        (held_ids),
+      .i_far_busy_ids    (far_busy_ids),
+      .i_rel_room        (rel_room),
+      .o_evt_refused     (evt_refused),
+      .o_evt_reduce      (evt_reduce),
+      .o_evt_rel_error   (evt_rel_error)
   );
 
   initial clk = 1'b0;
@@ -175,8 +175,8 @@ module tb;
     end
     check(err_valid, {what, ": no error answer"});
     if (err_valid) begin
-      check(err.op == op && err.tag == tag && err.error && err.data == '0,
-            $sformatf("%s: answer op %0d tag %0d error %0d", what, err.op, err.tag, err.error));
+      check(err.op == op && err.tag == tag && err.error && err.data == '0, $sformatf(
+            "%s: answer op %0d tag %0d error %0d", what, err.op, err.tag, err.error));
       check(!dec_valid, {what, ": refused request also decoded"});
       err_ready = 1'b1;
       @(posedge clk);
@@ -334,8 +334,8 @@ module tb;
     check(!fence_valid && !dec_valid, "release sent while the requester has held requests");
     held_ids[2] = 1'b0;
     wait_cycles(2);
-    check(fence_valid && !fence.own && fence.id == 6'd2 &&
-          fence.scope == bzm_pkg::SCOPE_DEVICE, "requester release of the release part");
+    check(fence_valid && !fence.own && fence.id == 6'd2 && fence.scope == bzm_pkg::SCOPE_DEVICE,
+          "requester release of the release part");
     fence_ready = 1'b1;
     wait_cycles(1);
     fence_ready = 1'b0;
