@@ -197,7 +197,9 @@ copy of a write takes it in a cycle where L1 is empty or forwarded. Victim choic
 and the next free entry are registered, so ``o_alloc_entry`` is a flop.
 ``o_alloc_ok`` is low in a cycle where that entry took an operation, an
 allocation, a clean or a free in the cycle before, so I2 never allocates an entry
-that its previous decision used. Fill data
+that its previous decision used. An entry that takes an operation in a cycle is
+not freed in that cycle by any other cause (acquire part, far eviction, region
+change). Fill data
 and ALU results share the write port. An ALU result goes first, but a fill that
 has waited a cycle takes the port and the ALU stalls for that cycle, because a
 waiting fill holds the slice's answer port of ``bzm_amo_down``.
