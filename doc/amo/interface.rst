@@ -284,7 +284,7 @@ Far atomics
 
 A far atomic becomes one AXI atomic transaction per selected lane. Before the
 first far atomic of a chunk, the unit allocates a far slot for the chunk, which
-holds every die request to the chunk's line, and then:
+holds every plain request and local atomic of the chunk's line, and then:
 
 1. if the chunk has a buffer entry, writes its dirty bytes, waits for the answer
    of every write of the entry and frees it;
@@ -377,11 +377,12 @@ request stage, so no later request leaves the stage meanwhile:
    of r is outstanding;
 2. it waits until r has fewer than three releases outstanding at the slice, and
    sends a RELEASE at S with id r, whose answer the unit consumes;
-3. for S wider than DIE, it writes every buffer entry whose policy is not
-   write-back and that is dirty or has operations in flight, once those
-   operations are done, waits for the answers of these writes, waits until ``AMO_OWN_ID`` has fewer
-   than three releases outstanding, and sends a RELEASE at S under
-   ``AMO_OWN_ID``, whose answer the unit consumes.
+3. for S wider than DIE, it writes every buffer entry that is dirty or has
+   operations in flight and whose policy is not write-back (an entry counts as
+   not write-back once any region register has been written since its fetch),
+   once those operations are done. It waits for the answers of these writes and
+   until ``AMO_OWN_ID`` has fewer than three releases outstanding, and sends a
+   RELEASE at S under ``AMO_OWN_ID``, whose answer the unit consumes.
 
 When either release is answered with error, the atomic is answered with error and
 has no effect. Otherwise it is performed as placed.
@@ -398,8 +399,8 @@ Acquire part
 An atomic with ACQUIRE or ACQ_REL semantics at S from r runs an acquire part
 after it is performed: the unit sends an ACQUIRE at S with id r, and the
 atomic's response waits for its answer. For S wider than DIE, every clean buffer
-entry whose policy is not write-back and that has no operation in flight is
-freed when the ACQUIRE is sent. A plain ACQUIRE at S wider than DIE frees the same
+entry whose policy is not write-back (as counted above) and that has no
+operation in flight is freed in the cycle after the ACQUIRE is sent. A plain ACQUIRE at S wider than DIE frees the same
 entries when it is passed. When the ACQUIRE is answered with error, the atomic's
 response carries error and zero data, and the atomic has had its effect.
 
@@ -421,7 +422,7 @@ requests. A request to line L is held when:
 
 * another request to L is in the hold queue (per-line order is acceptance
   order), or
-* a far slot holds a chunk of L, or
+* it is not a far atomic and a far slot holds a chunk of L, or
 * it is a plain READ, WRITE or DROP and a buffer entry of a chunk of L is
   fetching, holds dirty bytes, has operations in flight or has a write not yet
   answered, or
