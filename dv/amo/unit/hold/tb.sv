@@ -57,12 +57,14 @@ module tb;
 
   int unsigned                   errors;
   int unsigned                   cycle;
-  left_t                         left         [$];
+  left_t                         left           [$];
   int unsigned                   allocs;
   int unsigned                   cleans;
   int unsigned                   frees;
   logic        [      BUF_W-1:0] last_clean;
   logic        [      BUF_W-1:0] last_free;
+  logic                          last_far_hit;
+  logic        [      BUF_W-1:0] last_far_entry;
 
   bzm_amo_hold u_dut (
       .i_clk         (clk),
@@ -118,6 +120,8 @@ module tb;
       end
       if (far_valid && far_ready) begin
         left.push_back('{OUT_FAR, far_req.req.tag, far_req.buf_entry, 1'b0});
+        last_far_hit   = far_req.buf_hit;
+        last_far_entry = far_req.buf_entry;
       end
       if (rsp_valid && rsp_ready) begin
         left.push_back('{OUT_RSP, rsp.tag, '0, rsp.error});
@@ -284,6 +288,32 @@ module tb;
     expect_left(OUT_PASS, 8'd5, "write after the unit's write");
     check(frees == 1 && last_free == 5'd5, "plain write did not free the clean entry");
     buf_tags[5] = '0;
+
+    // ATOMICS GO ON WHILE A UNIT WRITE IS IN FLIGHT, A PLAIN READ WAITS FOR ITS ANSWER
+    buf_tags[6].valid = 1'b1;
+    buf_tags[6].chunk = chunk_at(35, 0);
+    buf_tags[6].writing = 1'b1;
+    offer(make(REQ_REDUCE, CLASS_LOCAL, chunk_at(35, 0), 6'd15, 8'd15));
+    expect_left(OUT_LOCAL, 8'd15, "reduction on an entry with a write in flight");
+    offer(make(REQ_READ, CLASS_PASS, chunk_at(35, 1), 6'd16, 8'd16));
+    expect_quiet("read of a line with a unit write in flight");
+    buf_tags[6].writing = 1'b0;
+    pulse_wake(6);
+    expect_left(OUT_PASS, 8'd16, "read after the unit write was answered");
+    buf_tags[6] = '0;
+
+    // FAR ATOMIC ON A CHUNK DIRTY IN THE BUFFER GOES TO THE FAR ENGINE WITH ITS ENTRY
+    buf_tags[8].valid = 1'b1;
+    buf_tags[8].chunk = chunk_at(36, 1);
+    buf_tags[8].dirty = 1'b1;
+    buf_tags[8].busy = 1'b1;
+    offer(make(REQ_ATOMIC, CLASS_FAR, chunk_at(36, 1), 6'd17, 8'd17));
+    expect_quiet("far atomic while local operations of its chunk are in flight");
+    buf_tags[8].busy = 1'b0;
+    pulse_wake(8);
+    expect_left(OUT_FAR, 8'd17, "far atomic after the local operations");
+    check(last_far_hit && last_far_entry == 5'd8, "far atomic without its buffer entry");
+    buf_tags[8] = '0;
 
     // FAR SLOT: FAR ATOMIC GOES, LOCAL ATOMIC AND READ OF THE LINE WAIT FOR THE SLOT
     far_tags[2].valid = 1'b1;
