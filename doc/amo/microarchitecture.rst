@@ -410,3 +410,21 @@ entries whose write-back flag is clear and that are dirty or busy, and writes ea
 once its operations are done. An entry's write-back flag is set at allocation
 from the policy of its atomic and cleared by any region change, so an entry whose
 region may have left write-back is flushed.
+
+Known limits
+------------
+
+These follow from the design as built and are not misses of a stated target:
+
+* A release part keeps the head of the request stage until its releases are
+  answered, so a release at DEVICE or SYSTEM scope stops every requester behind
+  it for a round trip to memory. No throughput is specified for releases.
+* Lines share 64 buckets of passed-request counts. A fetch, write or drop of the
+  unit can wait for passed requests of another line of its bucket, and plain
+  requests of the whole bucket are held meanwhile.
+* At most 256 passed requests can be outstanding at the slice (the tag pool).
+  The slice's stream use case needs 128.
+* While results of the unit wait, the response port alternates between them and
+  the slice's answers, so a passed answer can take two cycles instead of one.
+* The hold queue (16 records of 1,163 bits) is placed by the RAM wrapper on 26
+  fakeregfile_32x46 macros, half of whose rows are unused.
