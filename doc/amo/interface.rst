@@ -336,7 +336,8 @@ The base is 0b100000 (AtomicLoad) for ATOMIC and 0b010000 (AtomicStore) for
 REDUCE; EXCH and CAS are ATOMIC only. AWSIZE "lane" is 2 for 32-bit types and 3
 for 64-bit types. The AWUSER operation (bits 3:2: 1 INC, 2 DEC, 3 F32 ADD, with
 bit 4 set for a signed compare) replaces the ADD of AWATOP, and memory applies
-the operation of the table above to the lane of AWSIZE bytes.
+the operation of the operations table to the lane of AWSIZE bytes, F32 ADD with
+the rules given there.
 
 AtomicCompare sends twice the lane size, aligned to that size. The compare value
 c sits at the lane's own bytes (``AWADDR``) and the swap value x in the other
