@@ -127,17 +127,17 @@ module bzm_amo_down
   } src_e;
 
   // PASS QUEUE
-  logic [PLACES-1:0] pq_valid_r;
-  logic [PLACES-1:0] pq_valid_nxt;
-  logic pq_old_r;
-  logic pq_old_nxt;
-  logic pq_room_r;
-  pass_t pq_r[PLACES];
-  pass_t pq_in;
-  logic pq_push;
-  logic pq_pop;
-  logic pq_free;
-  pass_t pq_head;
+  logic [PLACES-1:0] pass_valid_r;
+  logic [PLACES-1:0] pass_valid_nxt;
+  logic pass_old_r;
+  logic pass_old_nxt;
+  logic pass_room_r;
+  pass_t pass_r[PLACES];
+  pass_t pass_in;
+  logic pass_push;
+  logic pass_pop;
+  logic pass_free;
+  pass_t pass_head;
 
   // TAG POOL
   // Tags and kinds are kept apart, because synthesis maps no flop array over 4,096 bits.
@@ -204,14 +204,14 @@ module bzm_amo_down
   dn_req_t offer;
 
   // ANSWER ROUTER
-  logic rin;
-  logic rin_own;
-  own_kind_e rin_kind;
-  logic [4:0] rin_index;
-  slot_t rin_slot;
-  logic rin_upstream;
-  logic rin_fill;
-  rsp_t rin_rsp;
+  logic answer;
+  logic answer_own;
+  own_kind_e answer_kind;
+  logic [4:0] answer_index;
+  slot_t answer_slot;
+  logic answer_upstream;
+  logic answer_fill;
+  rsp_t answer_rsp;
   logic rsp_room_r;
   logic fill_valid_r;
   fill_t fill_r;
@@ -220,7 +220,7 @@ module bzm_amo_down
   // RESPONSE ARBITER AND OUTPUT QUEUE
   logic [SOURCES-1:0] want;
   logic [SOURCES-1:0] grant;
-  logic [SOURCES-1:0] rr_r;  // one-hot source served last
+  logic [SOURCES-1:0] last_grant_r;  // one-hot source served last
   rsp_t internal_rsp;
   logic internal_push;
   logic internal_waiting;
@@ -240,48 +240,48 @@ module bzm_amo_down
   // PASS QUEUE
   // Release parts enter the same queue as passed requests, so a release never
   // overtakes a request of its requester that was passed before it.
-  assign o_pass_ready = pq_room_r;
-  assign o_fence_ready = pq_room_r && !i_pass_valid;
-  assign pq_push = (i_pass_valid && o_pass_ready) || (i_fence_valid && o_fence_ready);
-  assign pq_free = pq_valid_r[0];
+  assign o_pass_ready = pass_room_r;
+  assign o_fence_ready = pass_room_r && !i_pass_valid;
+  assign pass_push = (i_pass_valid && o_pass_ready) || (i_fence_valid && o_fence_ready);
+  assign pass_free = pass_valid_r[0];
 
   always_comb begin
-    pq_in = '0;
+    pass_in = '0;
     if (i_pass_valid) begin
-      pq_in.req.op    = 3'(i_pass.op);
-      pq_in.req.scope = i_pass.scope;
-      pq_in.req.chunk = i_pass.chunk;
-      pq_in.req.mask  = i_pass.mask;
-      pq_in.req.data  = i_pass.data;
-      pq_in.req.id    = i_pass.id;
-      pq_in.req.tag   = i_pass.tag;
-      pq_in.counted   = i_pass.op == REQ_READ || i_pass.op == REQ_WRITE || i_pass.op == REQ_DROP;
-      pq_in.bucket    = bucket_of(line_of(i_pass.chunk));
-      pq_in.force_error = i_pass.rel_error;
+      pass_in.req.op = 3'(i_pass.op);
+      pass_in.req.scope = i_pass.scope;
+      pass_in.req.chunk = i_pass.chunk;
+      pass_in.req.mask = i_pass.mask;
+      pass_in.req.data = i_pass.data;
+      pass_in.req.id = i_pass.id;
+      pass_in.req.tag = i_pass.tag;
+      pass_in.counted = i_pass.op == REQ_READ || i_pass.op == REQ_WRITE || i_pass.op == REQ_DROP;
+      pass_in.bucket = bucket_of(line_of(i_pass.chunk));
+      pass_in.force_error = i_pass.rel_error;
     end else begin
-      pq_in.req.op    = 3'(REQ_RELEASE);
-      pq_in.req.scope = i_fence.scope;
-      pq_in.req.id    = i_fence.own ? OWN_ID : i_fence.id;
-      pq_in.req.tag   = {3'(OWN_RELEASE), 5'd0};
-      pq_in.own       = i_fence.own;
-      pq_in.part      = !i_fence.own;
+      pass_in.req.op    = 3'(REQ_RELEASE);
+      pass_in.req.scope = i_fence.scope;
+      pass_in.req.id    = i_fence.own ? OWN_ID : i_fence.id;
+      pass_in.req.tag   = {3'(OWN_RELEASE), 5'd0};
+      pass_in.own       = i_fence.own;
+      pass_in.part      = !i_fence.own;
     end
   end
 
-  assign pq_head = pq_r[pq_old_r];
+  assign pass_head = pass_r[pass_old_r];
 
   always_comb begin
-    pq_valid_nxt = pq_valid_r;
-    if (pq_pop) begin
-      pq_valid_nxt[pq_old_r] = 1'b0;
+    pass_valid_nxt = pass_valid_r;
+    if (pass_pop) begin
+      pass_valid_nxt[pass_old_r] = 1'b0;
     end
-    if (pq_push) begin
-      pq_valid_nxt[pq_free] = 1'b1;
+    if (pass_push) begin
+      pass_valid_nxt[pass_free] = 1'b1;
     end
   end
 
-  assign pq_old_nxt = (pq_valid_r[pq_old_r] && !pq_pop) ? pq_old_r :
-                      (pq_valid_r[!pq_old_r] ? !pq_old_r : pq_free);
+  assign pass_old_nxt = (pass_valid_r[pass_old_r] && !pass_pop) ? pass_old_r :
+                      (pass_valid_r[!pass_old_r] ? !pass_old_r : pass_free);
 
   // TAG POOL
   // Slots come from a count of never-used slots first and then from the queue of
@@ -325,7 +325,7 @@ module bzm_amo_down
       sel = SRC_DROP;
     end else if (park_issue_valid && pool_ready) begin
       sel = SRC_ACQUIRE;
-    end else if (pq_valid_r[pq_old_r] && (pq_head.own || pool_ready)) begin
+    end else if (pass_valid_r[pass_old_r] && (pass_head.own || pool_ready)) begin
       sel = SRC_PASS;
     end else begin
       sel = SRC_NONE;
@@ -364,8 +364,8 @@ module bzm_amo_down
         offer.tag   = pool_slot;
       end
       SRC_PASS: begin
-        offer     = pq_head.req;
-        offer.tag = pq_head.own ? pq_head.req.tag : pool_slot;
+        offer     = pass_head.req;
+        offer.tag = pass_head.own ? pass_head.req.tag : pool_slot;
       end
       default: offer = '0;
     endcase
@@ -384,9 +384,9 @@ module bzm_amo_down
   assign o_write_ready = take && sel == SRC_WRITE;
   assign o_fetch_ready = take && sel == SRC_FETCH;
   assign o_drop_ready = take && sel == SRC_DROP;
-  assign pq_pop = take && sel == SRC_PASS;
+  assign pass_pop = take && sel == SRC_PASS;
 
-  assign pool_take = take && (sel == SRC_ACQUIRE || (sel == SRC_PASS && !pq_head.own));
+  assign pool_take = take && (sel == SRC_ACQUIRE || (sel == SRC_PASS && !pass_head.own));
 
   always_comb begin
     pool_record = '0;
@@ -394,55 +394,55 @@ module bzm_amo_down
       pool_record.kind = SLOT_ACQUIRE;
       pool_record.aux  = BUCKET_W'(park_issue);
     end else begin
-      pool_record.kind        = pq_head.part ? SLOT_RELEASE : SLOT_PASS;
-      pool_record.counted     = pq_head.counted;
-      pool_record.force_error = pq_head.force_error;
-      pool_record.tag         = pq_head.req.tag;
-      pool_record.aux         = pq_head.bucket;
+      pool_record.kind        = pass_head.part ? SLOT_RELEASE : SLOT_PASS;
+      pool_record.counted     = pass_head.counted;
+      pool_record.force_error = pass_head.force_error;
+      pool_record.tag         = pass_head.req.tag;
+      pool_record.aux         = pass_head.bucket;
     end
   end
 
   // ANSWER ROUTER
   assign o_dn_rsp_ready = rsp_room_r;
-  assign rin            = i_dn_rsp_valid && rsp_room_r;
-  assign rin_own        = i_dn_rsp_id == OWN_ID;
-  assign rin_kind       = own_kind_e'(i_dn_rsp_tag[7:5]);
-  assign rin_index      = i_dn_rsp_tag[4:0];
+  assign answer         = i_dn_rsp_valid && rsp_room_r;
+  assign answer_own     = i_dn_rsp_id == OWN_ID;
+  assign answer_kind    = own_kind_e'(i_dn_rsp_tag[7:5]);
+  assign answer_index   = i_dn_rsp_tag[4:0];
   always_comb begin
-    {rin_slot.kind, rin_slot.counted, rin_slot.force_error, rin_slot.aux} =
+    {answer_slot.kind, answer_slot.counted, answer_slot.force_error, answer_slot.aux} =
         slot_info_r[i_dn_rsp_tag];
-    rin_slot.tag = slot_tag_r[i_dn_rsp_tag];
+    answer_slot.tag = slot_tag_r[i_dn_rsp_tag];
   end
 
-  assign rin_upstream = rin && !rin_own && rin_slot.kind == SLOT_PASS;
-  assign rin_fill     = rin && rin_own && rin_kind == OWN_FETCH;
-  assign pool_give    = rin && !rin_own;
-  assign park_answer  = rin && !rin_own && rin_slot.kind == SLOT_ACQUIRE;
+  assign answer_upstream = answer && !answer_own && answer_slot.kind == SLOT_PASS;
+  assign answer_fill     = answer && answer_own && answer_kind == OWN_FETCH;
+  assign pool_give       = answer && !answer_own;
+  assign park_answer     = answer && !answer_own && answer_slot.kind == SLOT_ACQUIRE;
 
   always_comb begin
-    rin_rsp       = '0;
-    rin_rsp.op    = bzm_pkg::rsp_op_e'(i_dn_rsp_op);
-    rin_rsp.id    = i_dn_rsp_id;
-    rin_rsp.tag   = rin_slot.tag;
-    rin_rsp.data  = i_dn_rsp_data;
-    rin_rsp.error = i_dn_rsp_error || rin_slot.force_error;
+    answer_rsp       = '0;
+    answer_rsp.op    = bzm_pkg::rsp_op_e'(i_dn_rsp_op);
+    answer_rsp.id    = i_dn_rsp_id;
+    answer_rsp.tag   = answer_slot.tag;
+    answer_rsp.data  = i_dn_rsp_data;
+    answer_rsp.error = i_dn_rsp_error || answer_slot.force_error;
   end
 
-  assign o_write_done_valid = rin && rin_own && rin_kind == OWN_WRITE;
-  assign o_write_done.entry = BUF_W'(rin_index);
+  assign o_write_done_valid = answer && answer_own && answer_kind == OWN_WRITE;
+  assign o_write_done.entry = BUF_W'(answer_index);
   assign o_write_done.error = i_dn_rsp_error;
-  assign o_drop_done_valid = rin && rin_own && rin_kind == OWN_DROP;
-  assign o_drop_done.slot = FAR_SLOT_W'(rin_index);
+  assign o_drop_done_valid = answer && answer_own && answer_kind == OWN_DROP;
+  assign o_drop_done.slot = FAR_SLOT_W'(answer_index);
   assign o_drop_done.error = i_dn_rsp_error;
-  assign o_fence_done_valid = rin && ((rin_own && rin_kind == OWN_RELEASE) ||
-                                      (!rin_own && rin_slot.kind == SLOT_RELEASE));
+  assign o_fence_done_valid = answer && ((answer_own && answer_kind == OWN_RELEASE) ||
+                                      (!answer_own && answer_slot.kind == SLOT_RELEASE));
   assign o_fence_done_error = i_dn_rsp_error;
 
   assign o_fill_valid = fill_valid_r;
   assign o_fill = fill_r;
-  assign fill_valid_nxt = rin_fill || (fill_valid_r && !i_fill_ready);
+  assign fill_valid_nxt = answer_fill || (fill_valid_r && !i_fill_ready);
 
-  assign rel_done = rin && i_dn_rsp_op == 2'(bzm_pkg::RSP_RELEASE_ACK);
+  assign rel_done = answer && i_dn_rsp_op == 2'(bzm_pkg::RSP_RELEASE_ACK);
 
   // PARKED ACQUIRE PARTS
   always_comb begin
@@ -466,7 +466,7 @@ module bzm_amo_down
   // Sources: refused requests, failed fetches, local results, far results and
   // answered acquire parts. A result with an acquire part goes to a parked entry
   // instead of the output queue.
-  assign out_blocked = rin || !out_room_r;
+  assign out_blocked = answer || !out_room_r;
   assign want[0] = i_err_valid && !out_blocked;
   assign want[1] = i_hold_rsp_valid && !out_blocked;
   assign want[2] = i_alu_rsp_valid && (i_alu_rsp.acquire ? park_free_valid : !out_blocked);
@@ -484,7 +484,7 @@ module bzm_amo_down
     mask_after = '0;
     for (int s = 0; s < 2 * SOURCES; s++) begin
       for (int p = 0; p < SOURCES; p++) begin
-        if (rr_r[p] && s > p) begin
+        if (last_grant_r[p] && s > p) begin
           mask_after[s] = 1'b1;
         end
       end
@@ -534,8 +534,8 @@ module bzm_amo_down
   assign internal_push = |grant && !park_alloc;
 
   // OUTPUT QUEUE
-  assign out_push = rin_upstream || internal_push;
-  assign out_in   = rin_upstream ? rin_rsp : internal_rsp;
+  assign out_push = answer_upstream || internal_push;
+  assign out_in   = answer_upstream ? answer_rsp : internal_rsp;
   assign out_free = out_valid_r[0];
   assign out_pop  = o_rsp_valid && i_rsp_ready;
 
@@ -560,8 +560,8 @@ module bzm_amo_down
                        (out_valid_r[!out_old_r] ? !out_old_r : out_free);
 
   // COUNT UPDATES
-  assign rel_push = pq_push && pq_in.req.op == 3'(REQ_RELEASE);
-  assign rel_push_id = pq_in.req.id;
+  assign rel_push = pass_push && pass_in.req.op == 3'(REQ_RELEASE);
+  assign rel_push_id = pass_in.req.id;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -592,7 +592,7 @@ module bzm_amo_down
   always_comb begin
     for (int b = 0; b < BUCKETS; b++) begin
       bucket_count_nxt[b] = bucket_count_r[b];
-      if (pq_push && pq_in.counted && pq_in.bucket == BUCKET_W'(b)) begin
+      if (pass_push && pass_in.counted && pass_in.bucket == BUCKET_W'(b)) begin
         bucket_count_nxt[b] = bucket_count_nxt[b] + 1'b1;
       end
       if (give_r && give_counted_r && give_bucket_r == BUCKET_W'(b)) begin
@@ -610,9 +610,9 @@ module bzm_amo_down
   // CONTROL STATE
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pq_valid_r      <= '0;
-      pq_old_r        <= 1'b0;
-      pq_room_r       <= 1'b0;
+      pass_valid_r    <= '0;
+      pass_old_r      <= 1'b0;
+      pass_room_r     <= 1'b0;
       fresh_r         <= '0;
       freed_head_r    <= '0;
       freed_tail_r    <= '0;
@@ -625,7 +625,7 @@ module bzm_amo_down
       rsp_room_r      <= 1'b0;
       fill_valid_r    <= 1'b0;
       yield_r         <= 1'b0;
-      rr_r            <= SOURCES'(1);
+      last_grant_r    <= SOURCES'(1);
       out_valid_r     <= '0;
       out_old_r       <= 1'b0;
       out_room_r      <= 1'b0;
@@ -640,9 +640,9 @@ module bzm_amo_down
       for (int b = 0; b < BUCKETS; b++) begin
         bucket_zero_r[b] <= bucket_count_nxt[b] == '0;
       end
-      pq_valid_r <= pq_valid_nxt;
-      pq_old_r   <= pq_old_nxt;
-      pq_room_r  <= !(&pq_valid_nxt);
+      pass_valid_r <= pass_valid_nxt;
+      pass_old_r   <= pass_old_nxt;
+      pass_room_r  <= !(&pass_valid_nxt);
 
       if (pool_take && fresh_r < FRESH_W'(PASS_SLOTS)) begin
         fresh_r <= fresh_r + 1'b1;
@@ -666,7 +666,7 @@ module bzm_amo_down
         park_issued_r[park_issue] <= 1'b1;
       end
       if (park_answer) begin
-        park_answered_r[rin_slot.aux[FENCE_W-1:0]] <= 1'b1;
+        park_answered_r[answer_slot.aux[FENCE_W-1:0]] <= 1'b1;
       end
       if (park_leave) begin
         park_valid_r[park_out] <= 1'b0;
@@ -675,13 +675,13 @@ module bzm_amo_down
       // The answer port takes one answer a cycle while the output queue and the
       // fill register have room, and leaves one cycle to waiting results after
       // each upstream answer, so results are never starved by passed traffic.
-      yield_r <= internal_waiting && rin_upstream && !yield_r;
+      yield_r <= internal_waiting && answer_upstream && !yield_r;
       rsp_room_r   <= !(&out_valid_nxt) && !fill_valid_nxt &&
-                      !(internal_waiting && rin_upstream && !yield_r);
+                      !(internal_waiting && answer_upstream && !yield_r);
       fill_valid_r <= fill_valid_nxt;
 
       if (|grant) begin
-        rr_r <= grant;
+        last_grant_r <= grant;
       end
 
       out_valid_r <= out_valid_nxt;
@@ -698,8 +698,8 @@ module bzm_amo_down
 
   // RECORDS
   always_ff @(posedge i_clk) begin
-    if (pq_push) begin
-      pq_r[pq_free] <= pq_in;
+    if (pass_push) begin
+      pass_r[pass_free] <= pass_in;
     end
     if (pool_take) begin
       slot_tag_r[pool_slot] <= pool_record.tag;
@@ -711,8 +711,8 @@ module bzm_amo_down
       freed_r[freed_tail_r[PASS_W-1:0]] <= give_tag_r;
     end
     give_tag_r     <= i_dn_rsp_tag;
-    give_counted_r <= rin_slot.counted;
-    give_bucket_r  <= rin_slot.aux;
+    give_counted_r <= answer_slot.counted;
+    give_bucket_r  <= answer_slot.aux;
     if (park_alloc) begin
       park_op_r[park_free] <= park_alloc_rsp.op;
       park_id_r[park_free] <= park_alloc_rsp.id;
@@ -722,11 +722,11 @@ module bzm_amo_down
       park_scope_r[park_free] <= park_alloc_scope;
     end
     if (park_answer) begin
-      park_error_r[rin_slot.aux[FENCE_W-1:0]] <= park_error_r[rin_slot.aux[FENCE_W-1:0]] ||
+      park_error_r[answer_slot.aux[FENCE_W-1:0]] <= park_error_r[answer_slot.aux[FENCE_W-1:0]] ||
                                                  i_dn_rsp_error;
     end
-    if (rin_fill) begin
-      fill_r.entry <= BUF_W'(rin_index);
+    if (answer_fill) begin
+      fill_r.entry <= BUF_W'(answer_index);
       fill_r.data  <= i_dn_rsp_data;
       fill_r.error <= i_dn_rsp_error;
     end
@@ -803,19 +803,19 @@ module bzm_amo_down
   else $error("bzm_amo_down: slice answer for tag %0d, which is not outstanding", i_dn_rsp_tag);
   a_own_answer_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rin && rin_own |-> rin_kind inside {OWN_FETCH, OWN_WRITE, OWN_DROP, OWN_RELEASE})
+    answer && answer_own |-> answer_kind inside {OWN_FETCH, OWN_WRITE, OWN_DROP, OWN_RELEASE})
   else $error("bzm_amo_down: answer under the unit's id with an unknown tag");
   a_pass_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pq_push |-> !pq_valid_r[pq_free])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_push |-> !pass_valid_r[pass_free])
   else $error("bzm_amo_down: pass queue overflow");
   a_out_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> !out_valid_r[out_free])
   else $error("bzm_amo_down: output queue overflow");
   a_one_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rin_upstream && internal_push))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(answer_upstream && internal_push))
   else $error("bzm_amo_down: two responses for the output queue in one cycle");
   a_fill_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rin_fill |-> !fill_valid_r || i_fill_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) answer_fill |-> !fill_valid_r || i_fill_ready)
   else $error("bzm_amo_down: fill arrived with the fill register full");
   a_park_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) park_alloc |-> park_free_valid)

@@ -98,12 +98,12 @@ module bzm_amo_hold
   logic [REQ_BITS-1:0] ram_rdata;
 
   // CANDIDATE OF I2
-  logic cand_valid;
-  amo_req_t cand;
-  logic [LINE_W-1:0] cand_line;
-  logic cand_plain;
-  logic cand_fence;
-  logic cand_failed;
+  logic candidate_valid;
+  amo_req_t candidate;
+  logic [LINE_W-1:0] candidate_line;
+  logic candidate_plain;
+  logic candidate_fence;
+  logic candidate_failed;
   logic [HOLD_ENTRIES-1:0] line_eq;
   logic line_held;
 
@@ -166,20 +166,20 @@ module bzm_amo_hold
   // CANDIDATE
   // A woken entry takes I2 ahead of the stage. The head keeps I2 while an output
   // it chose has not taken it, so its request does not wait behind retries.
-  assign cand_valid = retry_r || i_dec_valid;
-  assign cand = retry_r ? amo_req_t'(ram_rdata) : i_dec;
-  assign cand_line = line_of(cand.chunk);
-  assign cand_plain = cand.cls == CLASS_PASS &&
-                      (cand.op == REQ_READ || cand.op == REQ_WRITE || cand.op == REQ_DROP);
-  assign cand_fence = cand.cls == CLASS_PASS && !cand_plain;
-  assign cand_failed = retry_r && failed_r[retry_slot_r];
-  assign bucket = bucket_of(cand_line);
+  assign candidate_valid = retry_r || i_dec_valid;
+  assign candidate = retry_r ? amo_req_t'(ram_rdata) : i_dec;
+  assign candidate_line = line_of(candidate.chunk);
+  assign candidate_plain = candidate.cls == CLASS_PASS &&
+                      (candidate.op == REQ_READ || candidate.op == REQ_WRITE || candidate.op == REQ_DROP);
+  assign candidate_fence = candidate.cls == CLASS_PASS && !candidate_plain;
+  assign candidate_failed = retry_r && failed_r[retry_slot_r];
+  assign bucket = bucket_of(candidate_line);
 
   // Only the head can meet older held requests of its line; a retried entry is the
   // oldest of its line by choice.
   always_comb begin
     for (int i = 0; i < HOLD_ENTRIES; i++) begin
-      line_eq[i] = valid_r[i] && line_r[i] == cand_line;
+      line_eq[i] = valid_r[i] && line_r[i] == candidate_line;
     end
   end
   assign line_held = !retry_r && |line_eq;
@@ -187,14 +187,14 @@ module bzm_amo_hold
   // BUFFER AND FAR COMPARES
   always_comb begin
     for (int e = 0; e < BUF_ENTRIES; e++) begin
-      buf_line[e] = i_buf_tags[e].valid && line_of(i_buf_tags[e].chunk) == cand_line;
-      buf_chunk[e] = buf_line[e] && i_buf_tags[e].chunk[0] == cand.chunk[0];
+      buf_line[e] = i_buf_tags[e].valid && line_of(i_buf_tags[e].chunk) == candidate_line;
+      buf_chunk[e] = buf_line[e] && i_buf_tags[e].chunk[0] == candidate.chunk[0];
       buf_block[e] = buf_line[e] && (i_buf_tags[e].fetching || i_buf_tags[e].dirty ||
                                      i_buf_tags[e].busy || i_buf_tags[e].writing);
       buf_dirty[e] = buf_line[e] && i_buf_tags[e].dirty;
     end
     for (int s = 0; s < FAR_SLOTS; s++) begin
-      far_line[s] = i_far_tags[s].valid && line_of(i_far_tags[s].chunk) == cand_line;
+      far_line[s] = i_far_tags[s].valid && line_of(i_far_tags[s].chunk) == candidate_line;
     end
   end
 
@@ -232,13 +232,13 @@ module bzm_amo_hold
     go_clean      = 1'b0;
     go_free       = 1'b0;
 
-    if (cand_fence) begin
+    if (candidate_fence) begin
       go = GO_PASS;
-    end else if (cand_failed) begin
+    end else if (candidate_failed) begin
       go = GO_ERROR;
     end else if (line_held) begin
       go_kind = WAIT_LINE;
-    end else if (cand.cls == CLASS_FAR) begin
+    end else if (candidate.cls == CLASS_FAR) begin
       if (hit && (i_buf_tags[hit_entry].fetching || i_buf_tags[hit_entry].busy)) begin
         go_kind  = WAIT_BUF;
         go_index = WAIT_INDEX_W'(hit_entry);
@@ -248,7 +248,7 @@ module bzm_amo_hold
     end else if (|far_line) begin
       go_kind  = WAIT_FAR;
       go_index = WAIT_INDEX_W'(far_slot);
-    end else if (cand_plain) begin
+    end else if (candidate_plain) begin
       if (|buf_block) begin
         go_kind  = WAIT_BUF;
         go_index = WAIT_INDEX_W'(block_entry);
@@ -258,7 +258,7 @@ module bzm_amo_hold
         go_index = WAIT_INDEX_W'(bucket);
       end else begin
         go      = GO_PASS;
-        go_free = hit && (cand.op == REQ_WRITE || cand.op == REQ_DROP);
+        go_free = hit && (candidate.op == REQ_WRITE || candidate.op == REQ_DROP);
       end
     end else if (hit) begin
       if (i_buf_tags[hit_entry].fetching) begin
@@ -299,7 +299,7 @@ module bzm_amo_hold
     endcase
   end
 
-  assign fire          = cand_valid && dest_ready;
+  assign fire          = candidate_valid && dest_ready;
   assign insert        = fire && !retry_r && go == GO_HOLD;
   assign update        = fire && retry_r && go == GO_HOLD;
   assign leave         = fire && retry_r && go != GO_HOLD;
@@ -307,33 +307,33 @@ module bzm_amo_hold
   assign stalled_head  = !retry_r && i_dec_valid && go != GO_HOLD && !dest_ready;
 
   // OUTPUTS
-  assign o_pass_valid  = cand_valid && go == GO_PASS;
-  assign o_pass        = cand;
-  assign o_local_valid = cand_valid && go == GO_LOCAL;
+  assign o_pass_valid  = candidate_valid && go == GO_PASS;
+  assign o_pass        = candidate;
+  assign o_local_valid = candidate_valid && go == GO_LOCAL;
   always_comb begin
     o_local       = '0;
-    o_local.req   = cand;
+    o_local.req   = candidate;
     o_local.entry = hit_entry;
   end
-  assign o_far_valid = cand_valid && go == GO_FAR;
+  assign o_far_valid = candidate_valid && go == GO_FAR;
   always_comb begin
     o_far           = '0;
-    o_far.req       = cand;
+    o_far.req       = candidate;
     o_far.buf_hit   = hit;
     o_far.buf_entry = hit_entry;
   end
-  assign o_rsp_valid = cand_valid && go == GO_ERROR;
+  assign o_rsp_valid = candidate_valid && go == GO_ERROR;
   always_comb begin
     o_rsp       = '0;
-    o_rsp.op    = cand.op == REQ_ATOMIC ? bzm_pkg::RSP_READ_DATA : bzm_pkg::RSP_WRITE_ACK;
-    o_rsp.id    = cand.id;
-    o_rsp.tag   = cand.tag;
+    o_rsp.op    = candidate.op == REQ_ATOMIC ? bzm_pkg::RSP_READ_DATA : bzm_pkg::RSP_WRITE_ACK;
+    o_rsp.id    = candidate.id;
+    o_rsp.tag   = candidate.tag;
     o_rsp.error = 1'b1;
   end
 
   assign o_alloc_valid = fire && go_alloc;
-  assign o_alloc_chunk = cand.chunk;
-  assign o_alloc_wb    = cand.policy == bzm_pkg::POLICY_WB;
+  assign o_alloc_chunk = candidate.chunk;
+  assign o_alloc_wb    = candidate.policy == bzm_pkg::POLICY_WB;
   assign o_clean_valid = fire && go_clean;
   assign o_clean_entry = dirty_entry;
   assign o_free_valid  = fire && go_free;
@@ -419,8 +419,8 @@ module bzm_amo_hold
         before_r[k][free_slot] <= 1'b0;
         older_r[k][free_slot]  <= 1'b0;
       end
-      line_r[free_slot]   <= cand_line;
-      id_r[free_slot]     <= cand.id;
+      line_r[free_slot]   <= candidate_line;
+      id_r[free_slot]     <= candidate.id;
       before_r[free_slot] <= line_eq;
       older_r[free_slot]  <= valid_r;
     end
@@ -463,11 +463,11 @@ module bzm_amo_hold
   else $error("bzm_amo_hold: retry of an entry behind an older one of its line");
   a_line_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fire && !retry_r && go != GO_HOLD && !cand_fence |-> !(|line_eq))
+    fire && !retry_r && go != GO_HOLD && !candidate_fence |-> !(|line_eq))
   else $error("bzm_amo_hold: a request passed a held request of its line");
   a_no_plain_over_dirty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pass_valid && cand_plain |-> !(|buf_block) && !(|far_line))
+    o_pass_valid && candidate_plain |-> !(|buf_block) && !(|far_line))
   else $error("bzm_amo_hold: a plain request passed a chunk in use");
   a_local_valid_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -478,16 +478,16 @@ module bzm_amo_hold
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_local_valid |-> !(|far_line))
   else $error("bzm_amo_hold: a local atomic sent while its line is held for far atomics");
   a_one_hit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cand_valid |-> $onehot0(buf_chunk))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) candidate_valid |-> $onehot0(buf_chunk))
   else $error("bzm_amo_hold: two buffer entries hold one chunk");
   a_alloc_miss :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_valid |-> !hit && i_alloc_ok)
   else $error("bzm_amo_hold: allocation for a chunk already in the buffer");
   a_fence_never_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cand_valid && cand_fence |-> go == GO_PASS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) candidate_valid && candidate_fence |-> go == GO_PASS)
   else $error("bzm_amo_hold: a fence was held");
   a_no_error_class :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cand_valid |-> cand.cls != CLASS_ERROR)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) candidate_valid |-> candidate.cls != CLASS_ERROR)
   else $error("bzm_amo_hold: a refused request reached I2");
   c_queue_full :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) &valid_r);
