@@ -1,0 +1,7 @@
+-F rtl/bzm_macros.f
+rtl/bzm_pkg.sv
+rtl/bzm_ram_1r1w.sv
+rtl/amo/bzm_amo_pkg.sv
+rtl/amo/bzm_amo_in.sv
+rtl/amo/bzm_amo_hold.sv
+rtl/amo/bzm_amo_down.sv
