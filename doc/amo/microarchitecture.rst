@@ -51,7 +51,12 @@ pass-through all-hit traffic               0.95/cycle    I2 and the pass queue t
                                                          cycle; ready stays high
 =========================================  ============  ====================================
 
-These budgets are the design's; no figure has been measured yet.
+These budgets are the design's. The targets are measured at the top level,
+which needs every block. So far ``make amo-unit-front`` has run the request
+stage, the hold stage and ``bzm_amo_down`` together with a slice model that
+answers in two cycles: 1,999 of 2,000 cycles accepted a passed request, each
+reached the slice port 2 cycles after acceptance, and every answer was offered
+upstream in the cycle after the slice gave it.
 
 Path lengths for 2.5 ns at the slow corner:
 
