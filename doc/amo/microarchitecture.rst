@@ -31,7 +31,8 @@ We count cycles from acceptance in cycle a.
   every lane in one stage; first stage of the F32 adder.
 * L3 (a+4, ``bzm_amo_alu``). Second F32 stage; results are registered for the
   buffer write and the response.
-* R (a+5, ``bzm_amo_down``). The response register offers the result upstream.
+* R (a+5, ``bzm_amo_down``). The registered result of L3 wins the response
+  arbiter and enters the output queue, which offers it upstream in a+6.
 
 Responses of the slice are registered once in ``bzm_amo_down`` and offered
 upstream in the next cycle.
@@ -41,7 +42,7 @@ target                                     budget        pipeline
 =========================================  ============  ====================================
 cycles added to a passed request           at most 2     I1, I2; offered in a+2
 cycles added to a response                 at most 1     one response register
-local atomic on a buffered chunk           at most 6     I1, I2, L1, L2, L3, R: offered a+5
+local atomic on a buffered chunk           at most 6     I1, I2, L1, L2, L3, R: offered a+6
 hot atomics and reductions on one chunk    0.95/cycle    integer result forwarded from L2 to
                                                          the next op's L2, so one per cycle
 F32 ADD on one word                        0.45/cycle    result after L3, forwarded to L2:
