@@ -575,8 +575,9 @@ offset             name                    access  fields (reset value)
 0x018              CNT_CTRL                WO      write 1 to [0] clears every counter; reads 0
 0x020              CNT_LOCAL               RO      local atomics performed
 0x024              CNT_FAR                 RO      far atomics issued
-0x028              CNT_REDUCE              RO      REDUCE requests accepted
+0x028              CNT_REDUCE              RO      REDUCE requests accepted and not refused
 0x02C              CNT_BUF_HIT             RO      local atomics that found their chunk valid
+                                                   when they first left the request stage
 0x030              CNT_BUF_MISS            RO      local atomics that allocated an entry
 0x034              CNT_HOLD                RO      cycles with the hold queue not empty
 0x038              CNT_FAR_PENDING         RO      AXI atomics outstanding, summed per cycle
