@@ -656,6 +656,7 @@ module bzm_amo_down
 
       locked_r <= o_dn_req_valid && !i_dn_req_ready;
       sel_r <= sel;
+      park_issue_r <= park_issue;
 
       if (park_alloc) begin
         park_valid_r[park_free]    <= 1'b1;
