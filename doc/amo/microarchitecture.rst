@@ -417,6 +417,40 @@ once its operations are done. An entry's write-back flag is set at allocation
 from the policy of its atomic and cleared by any region change, so an entry whose
 region may have left write-back is flushed.
 
+Unit checks
+-----------
+
+``make amo-unit-test`` builds each check with Verilator and runs it in Verilator
+and in the simulator, on seed 1 (``AMO_UNIT_SEED``). Expected values are written
+into the checks from these notes and the interface specification.
+
+==========================  ================================================================
+target                      what it checks
+==========================  ================================================================
+``amo-unit-in``             ready after reset and under a full stage, one request per cycle,
+                            every refusal of the errors table, whole lanes, every cell of
+                            the placement table, release parts at DIE and DEVICE scope with
+                            their waits, a failed release part, plain releases and the
+                            release limit
+``amo-unit-hold``           routing of each class, allocation and wake-up on a fetch, dirty
+                            bytes written before a plain write that then frees the entry,
+                            atomics on an entry with a unit write in flight, a far atomic
+                            after local operations, far slots, a failed fetch, bucket
+                            holds, per-line order, a full queue and fences past it
+``amo-unit-hold_random``    4,000 random requests against a random buffer and far engine:
+                            every request leaves once, in line order, within 400 cycles
+``amo-unit-down``           tags restored, 2 cycles in and 1 out, a fetch after a passed
+                            write of its line, the release limit, release parts, the own
+                            release, an acquire part, own writes and drops, refusals, a
+                            release whose own release failed, one request per cycle
+``amo-unit-down_random``    20,000 cycles of random sources and a slice model with random
+                            latency, errors and backpressure: every answer given once, tags
+                            unique, no fourth release, no unit request before the passed
+                            requests of its line are answered
+``amo-unit-front``          the request stage, hold stage and slice side together: pass-through
+                            rate and delay, and a far atomic's release part
+==========================  ================================================================
+
 Known limits
 ------------
 
