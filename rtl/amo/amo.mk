@@ -38,7 +38,7 @@ amo-synth:
 
 # UNIT CHECKS
 # Directed checks of single units, built with Verilator and run in both simulators.
-AMO_UNITS     := in hold hold_random down down_random front
+AMO_UNITS     := in in_random hold hold_random down down_random front
 AMO_UNIT_OUT  := $(BUILD)/amo/unit
 AMO_UNIT_SEED ?= 1
 

@@ -224,7 +224,7 @@ module bzm_amo_in
 
   always_comb begin
     o_dec           = head.req;
-    o_dec.rel_error = !head_atomic && own_error_r;
+    o_dec.rel_error = head.release_part && !head_atomic && own_error_r;
   end
 
   assign take = (o_dec_valid && i_dec_ready) || (o_err_valid && i_err_ready);
@@ -296,7 +296,9 @@ module bzm_amo_in
       end
       STEP_DONE: begin
         if (take) begin
-          step_nxt = STEP_IDLE;
+          step_nxt       = STEP_IDLE;
+          part_error_nxt = 1'b0;
+          own_error_nxt  = 1'b0;
         end
       end
       default: step_nxt = STEP_IDLE;
