@@ -73,6 +73,7 @@ module tb;
   logic                                    flush_out;
   int unsigned                             parts;
   logic                                    took;  // the offered request was accepted
+  int unsigned                             refusals;
 
   bzm_amo_in #(
       .AMO_OWN_ID(OWN)
@@ -275,6 +276,7 @@ module tb;
               check(e.atomic || rel_room[e.id], "plain release passed with three outstanding");
             end
           end else begin
+            refusals += e.refused;
             check(
                 e.refused || (e.release_part && e.atomic &&
                                 (requester_release_error || own_release_error)),
@@ -332,6 +334,7 @@ module tb;
     sent                    = 0;
     left                    = 0;
     parts                   = 0;
+    refusals                = 0;
     took                    = 1'b0;
     fence_out               = 1'b0;
     flush_out               = 1'b0;
@@ -415,8 +418,9 @@ module tb;
     check(queue.size() == 0, "requests left in the reference queue");
 
     if (errors == 0) begin
-      $display("PASS bzm_amo_in random: %0d requests, %0d with release parts, %0d cycles", sent,
-               parts, cycle);
+      $display(
+          "PASS bzm_amo_in random: %0d requests, %0d refused, %0d with release parts, %0d cycles",
+          sent, refusals, parts, cycle);
     end else begin
       $display("FAIL bzm_amo_in random: %0d errors", errors);
       $fatal(1);
