@@ -432,7 +432,7 @@ target                      what it checks
                             the placement table, release parts at DIE and DEVICE scope with
                             their waits, a failed release part, plain releases and the
                             release limit
-``amo-unit-in_random``      3,000 random requests (on seed 1, 797 refused and 518 with
+``amo-unit-in_random``      3,000 random requests (seed 1 in Verilator: 797 refused, 518 with
                             release parts) against a reference decode and random answers:
                             order, classes, refusals and the steps of each release part
 ``amo-unit-hold``           routing of each class, allocation and wake-up on a fetch, dirty
