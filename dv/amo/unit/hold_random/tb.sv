@@ -59,6 +59,7 @@ module tb;
   int unsigned                   last_left    [int unsigned];  // newest request of a line that left
   int unsigned                   sent_at      [int unsigned];
   int unsigned                   longest;
+  int unsigned                   fullest;
   logic        [      BUF_W-1:0] busy_count   [BUF_ENTRIES];
   logic                          quiesce;
   // A wake-up can come one cycle before the state it announces, as at a buffer that
@@ -165,6 +166,9 @@ module tb;
   // engine give them.
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if ($countones(u_dut.valid_r) > fullest) begin
+      fullest = $countones(u_dut.valid_r);
+    end
     buf_wake <= '0;
     buf_fail <= '0;
     far_wake <= '0;
@@ -325,6 +329,7 @@ module tb;
     gone         = 0;
     failed       = 0;
     longest      = 0;
+    fullest      = 0;
     quiesce      = 1'b0;
     rst_n        = 1'b0;
     dec_valid    = 1'b0;
@@ -412,8 +417,8 @@ module tb;
 
     if (errors == 0) begin
       $display(
-          "PASS bzm_amo_hold random: %0d requests, %0d fetch failures, %0d cycles, longest wait %0d",
-          sent, failed, cycle, longest);
+          "PASS bzm_amo_hold random: %0d requests, %0d fetch failures, %0d cycles, longest wait %0d, %0d held at most",
+          sent, failed, cycle, longest, fullest);
     end else begin
       $display("FAIL bzm_amo_hold random: %0d errors", errors);
       $fatal(1);
