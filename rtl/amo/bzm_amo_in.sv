@@ -81,14 +81,13 @@ module bzm_amo_in
   // STAGE
   logic             [PLACES-1:0] valid_r;
   logic             [PLACES-1:0] valid_nxt;
-  logic                          old_r;
-  logic                          old_nxt;
   logic                          room_r;
   staged_t                       staged_r                                        [PLACES];
 
   // ACCEPTANCE
   logic                          accept;
-  logic                          free;
+  logic                          free;  // place that takes an accepted request
+  logic                          shift;
   staged_t                       port_staged;
   logic                          is_amo;
   logic                          refused;
@@ -188,11 +187,14 @@ module bzm_amo_in
   // ACCEPT
   assign o_req_ready = room_r;
   assign accept = i_req_valid && room_r;
-  assign free = valid_r[0];
+  // After a departure the younger place moves to place 0, so the head is always
+  // place 0 and I2 reads it straight from flops.
+  assign shift = take && valid_r[1];
+  assign free = (valid_r[0] && !take) || shift;
 
   // HEAD
-  assign head_valid = valid_r[old_r];
-  assign head = staged_r[old_r];
+  assign head_valid = valid_r[0];
+  assign head = staged_r[0];
   assign head_atomic = head.req.cls == CLASS_LOCAL || head.req.cls == CLASS_FAR;
   assign head_wide = head.req.scope == bzm_pkg::SCOPE_DEVICE ||
                      head.req.scope == bzm_pkg::SCOPE_SYSTEM;
@@ -307,28 +309,21 @@ module bzm_amo_in
 
   // PLACES
   always_comb begin
-    valid_nxt = valid_r;
-    if (take) begin
-      valid_nxt[old_r] = 1'b0;
-    end
+    valid_nxt = take ? {1'b0, valid_r[1]} : valid_r;
     if (accept) begin
       valid_nxt[free] = 1'b1;
     end
   end
 
-  assign old_nxt = (valid_r[old_r] && !take) ? old_r : (valid_r[!old_r] ? !old_r : free);
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r      <= '0;
-      old_r        <= 1'b0;
       room_r       <= 1'b0;
       step_r       <= STEP_IDLE;
       part_error_r <= 1'b0;
       own_error_r  <= 1'b0;
     end else begin
       valid_r      <= valid_nxt;
-      old_r        <= old_nxt;
       room_r       <= !(&valid_nxt);
       step_r       <= step_nxt;
       part_error_r <= part_error_nxt;
@@ -337,6 +332,9 @@ module bzm_amo_in
   end
 
   always_ff @(posedge i_clk) begin
+    if (shift) begin
+      staged_r[0] <= staged_r[1];
+    end
     if (accept) begin
       staged_r[free] <= port_staged;
     end
@@ -366,8 +364,11 @@ module bzm_amo_in
   ))
   else $error("bzm_amo_in: request withdrawn or changed before it was accepted");
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !valid_r[free])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !(&valid_r))
   else $error("bzm_amo_in: request accepted with both places full");
+  a_head_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[1] |-> valid_r[0])
+  else $error("bzm_amo_in: the younger place holds a request while the head place is empty");
   a_dec_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_dec_valid && !i_dec_ready |=> o_dec_valid && $stable(
