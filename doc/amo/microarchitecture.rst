@@ -107,7 +107,8 @@ bzm_amo_in
 ~~~~~~~~~~
 
 The two-place stage with a registered ready, decode, checks, region lookup and
-class. Requests that need a release part (a RELEASE, or an atomic with RELEASE
+class. The head is always place 0, and the younger request moves up when the head
+leaves, so ``o_dec`` comes straight from flops. Requests that need a release part (a RELEASE, or an atomic with RELEASE
 or ACQ_REL semantics) run its steps at the head of the stage, so ``o_dec_valid``
 stays low until they are done. The step machine issues one fence at a time.
 Refused requests leave as error responses without reaching I2.
