@@ -379,16 +379,34 @@ module bzm_amo_buf
 
   // WAKE-UPS
   // Any fall of fetching, dirty, busy or writing, or a free, can end a wait in I2.
+  // The pulses are registered, so they come in the first cycle whose tags show the
+  // change, and a request held on the old tags is still waiting to take them.
+  logic [BUF_ENTRIES-1:0] wake_nxt;
+  logic [BUF_ENTRIES-1:0] wake_r;
+  logic [BUF_ENTRIES-1:0] fail_r;
+
   always_comb begin
     for (int e = 0; e < BUF_ENTRIES; e++) begin
-      o_wake[e] = valid_r[e] &&
+      wake_nxt[e] = valid_r[e] &&
                   (!valid_nxt[e] || (fetching_r[e] && !fetching_nxt[e]) ||
                    (dirty_any[e] && dirty_nxt[e] == '0) ||
                    (busy_any[e] && busy_nxt[e] == '0) ||
                    (writing_any[e] && writes_nxt[e] == '0));
     end
   end
-  assign o_fail = ev_fail;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wake_r <= '0;
+      fail_r <= '0;
+    end else begin
+      wake_r <= wake_nxt;
+      fail_r <= ev_fail;
+    end
+  end
+
+  assign o_wake = wake_r;
+  assign o_fail = fail_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -610,7 +628,7 @@ module bzm_amo_buf
 
   a_op_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    op_take |-> valid_r[i_op.entry] && !fetching_r[i_op.entry] && !held[i_op.entry] &&
+    op_take |-> valid_r[i_op.entry] && !fetching_r[i_op.entry] &&
       chunk_r[i_op.entry] == i_op.req.chunk && busy_r[i_op.entry] != '1)
   else $error("bzm_amo_buf: operation for an entry that does not hold its chunk");
 

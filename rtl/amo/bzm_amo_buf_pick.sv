@@ -38,6 +38,7 @@ module bzm_amo_buf_pick
   logic [BUF_ENTRIES-1:0] victim_excl;
   logic [BUF_ENTRIES-1:0] room_oldest;
   logic                   room_needed;
+  logic [BUF_ENTRIES-1:0] room_r;
 
   logic                   alloc_found_r;
   logic [      BUF_W-1:0] alloc_entry_r;
@@ -87,9 +88,11 @@ module bzm_amo_buf_pick
 
   // ROOM
   // With no entry to allocate, the oldest dirty entry without operations is written.
+  // The choice is registered to keep the order search out of the write choice; a
+  // choice one cycle old costs at most one early write.
   assign room_needed  = !(|free_all) && !(|clean_all) && !i_clean_soon;
   assign room_oldest  = oldest(i_dirty_idle, older_r);
-  assign o_room       = room_needed ? room_oldest : '0;
+  assign o_room       = room_r & i_dirty_idle;
 
   // WRITE CHOICE
   // Round robin from the entry after the last write, writes that a request waits for first.
@@ -104,7 +107,9 @@ module bzm_amo_buf_pick
       write_found_r <= 1'b0;
       write_entry_r <= '0;
       write_ptr_r   <= '0;
+      room_r        <= '0;
     end else begin
+      room_r <= room_needed ? room_oldest : '0;
       if (i_alloc) begin
         alloc_found_r <= |victim_excl;
         alloc_entry_r <= encode(victim_excl);

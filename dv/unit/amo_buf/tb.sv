@@ -481,16 +481,21 @@ module tb;
   endtask
 
   // WAKE-UPS
-  // A fall of fetching, dirty, busy or writing, or a free, must have been announced
-  // by a wake pulse in the cycle before, or a request held in I2 would wait for ever.
+  // A fall of fetching, dirty, busy or writing, or a free, must come with a wake pulse
+  // in the first cycle that shows it, or a request held in I2 would wait for ever.
   buf_tag_t [BUF_ENTRIES-1:0] last_tags;
-  logic [BUF_ENTRIES-1:0] last_wake;
   bit last_known;
 
+  logic [BUF_ENTRIES-1:0] fail_expected;
+
   task automatic check_wake();
+    if (last_known && fail !== fail_expected) begin
+      fail_check($sformatf("fail pulses %h, failed fills %h", fail, fail_expected));
+    end
+    fail_expected = '0;
     if (last_known) begin
       for (int e = 0; e < BUF_ENTRIES; e++) begin
-        if (last_tags[e].valid && !last_wake[e] &&
+        if (last_tags[e].valid && !wake[e] &&
             (!tags[e].valid || (last_tags[e].fetching && !tags[e].fetching) ||
              (last_tags[e].dirty && !tags[e].dirty) || (last_tags[e].busy && !tags[e].busy) ||
              (last_tags[e].writing && !tags[e].writing))) begin
@@ -499,7 +504,6 @@ module tb;
       end
     end
     last_tags = tags;
-    last_wake = wake;
     last_known = rst_n;
   endtask
 
@@ -566,9 +570,7 @@ module tb;
     if (fill_valid && fill_ready) begin
       if (fill.error) begin
         fail_count++;
-        if (!fail[fill.entry]) begin
-          fail_check("failed fill without its fail pulse");
-        end
+        fail_expected[fill.entry] = 1'b1;
       end
       fills.delete(presented_fill);
       presented_fill = -1;
@@ -740,6 +742,7 @@ module tb;
     #2;
     rst_n = 1'b0;
     last_known = 1'b0;
+    fail_expected = '0;
     reset_models();
     repeat (length) step();
     rst_n = 1'b1;
