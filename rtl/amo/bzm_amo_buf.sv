@@ -81,6 +81,7 @@ module bzm_amo_buf
   logic   [BUF_ENTRIES-1:0][      BUSY_W-1:0] busy_r;
   logic   [BUF_ENTRIES-1:0][BUF_WRITES_W-1:0] writes_r;
   logic   [BUF_ENTRIES-1:0][       AGE_W-1:0] age_r;
+  logic   [BUF_ENTRIES-1:0]                   aged_r;  // dirty for the age limit
   logic   [BUF_ENTRIES-1:0]                   clean_req_r;  // a plain request waits for the bytes
   logic   [BUF_ENTRIES-1:0]                   flush_mark_r;  // release part
   logic   [BUF_ENTRIES-1:0]                   leave_mark_r;  // region leaving write-back
@@ -194,7 +195,7 @@ module bzm_amo_buf
       writable[e]    = valid_r[e] && !fetching_r[e] && dirty_any[e] &&
                        writes_r[e] != BUF_WRITES_W'(WRITES_MAX);
       dirty_idle[e]  = writable[e] && !busy_any[e] && !held[e];
-      aged[e]        = writable[e] && i_age_limit != '0 && age_r[e] >= i_age_limit;
+      aged[e]        = writable[e] && aged_r[e] && age_r[e] != '0;
       urgent[e]      = writable[e] && (clean_req_r[e] || held[e] || flush_mark_r[e] ||
                                        leave_mark_r[e]);
     end
@@ -303,7 +304,7 @@ module bzm_amo_buf
     end
   end
 
-  // Results written in the two cycles before L2 are not in old; the ALU forwards them.
+  // Results written from the cycle of the L1 read on are not in old. The ALU forwards them.
   always_comb begin
     o_alu          = '0;
     o_alu.entry    = l2_r.entry;
@@ -355,12 +356,13 @@ module bzm_amo_buf
       end
       busy_nxt[e]   = busy_r[e] + BUSY_W'(ev_op[e]) - BUSY_W'(ev_result[e]);
       writes_nxt[e] = writes_r[e] + BUF_WRITES_W'(ev_copy[e]) - BUF_WRITES_W'(ev_written[e]);
-      if (dirty_nxt[e] == '0) begin
+      // Age counts from the first cycle that shows dirty bytes.
+      if (!dirty_any[e] || ev_copy[e]) begin
         age_nxt[e] = '0;
-      end else if (ev_copy[e] || age_r[e] == '1) begin
-        age_nxt[e] = age_r[e] & {AGE_W{!ev_copy[e]}};
-      end else begin
+      end else if (age_r[e] != '1) begin
         age_nxt[e] = age_r[e] + AGE_W'(1);
+      end else begin
+        age_nxt[e] = age_r[e];
       end
       clean_req_nxt[e] = (clean_req_r[e] || ev_clean[e]) && !ev_copy[e] &&
                          dirty_nxt[e] != '0 && valid_nxt[e];
@@ -385,13 +387,14 @@ module bzm_amo_buf
   logic [BUF_ENTRIES-1:0] wake_r;
   logic [BUF_ENTRIES-1:0] fail_r;
 
+  // They are formed from the events rather than the next state to keep the input paths
+  // short. A wake that ends no wait only costs I2 a retry.
   always_comb begin
     for (int e = 0; e < BUF_ENTRIES; e++) begin
       wake_nxt[e] = valid_r[e] &&
-                  (!valid_nxt[e] || (fetching_r[e] && !fetching_nxt[e]) ||
-                   (dirty_any[e] && dirty_nxt[e] == '0) ||
-                   (busy_any[e] && busy_nxt[e] == '0) ||
-                   (writing_any[e] && writes_nxt[e] == '0));
+                    (ev_free[e] || ev_fill[e] || ev_copy[e] ||
+                     (busy_r[e] == BUSY_W'(1) && ev_result[e]) ||
+                     (writes_r[e] == BUF_WRITES_W'(1) && ev_written[e]));
     end
   end
 
@@ -418,6 +421,7 @@ module bzm_amo_buf
       busy_r       <= '0;
       writes_r     <= '0;
       age_r        <= '0;
+      aged_r       <= '0;
       clean_req_r  <= '0;
       flush_mark_r <= '0;
       leave_mark_r <= '0;
@@ -431,6 +435,11 @@ module bzm_amo_buf
       writes_r     <= writes_nxt;
       age_r        <= age_nxt;
       clean_req_r  <= clean_req_nxt;
+      // The limit compare is registered, so the write choice starts from flops. It
+      // lags the age by a cycle, and an age just cleared by a copy masks it.
+      for (int e = 0; e < BUF_ENTRIES; e++) begin
+        aged_r[e] <= i_age_limit != '0 && age_r[e] >= i_age_limit;
+      end
       flush_mark_r <= flush_mark_nxt;
       leave_mark_r <= leave_mark_nxt;
     end
@@ -452,8 +461,8 @@ module bzm_amo_buf
   end
 
   // FETCH REGISTER
-  // Allocations wait in fetch_wait_r only while the register is taken; an allocation
-  // finding it free goes straight in.
+  // Allocations wait in fetch_wait_r only while the register is taken. An allocation
+  // that finds it free goes straight in.
   assign fetch_room = !fetch_valid_r || i_fetch_ready;
   assign fetch_next = fetch_wait_r & (~fetch_wait_r + BUF_ENTRIES'(1));
 
@@ -506,7 +515,7 @@ module bzm_amo_buf
   end
 
   // WRITE PATH
-  // The copy clears the dirty bits in the cycle it reads the RAM; the RAM output
+  // The copy clears the dirty bits in the cycle it reads the RAM, and the RAM output
   // is taken into the write register in the next cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -539,7 +548,7 @@ module bzm_amo_buf
   assign o_write       = write_r;
 
   // EVICTION FOR THE FAR ENGINE
-  // The entry is written and freed once its fetch and operations are done; an entry
+  // The entry is written and freed once its fetch and operations are done. An entry
   // that was already freed is answered at once.
   assign o_evict_ready = !evict_active_r;
 

@@ -88,7 +88,7 @@ module bzm_amo_buf_pick
 
   // ROOM
   // With no entry to allocate, the oldest dirty entry without operations is written.
-  // The choice is registered to keep the order search out of the write choice; a
+  // The choice is registered to keep the order search out of the write choice. A
   // choice one cycle old costs at most one early write.
   assign room_needed  = !(|free_all) && !(|clean_all) && !i_clean_soon;
   assign room_oldest  = oldest(i_dirty_idle, older_r);

@@ -801,7 +801,7 @@ module tb;
     end
     settle();
 
-    // Plain reads keep every entry; dirty the four oldest, so the fifth is the victim.
+    // Dirty the four oldest entries, so the fifth is the victim.
     for (int c = 0; c < 4; c++) begin
       one_op(c);
     end
@@ -862,7 +862,7 @@ module tb;
 
   // DIRECTED: HOT CHUNK WITH WRITES UNDER WAY
   // One chunk takes an operation in every cycle while the age limit and plain reads
-  // make the buffer write it; the writes must not stop the operations.
+  // make the buffer write it. The writes must not stop the operations.
   task automatic test_hot();
     int unsigned taken;
     int unsigned offered;
