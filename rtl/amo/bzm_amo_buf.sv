@@ -71,6 +71,18 @@ module bzm_amo_buf
   localparam int unsigned BUSY_W = 3;  // operations in L1, L2 and the ALU
   localparam int unsigned WRITES_MAX = 3;
 
+  // OUT OF RESET
+  // The readies stay low from the first reset edge through cycle 0.
+  logic run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+    end else begin
+      run_r <= 1'b1;
+    end
+  end
+
   // ENTRY STATE
   logic   [BUF_ENTRIES-1:0]                   valid_r;
   chunk_t [BUF_ENTRIES-1:0]                   chunk_r;
@@ -237,7 +249,7 @@ module bzm_amo_buf
   assign copy_first  = copy_want && copy_starved_r;
   assign l1_read     = l1_valid_r && l2_free && !copy_first;
   assign copy_go     = copy_want && l2_free && !l1_read;
-  assign o_op_ready  = (!l1_valid_r || l1_read) && !fill_starved_r;
+  assign o_op_ready  = run_r && (!l1_valid_r || l1_read) && !fill_starved_r;
   assign op_take     = i_op_valid && o_op_ready;
 
   assign ram_re      = l1_read || copy_go;
@@ -246,7 +258,7 @@ module bzm_amo_buf
   // WRITE PORT
   // Results go first. A fill that waited a cycle stops new operations until a result
   // slot is empty.
-  assign o_fill_ready = i_fill.error || !i_alu_wr_valid;
+  assign o_fill_ready = run_r && (i_fill.error || !i_alu_wr_valid);
   assign fill_take    = i_fill_valid && o_fill_ready;
   assign fill_write   = fill_take && !i_fill.error;
 
@@ -550,7 +562,7 @@ module bzm_amo_buf
   // EVICTION FOR THE FAR ENGINE
   // The entry is written and freed once its fetch and operations are done. An entry
   // that was already freed is answered at once.
-  assign o_evict_ready = !evict_active_r;
+  assign o_evict_ready = run_r && !evict_active_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -577,7 +589,7 @@ module bzm_amo_buf
   assign o_evict_done_entry = evict_entry_r;
 
   // RELEASE FLUSH
-  assign o_flush_ready = !flush_active_r;
+  assign o_flush_ready = run_r && !flush_active_r;
   assign flush_take    = i_flush_valid && o_flush_ready;
   assign o_flush_done  = flush_active_r && flush_mark_r == '0;
 
@@ -715,8 +727,14 @@ module bzm_amo_buf
   else $error("bzm_amo_buf: flush withdrawn before it was taken");
 
   a_no_valid_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_fetch_valid && !o_write_valid && !o_alu_valid)
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_fetch_valid && !o_write_valid && !o_alu_valid &&
+    !o_alloc_ok && o_wake == '0 && o_fail == '0)
   else $error("bzm_amo_buf: a valid leaves reset high");
+
+  a_no_ready_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_op_ready && !o_fill_ready && !o_evict_ready &&
+    !o_flush_ready)
+  else $error("bzm_amo_buf: a ready is high in the cycle after a reset cycle");
 
   c_write_while_busy :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) copy_go && busy_any[pick_entry]);
