@@ -1086,6 +1086,47 @@ module tb;
     drain_and_compare("write limit");
   endtask
 
+  // DIRECTED: AGE LIMIT
+  // An entry left dirty is written once it has been dirty for the limit, not before,
+  // and within the few cycles of the compare, the choice and the copy after it.
+  task automatic test_age();
+    int e;
+    int unsigned dirty_at;
+    int unsigned write_at;
+    $display("test age");
+    defaults();
+    for (int limit = 5; limit <= 45; limit += 20) begin
+      age_limit = AGE_W'(limit);
+      load(33);
+      e = find_entry(33);
+      one_op(33);
+      while (!tags[e].dirty) begin
+        step();
+      end
+      dirty_at = cycle;
+      while (!write_valid) begin
+        step();
+      end
+      write_at = cycle;
+      $display("age limit %0d: written %0d cycles after the entry became dirty", limit,
+               write_at - dirty_at);
+      if (write_at - dirty_at < limit || write_at - dirty_at > limit + 6) begin
+        fail_check($sformatf("age limit %0d: write offered %0d cycles after the entry became dirty",
+                             limit, write_at - dirty_at));
+      end
+      settle();
+    end
+
+    // A limit of zero writes nothing.
+    age_limit = '0;
+    one_op(33);
+    steps(200);
+    if (!tags[find_entry(33)].dirty || write_valid) begin
+      fail_check("entry written with the age limit off");
+    end
+    drain_and_compare("age");
+  endtask
+
   // RANDOM TRAFFIC
   task automatic test_random(input int unsigned cycles, input bit with_reset);
     $display("test random%s", with_reset ? " with reset" : "");
@@ -1153,6 +1194,7 @@ module tb;
     test_flush();
     test_fetch_error();
     test_write_limit();
+    test_age();
     do_reset(2);
     test_random(RANDOM_CYCLES, 1'b0);
     test_random(RANDOM_CYCLES, 1'b1);
