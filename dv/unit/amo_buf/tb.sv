@@ -231,8 +231,15 @@ module tb;
   int presented_fill;
 
   // ALU MODEL
-  logic l3_valid;
-  alu_write_t l3;
+  typedef struct {
+    int unsigned           due;
+    logic [BUF_W-1:0]      entry;
+    logic [MASK_W-1:0]     mask;
+    logic [CHUNK_BITS-1:0] data;
+  } pending_t;
+
+  pending_t pending[$];  // results computed and not yet written, in order
+  int unsigned alu_lat_max;  // 1 is a write in the cycle after the take
   bit alu_waiting;
   int unsigned alu_since;
 
@@ -404,15 +411,20 @@ module tb;
     clear_inputs();
 
     // ALU write of the result taken in the cycle before
-    alu_wr_valid = l3_valid;
-    alu_wr = l3;
-    if (l3_valid) begin
-      results.push_back('{cycle, l3.entry, l3.mask, l3.data});
+    alu_wr_valid = 1'b0;
+    alu_wr = '0;
+    if (pending.size() != 0 && pending[0].due <= cycle) begin
+      pending_t item;
+      item = pending.pop_front();
+      alu_wr_valid = 1'b1;
+      alu_wr.entry = item.entry;
+      alu_wr.mask = item.mask;
+      alu_wr.data = item.data;
+      results.push_back('{cycle, item.entry, item.mask, item.data});
       if (results.size() > LOG_DEPTH) begin
         void'(results.pop_front());
       end
     end
-    l3_valid  = 1'b0;
     alu_ready = chance(alu_ready_pct);
 
     // slice answers
@@ -534,6 +546,11 @@ module tb;
           old = merge(old, results[i].data, results[i].mask);
         end
       end
+      foreach (pending[i]) begin
+        if (pending[i].entry == alu.entry) begin
+          old = merge(old, pending[i].data, pending[i].mask);
+        end
+      end
       if (expected.size() == 0) begin
         fail_check("ALU operation with none accepted");
       end else begin
@@ -547,10 +564,17 @@ module tb;
           fail_check($sformatf("entry %0d: old chunk differs from the reference", alu.entry));
         end
       end
-      l3_valid = 1'b1;
-      l3.entry = alu.entry;
-      l3.mask  = alu.mask;
-      l3.data  = apply_add(old, alu.operand, alu.mask);
+      begin
+        pending_t item;
+        item.due = cycle + between(1, alu_lat_max);
+        if (pending.size() != 0 && item.due <= pending[pending.size()-1].due) begin
+          item.due = pending[pending.size()-1].due + 1;
+        end
+        item.entry = alu.entry;
+        item.mask = alu.mask;
+        item.data = apply_add(old, alu.operand, alu.mask);
+        pending.push_back(item);
+      end
       result_count++;
     end
     alu_waiting = alu_valid && !alu_ready;
@@ -674,7 +698,7 @@ module tb;
     step();
     while (limit < 5000) begin
       bit busy;
-      busy = expected.size() != 0 || l3_valid || fills.size() != 0 || writes_open != 0 ||
+      busy = expected.size() != 0 || pending.size() != 0 || fills.size() != 0 || writes_open != 0 ||
              fetch_valid || write_valid || evict_req || evict_wait || flush_req || flush_wait ||
              flush_busy;
       for (int e = 0; e < BUF_ENTRIES; e++) begin
@@ -717,7 +741,7 @@ module tb;
     dones.delete();
     results.delete();
     presented_fill = -1;
-    l3_valid = 1'b0;
+    pending.delete();
     alu_waiting = 1'b0;
     writes_open = 0;
     evict_req = 1'b0;
@@ -750,6 +774,7 @@ module tb;
 
   task automatic defaults();
     alu_ready_pct   = 100;
+    alu_lat_max     = 1;
     fetch_ready_pct = 100;
     write_ready_pct = 100;
     fill_lat_min    = 2;
@@ -847,7 +872,7 @@ module tb;
     limit = 0;
     while (limit < 2000) begin
       bit busy;
-      busy = expected.size() != 0 || l3_valid;
+      busy = expected.size() != 0 || pending.size() != 0;
       for (int e = 0; e < BUF_ENTRIES; e++) begin
         busy = busy || tags[e].busy;
       end
@@ -1132,6 +1157,7 @@ module tb;
     $display("test random%s", with_reset ? " with reset" : "");
     defaults();
     alu_ready_pct   = 85;
+    alu_lat_max     = 3;
     fetch_ready_pct = 70;
     write_ready_pct = 70;
     fill_lat_max    = 14;
