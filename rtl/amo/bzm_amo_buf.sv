@@ -16,15 +16,15 @@ module bzm_amo_buf
     output logic     [BUF_ENTRIES-1:0] o_fail,
 
     // COMMANDS FROM I2
-    input  logic             i_alloc_valid,
-    input  chunk_t           i_alloc_chunk,
-    input  logic             i_alloc_wb,
-    output logic             o_alloc_ok,
-    output logic [BUF_W-1:0] o_alloc_entry,
-    input  logic             i_clean_valid,
-    input  logic [BUF_W-1:0] i_clean_entry,
-    input  logic             i_free_valid,
-    input  logic [BUF_W-1:0] i_free_entry,
+    input  logic               i_alloc_valid,
+    input  chunk_t             i_alloc_chunk,
+    input  logic               i_alloc_wb,
+    output logic               o_alloc_ok,
+    output logic   [BUF_W-1:0] o_alloc_entry,
+    input  logic               i_clean_valid,
+    input  logic   [BUF_W-1:0] i_clean_entry,
+    input  logic               i_free_valid,
+    input  logic   [BUF_W-1:0] i_free_entry,
 
     // ALU
     output logic       o_alu_valid,
@@ -84,108 +84,108 @@ module bzm_amo_buf
   end
 
   // ENTRY STATE
-  logic   [BUF_ENTRIES-1:0]                   valid_r;
-  chunk_t [BUF_ENTRIES-1:0]                   chunk_r;
-  logic   [BUF_ENTRIES-1:0]                   fetching_r;
-  logic   [BUF_ENTRIES-1:0]                   fetch_wait_r;  // allocated, fetch not yet offered
-  logic   [BUF_ENTRIES-1:0]                   wb_r;
-  logic   [BUF_ENTRIES-1:0][      MASK_W-1:0] dirty_r;
-  logic   [BUF_ENTRIES-1:0][      BUSY_W-1:0] busy_r;
-  logic   [BUF_ENTRIES-1:0][BUF_WRITES_W-1:0] writes_r;
-  logic   [BUF_ENTRIES-1:0][       AGE_W-1:0] age_r;
-  logic   [BUF_ENTRIES-1:0]                   aged_r;  // dirty for the age limit
-  logic   [BUF_ENTRIES-1:0]                   clean_req_r;  // a plain request waits for the bytes
-  logic   [BUF_ENTRIES-1:0]                   flush_mark_r;  // release part
-  logic   [BUF_ENTRIES-1:0]                   leave_mark_r;  // region leaving write-back
+  logic [BUF_ENTRIES-1:0] valid_r;
+  chunk_t [BUF_ENTRIES-1:0] chunk_r;
+  logic [BUF_ENTRIES-1:0] fetching_r;
+  logic [BUF_ENTRIES-1:0] fetch_wait_r;  // allocated, fetch not yet offered
+  logic [BUF_ENTRIES-1:0] wb_r;
+  logic [BUF_ENTRIES-1:0][MASK_W-1:0] dirty_r;
+  logic [BUF_ENTRIES-1:0][BUSY_W-1:0] busy_r;
+  logic [BUF_ENTRIES-1:0][BUF_WRITES_W-1:0] writes_r;
+  logic [BUF_ENTRIES-1:0][AGE_W-1:0] age_r;
+  logic [BUF_ENTRIES-1:0] aged_r;  // dirty for the age limit
+  logic [BUF_ENTRIES-1:0] clean_req_r;  // a plain request waits for the bytes
+  logic [BUF_ENTRIES-1:0] flush_mark_r;  // release part
+  logic [BUF_ENTRIES-1:0] leave_mark_r;  // region leaving write-back
 
-  logic   [BUF_ENTRIES-1:0]                   valid_nxt;
-  logic   [BUF_ENTRIES-1:0]                   fetching_nxt;
-  logic   [BUF_ENTRIES-1:0]                   fetch_wait_nxt;
-  logic   [BUF_ENTRIES-1:0]                   wb_nxt;
-  logic   [BUF_ENTRIES-1:0][      MASK_W-1:0] dirty_nxt;
-  logic   [BUF_ENTRIES-1:0][      BUSY_W-1:0] busy_nxt;
-  logic   [BUF_ENTRIES-1:0][BUF_WRITES_W-1:0] writes_nxt;
-  logic   [BUF_ENTRIES-1:0][       AGE_W-1:0] age_nxt;
-  logic   [BUF_ENTRIES-1:0]                   clean_req_nxt;
-  logic   [BUF_ENTRIES-1:0]                   flush_mark_nxt;
-  logic   [BUF_ENTRIES-1:0]                   leave_mark_nxt;
+  logic [BUF_ENTRIES-1:0] valid_nxt;
+  logic [BUF_ENTRIES-1:0] fetching_nxt;
+  logic [BUF_ENTRIES-1:0] fetch_wait_nxt;
+  logic [BUF_ENTRIES-1:0] wb_nxt;
+  logic [BUF_ENTRIES-1:0][MASK_W-1:0] dirty_nxt;
+  logic [BUF_ENTRIES-1:0][BUSY_W-1:0] busy_nxt;
+  logic [BUF_ENTRIES-1:0][BUF_WRITES_W-1:0] writes_nxt;
+  logic [BUF_ENTRIES-1:0][AGE_W-1:0] age_nxt;
+  logic [BUF_ENTRIES-1:0] clean_req_nxt;
+  logic [BUF_ENTRIES-1:0] flush_mark_nxt;
+  logic [BUF_ENTRIES-1:0] leave_mark_nxt;
 
   // STATE SUMMARIES
-  logic   [BUF_ENTRIES-1:0]                   dirty_any;
-  logic   [BUF_ENTRIES-1:0]                   busy_any;
-  logic   [BUF_ENTRIES-1:0]                   writing_any;
-  logic   [BUF_ENTRIES-1:0]                   held;  // far engine eviction
-  logic   [BUF_ENTRIES-1:0]                   quiet;  // nothing dirty, in flight or unanswered
-  logic   [BUF_ENTRIES-1:0]                   clean_idle;
-  logic   [BUF_ENTRIES-1:0]                   dirty_idle;
-  logic   [BUF_ENTRIES-1:0]                   writable;
-  logic   [BUF_ENTRIES-1:0]                   aged;
-  logic   [BUF_ENTRIES-1:0]                   urgent;
-  logic   [BUF_ENTRIES-1:0]                   room;
-  logic                                       clean_soon;
+  logic [BUF_ENTRIES-1:0] dirty_any;
+  logic [BUF_ENTRIES-1:0] busy_any;
+  logic [BUF_ENTRIES-1:0] writing_any;
+  logic [BUF_ENTRIES-1:0] held;  // far engine eviction
+  logic [BUF_ENTRIES-1:0] quiet;  // nothing dirty, in flight or unanswered
+  logic [BUF_ENTRIES-1:0] clean_idle;
+  logic [BUF_ENTRIES-1:0] dirty_idle;
+  logic [BUF_ENTRIES-1:0] writable;
+  logic [BUF_ENTRIES-1:0] aged;
+  logic [BUF_ENTRIES-1:0] urgent;
+  logic [BUF_ENTRIES-1:0] room;
+  logic clean_soon;
 
   // EVENTS OF THE CYCLE, ONE BIT PER ENTRY
-  logic   [BUF_ENTRIES-1:0]                   ev_alloc;
-  logic   [BUF_ENTRIES-1:0]                   ev_op;
-  logic   [BUF_ENTRIES-1:0]                   ev_result;
-  logic   [BUF_ENTRIES-1:0]                   ev_fill;
-  logic   [BUF_ENTRIES-1:0]                   ev_fail;
-  logic   [BUF_ENTRIES-1:0]                   ev_copy;
-  logic   [BUF_ENTRIES-1:0]                   ev_written;
-  logic   [BUF_ENTRIES-1:0]                   ev_clean;
-  logic   [BUF_ENTRIES-1:0]                   ev_free_cmd;
-  logic   [BUF_ENTRIES-1:0]                   ev_acq_free;
-  logic   [BUF_ENTRIES-1:0]                   ev_evict_free;
-  logic   [BUF_ENTRIES-1:0]                   ev_free;
+  logic [BUF_ENTRIES-1:0] ev_alloc;
+  logic [BUF_ENTRIES-1:0] ev_op;
+  logic [BUF_ENTRIES-1:0] ev_result;
+  logic [BUF_ENTRIES-1:0] ev_fill;
+  logic [BUF_ENTRIES-1:0] ev_fail;
+  logic [BUF_ENTRIES-1:0] ev_copy;
+  logic [BUF_ENTRIES-1:0] ev_written;
+  logic [BUF_ENTRIES-1:0] ev_clean;
+  logic [BUF_ENTRIES-1:0] ev_free_cmd;
+  logic [BUF_ENTRIES-1:0] ev_acq_free;
+  logic [BUF_ENTRIES-1:0] ev_evict_free;
+  logic [BUF_ENTRIES-1:0] ev_free;
 
   // ALLOCATION AND WRITE CHOICE
-  logic                                       alloc_found;
-  logic   [              BUF_W-1:0]           alloc_entry;
-  logic                                       pick_found;
-  logic   [              BUF_W-1:0]           pick_entry;
+  logic alloc_found;
+  logic [BUF_W-1:0] alloc_entry;
+  logic pick_found;
+  logic [BUF_W-1:0] pick_entry;
 
   // L1 AND L2
-  logic                                       l1_valid_r;
-  local_op_t                                  l1_r;
-  logic                                       l2_valid_r;
-  local_op_t                                  l2_r;
-  logic                                       l2_free;
-  logic                                       l1_read;
-  logic                                       op_take;
+  logic l1_valid_r;
+  local_op_t l1_r;
+  logic l2_valid_r;
+  local_op_t l2_r;
+  logic l2_free;
+  logic l1_read;
+  logic op_take;
 
   // RAM PORTS
-  logic                                       ram_re;
-  logic   [              BUF_W-1:0]           ram_raddr;
-  logic   [         CHUNK_BITS-1:0]           ram_rdata;
-  logic                                       ram_we;
-  logic   [              BUF_W-1:0]           ram_waddr;
-  logic   [         CHUNK_BITS-1:0]           ram_wdata;
-  logic   [         CHUNK_BITS-1:0]           ram_wmask;
-  logic                                       fill_take;
-  logic                                       fill_write;
-  logic                                       fill_starved_r;
+  logic ram_re;
+  logic [BUF_W-1:0] ram_raddr;
+  logic [CHUNK_BITS-1:0] ram_rdata;
+  logic ram_we;
+  logic [BUF_W-1:0] ram_waddr;
+  logic [CHUNK_BITS-1:0] ram_wdata;
+  logic [CHUNK_BITS-1:0] ram_wmask;
+  logic fill_take;
+  logic fill_write;
+  logic fill_starved_r;
 
   // WRITE PATH: CHOICE, COPY, WRITE REGISTER
-  logic                                       copy_want;
-  logic                                       copy_first;
-  logic                                       copy_go;
-  logic                                       copy_starved_r;
-  logic                                       copy_valid_r;
-  logic                                       write_valid_r;
-  write_t                                     write_r;
+  logic copy_want;
+  logic copy_first;
+  logic copy_go;
+  logic copy_starved_r;
+  logic copy_valid_r;
+  logic write_valid_r;
+  write_t write_r;
 
   // FETCH REGISTER
-  logic                                       fetch_valid_r;
-  fetch_t                                     fetch_r;
-  logic                                       fetch_room;
-  logic   [        BUF_ENTRIES-1:0]           fetch_next;
+  logic fetch_valid_r;
+  fetch_t fetch_r;
+  logic fetch_room;
+  logic [BUF_ENTRIES-1:0] fetch_next;
 
   // EVICTION AND FLUSHES
-  logic                                       evict_active_r;
-  logic   [              BUF_W-1:0]           evict_entry_r;
-  logic                                       evict_done_r;
-  logic                                       flush_active_r;
-  logic                                       flush_take;
+  logic evict_active_r;
+  logic [BUF_W-1:0] evict_entry_r;
+  logic evict_done_r;
+  logic flush_active_r;
+  logic flush_take;
 
   function automatic logic [CHUNK_BITS-1:0] bits_of(input logic [MASK_W-1:0] bytes);
     logic [CHUNK_BITS-1:0] bits;
@@ -198,18 +198,17 @@ module bzm_amo_buf
   // STATE SUMMARIES
   always_comb begin
     for (int e = 0; e < BUF_ENTRIES; e++) begin
-      dirty_any[e]   = |dirty_r[e];
-      busy_any[e]    = busy_r[e] != '0;
+      dirty_any[e] = |dirty_r[e];
+      busy_any[e] = busy_r[e] != '0;
       writing_any[e] = writes_r[e] != '0;
-      held[e]        = evict_active_r && evict_entry_r == BUF_W'(e);
-      quiet[e]       = !fetching_r[e] && !dirty_any[e] && !busy_any[e] && !writing_any[e];
-      clean_idle[e]  = valid_r[e] && quiet[e] && !held[e];
+      held[e] = evict_active_r && evict_entry_r == BUF_W'(e);
+      quiet[e] = !fetching_r[e] && !dirty_any[e] && !busy_any[e] && !writing_any[e];
+      clean_idle[e] = valid_r[e] && quiet[e] && !held[e];
       writable[e]    = valid_r[e] && !fetching_r[e] && dirty_any[e] &&
                        writes_r[e] != BUF_WRITES_W'(WRITES_MAX);
-      dirty_idle[e]  = writable[e] && !busy_any[e] && !held[e];
-      aged[e]        = writable[e] && aged_r[e] && age_r[e] != '0;
-      urgent[e]      = writable[e] && (clean_req_r[e] || held[e] || flush_mark_r[e] ||
-                                       leave_mark_r[e]);
+      dirty_idle[e] = writable[e] && !busy_any[e] && !held[e];
+      aged[e] = writable[e] && aged_r[e] && age_r[e] != '0;
+      urgent[e] = writable[e] && (clean_req_r[e] || held[e] || flush_mark_r[e] || leave_mark_r[e]);
     end
   end
 
@@ -244,23 +243,23 @@ module bzm_amo_buf
   // L1 reads the chunk one cycle before L2, so the ALU gets the RAM output as old.
   // A copy for a write takes the port when L1 has nothing to read, or after it has
   // waited one cycle, so hot atomics cannot starve the writes.
-  assign l2_free     = !l2_valid_r || i_alu_ready;
-  assign copy_want   = pick_found && writable[pick_entry] && !copy_valid_r && !write_valid_r;
-  assign copy_first  = copy_want && copy_starved_r;
-  assign l1_read     = l1_valid_r && l2_free && !copy_first;
-  assign copy_go     = copy_want && l2_free && !l1_read;
-  assign o_op_ready  = run_r && (!l1_valid_r || l1_read) && !fill_starved_r;
-  assign op_take     = i_op_valid && o_op_ready;
+  assign l2_free       = !l2_valid_r || i_alu_ready;
+  assign copy_want     = pick_found && writable[pick_entry] && !copy_valid_r && !write_valid_r;
+  assign copy_first    = copy_want && copy_starved_r;
+  assign l1_read       = l1_valid_r && l2_free && !copy_first;
+  assign copy_go       = copy_want && l2_free && !l1_read;
+  assign o_op_ready    = run_r && (!l1_valid_r || l1_read) && !fill_starved_r;
+  assign op_take       = i_op_valid && o_op_ready;
 
-  assign ram_re      = l1_read || copy_go;
-  assign ram_raddr   = l1_read ? l1_r.entry : pick_entry;
+  assign ram_re        = l1_read || copy_go;
+  assign ram_raddr     = l1_read ? l1_r.entry : pick_entry;
 
   // WRITE PORT
   // Results go first. A fill that waited a cycle stops new operations until a result
   // slot is empty.
-  assign o_fill_ready = run_r && (i_fill.error || !i_alu_wr_valid);
-  assign fill_take    = i_fill_valid && o_fill_ready;
-  assign fill_write   = fill_take && !i_fill.error;
+  assign o_fill_ready  = run_r && (i_fill.error || !i_alu_wr_valid);
+  assign fill_take     = i_fill_valid && o_fill_ready;
+  assign fill_write    = fill_take && !i_fill.error;
 
   always_comb begin
     ram_we    = i_alu_wr_valid || fill_write;
@@ -337,29 +336,29 @@ module bzm_amo_buf
   // EVENTS OF THE CYCLE
   always_comb begin
     for (int e = 0; e < BUF_ENTRIES; e++) begin
-      ev_alloc[e]    = i_alloc_valid && alloc_entry == BUF_W'(e);
-      ev_op[e]       = op_take && i_op.entry == BUF_W'(e);
-      ev_result[e]   = i_alu_wr_valid && i_alu_wr.entry == BUF_W'(e);
-      ev_fill[e]     = fill_take && i_fill.entry == BUF_W'(e);
-      ev_fail[e]     = ev_fill[e] && i_fill.error;
-      ev_copy[e]     = copy_go && pick_entry == BUF_W'(e);
-      ev_written[e]  = i_write_done_valid && i_write_done.entry == BUF_W'(e);
-      ev_clean[e]    = i_clean_valid && i_clean_entry == BUF_W'(e);
-      ev_free_cmd[e] = i_free_valid && i_free_entry == BUF_W'(e);
+      ev_alloc[e]      = i_alloc_valid && alloc_entry == BUF_W'(e);
+      ev_op[e]         = op_take && i_op.entry == BUF_W'(e);
+      ev_result[e]     = i_alu_wr_valid && i_alu_wr.entry == BUF_W'(e);
+      ev_fill[e]       = fill_take && i_fill.entry == BUF_W'(e);
+      ev_fail[e]       = ev_fill[e] && i_fill.error;
+      ev_copy[e]       = copy_go && pick_entry == BUF_W'(e);
+      ev_written[e]    = i_write_done_valid && i_write_done.entry == BUF_W'(e);
+      ev_clean[e]      = i_clean_valid && i_clean_entry == BUF_W'(e);
+      ev_free_cmd[e]   = i_free_valid && i_free_entry == BUF_W'(e);
       // An entry that takes an operation or an allocation in this cycle stays.
-      ev_acq_free[e] = i_acq_clean && clean_idle[e] && !wb_r[e] && !ev_op[e] && !ev_alloc[e];
+      ev_acq_free[e]   = i_acq_clean && clean_idle[e] && !wb_r[e] && !ev_op[e] && !ev_alloc[e];
       ev_evict_free[e] = held[e] && valid_r[e] && quiet[e] && !ev_op[e];
-      ev_free[e]     = ev_free_cmd[e] || ev_acq_free[e] || ev_evict_free[e] || ev_fail[e];
+      ev_free[e]       = ev_free_cmd[e] || ev_acq_free[e] || ev_evict_free[e] || ev_fail[e];
     end
   end
 
   // NEXT ENTRY STATE
   always_comb begin
     for (int e = 0; e < BUF_ENTRIES; e++) begin
-      valid_nxt[e]      = (valid_r[e] && !ev_free[e]) || ev_alloc[e];
-      fetching_nxt[e]   = (fetching_r[e] && !ev_fill[e]) || ev_alloc[e];
-      wb_nxt[e]         = (ev_alloc[e] ? i_alloc_wb : wb_r[e]) && !i_region_change;
-      dirty_nxt[e]      = ev_copy[e] ? '0 : dirty_r[e];
+      valid_nxt[e]    = (valid_r[e] && !ev_free[e]) || ev_alloc[e];
+      fetching_nxt[e] = (fetching_r[e] && !ev_fill[e]) || ev_alloc[e];
+      wb_nxt[e]       = (ev_alloc[e] ? i_alloc_wb : wb_r[e]) && !i_region_change;
+      dirty_nxt[e]    = ev_copy[e] ? '0 : dirty_r[e];
       if (ev_result[e]) begin
         dirty_nxt[e] = dirty_nxt[e] | i_alu_wr.mask;
       end
@@ -603,15 +602,15 @@ module bzm_amo_buf
     end
   end
 
-  assign o_flush_busy      = i_leave_wb || leave_mark_r != '0;
+  assign o_flush_busy = i_leave_wb || leave_mark_r != '0;
 
   // A failed write of the unit is reported by the slice on the unit's next release.
   logic unused_write_error;
   assign unused_write_error = i_write_done.error;
 
   // EVENTS
-  assign o_evt_local       = i_alu_wr_valid;
-  assign o_evt_fetch_error = fill_take && i_fill.error;
+  assign o_evt_local        = i_alu_wr_valid;
+  assign o_evt_fetch_error  = fill_take && i_fill.error;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -698,27 +697,37 @@ module bzm_amo_buf
 
   a_alu_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_alu_valid && !i_alu_ready |=> o_alu_valid && $stable(o_alu))
+    o_alu_valid && !i_alu_ready |=> o_alu_valid && $stable(
+      o_alu
+  ))
   else $error("bzm_amo_buf: ALU operation changed before it was taken");
 
   a_fetch_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_fetch_valid && !i_fetch_ready |=> o_fetch_valid && $stable(o_fetch))
+    o_fetch_valid && !i_fetch_ready |=> o_fetch_valid && $stable(
+      o_fetch
+  ))
   else $error("bzm_amo_buf: fetch changed before it was taken");
 
   a_write_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_write_valid && !i_write_ready |=> o_write_valid && $stable(o_write))
+    o_write_valid && !i_write_ready |=> o_write_valid && $stable(
+      o_write
+  ))
   else $error("bzm_amo_buf: write changed before it was taken");
 
   a_fill_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fill_valid && !o_fill_ready |=> i_fill_valid && $stable(i_fill))
+    i_fill_valid && !o_fill_ready |=> i_fill_valid && $stable(
+      i_fill
+  ))
   else $error("bzm_amo_buf: fill withdrawn before it was taken");
 
   a_evict_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_evict_valid && !o_evict_ready |=> i_evict_valid && $stable(i_evict_entry))
+    i_evict_valid && !o_evict_ready |=> i_evict_valid && $stable(
+      i_evict_entry
+  ))
   else $error("bzm_amo_buf: eviction withdrawn before it was taken");
 
   a_flush_held :

@@ -17,8 +17,8 @@ module bzm_amo_buf_pick
     output logic [BUF_W-1:0] o_alloc_entry,
 
     // WRITES
-    input  logic [BUF_ENTRIES-1:0] i_urgent,  // writes that a request waits for
-    input  logic [BUF_ENTRIES-1:0] i_lazy,  // age limit
+    input  logic [BUF_ENTRIES-1:0] i_urgent,       // writes that a request waits for
+    input  logic [BUF_ENTRIES-1:0] i_lazy,         // age limit
     input  logic                   i_copy,
     input  logic [      BUF_W-1:0] i_copy_entry,
     output logic [BUF_ENTRIES-1:0] o_room,
@@ -37,14 +37,14 @@ module bzm_amo_buf_pick
   logic [BUF_ENTRIES-1:0] victim_all;
   logic [BUF_ENTRIES-1:0] victim_excl;
   logic [BUF_ENTRIES-1:0] room_oldest;
-  logic                   room_needed;
+  logic room_needed;
   logic [BUF_ENTRIES-1:0] room_r;
 
-  logic                   alloc_found_r;
-  logic [      BUF_W-1:0] alloc_entry_r;
-  logic                   write_found_r;
-  logic [      BUF_W-1:0] write_entry_r;
-  logic [      BUF_W-1:0] write_ptr_r;
+  logic alloc_found_r;
+  logic [BUF_W-1:0] alloc_entry_r;
+  logic write_found_r;
+  logic [BUF_W-1:0] write_entry_r;
+  logic [BUF_W-1:0] write_ptr_r;
 
   logic [BUF_ENTRIES-1:0] write_set;
   logic [BUF_ENTRIES-1:0] write_upper;
@@ -66,8 +66,8 @@ module bzm_amo_buf_pick
   endfunction
 
   // Entries of one set that no other entry of the set is older than.
-  function automatic logic [BUF_ENTRIES-1:0] oldest(input logic [BUF_ENTRIES-1:0] set,
-                                                    input logic [BUF_ENTRIES-1:0] older[BUF_ENTRIES]);
+  function automatic logic [BUF_ENTRIES-1:0] oldest(
+      input logic [BUF_ENTRIES-1:0] set, input logic [BUF_ENTRIES-1:0] older[BUF_ENTRIES]);
     logic [BUF_ENTRIES-1:0] result;
     for (int e = 0; e < BUF_ENTRIES; e++) begin
       result[e] = set[e] && (set & older[e]) == '0;
@@ -144,7 +144,11 @@ module bzm_amo_buf_pick
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_victim_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(victim_all) && $onehot0(victim_excl))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      victim_all
+  ) && $onehot0(
+      victim_excl
+  ))
   else $error("bzm_amo_buf_pick: two victims chosen");
 
   a_victim_allowed :

@@ -16,52 +16,52 @@ module tb;
   always #5 clk = ~clk;
 
   // DUT PORTS
-  logic                         op_valid;
-  logic                         op_ready;
-  local_op_t                    op;
+  logic                          op_valid;
+  logic                          op_ready;
+  local_op_t                     op;
   buf_tag_t    [BUF_ENTRIES-1:0] tags;
   logic        [BUF_ENTRIES-1:0] wake;
   logic        [BUF_ENTRIES-1:0] fail;
-  logic                         alloc_valid;
-  chunk_t                       alloc_chunk;
-  logic                         alloc_wb;
-  logic                         alloc_ok;
-  logic        [     BUF_W-1:0] alloc_entry;
-  logic                         clean_valid;
-  logic        [     BUF_W-1:0] clean_entry;
-  logic                         free_valid;
-  logic        [     BUF_W-1:0] free_entry;
-  logic                         alu_valid;
-  logic                         alu_ready;
-  alu_op_t                      alu;
-  logic                         alu_wr_valid;
-  alu_write_t                   alu_wr;
-  logic                         fetch_valid;
-  logic                         fetch_ready;
-  fetch_t                       fetch;
-  logic                         fill_valid;
-  logic                         fill_ready;
-  fill_t                        fill;
-  logic                         write_valid;
-  logic                         write_ready;
-  write_t                       write;
-  logic                         write_done_valid;
-  write_done_t                  write_done;
-  logic                         evict_valid;
-  logic                         evict_ready;
-  logic        [     BUF_W-1:0] evict_entry;
-  logic                         evict_done_valid;
-  logic        [     BUF_W-1:0] evict_done_entry;
-  logic                         flush_valid;
-  logic                         flush_ready;
-  logic                         flush_done;
-  logic                         acq_clean;
-  logic        [     AGE_W-1:0] age_limit;
-  logic                         leave_wb;
-  logic                         region_change;
-  logic                         flush_busy;
-  logic                         evt_local;
-  logic                         evt_fetch_error;
+  logic                          alloc_valid;
+  chunk_t                        alloc_chunk;
+  logic                          alloc_wb;
+  logic                          alloc_ok;
+  logic        [      BUF_W-1:0] alloc_entry;
+  logic                          clean_valid;
+  logic        [      BUF_W-1:0] clean_entry;
+  logic                          free_valid;
+  logic        [      BUF_W-1:0] free_entry;
+  logic                          alu_valid;
+  logic                          alu_ready;
+  alu_op_t                       alu;
+  logic                          alu_wr_valid;
+  alu_write_t                    alu_wr;
+  logic                          fetch_valid;
+  logic                          fetch_ready;
+  fetch_t                        fetch;
+  logic                          fill_valid;
+  logic                          fill_ready;
+  fill_t                         fill;
+  logic                          write_valid;
+  logic                          write_ready;
+  write_t                        write;
+  logic                          write_done_valid;
+  write_done_t                   write_done;
+  logic                          evict_valid;
+  logic                          evict_ready;
+  logic        [      BUF_W-1:0] evict_entry;
+  logic                          evict_done_valid;
+  logic        [      BUF_W-1:0] evict_done_entry;
+  logic                          flush_valid;
+  logic                          flush_ready;
+  logic                          flush_done;
+  logic                          acq_clean;
+  logic        [      AGE_W-1:0] age_limit;
+  logic                          leave_wb;
+  logic                          region_change;
+  logic                          flush_busy;
+  logic                          evt_local;
+  logic                          evt_fetch_error;
 
   bzm_amo_buf u_dut (
       .i_clk             (clk),
@@ -185,7 +185,7 @@ module tb;
 
   function automatic logic [MASK_W-1:0] random_lanes();
     logic [MASK_W-1:0] mask;
-    logic [LANES-1:0] lanes;
+    logic [ LANES-1:0] lanes;
     lanes = LANES'(rnd());
     if (lanes == '0) begin
       lanes[rnd()%LANES] = 1'b1;
@@ -331,19 +331,19 @@ module tb;
   endtask
 
   task automatic drive_op(input int unsigned index, input int e);
-    op_valid            = 1'b1;
-    op                  = '0;
-    op.entry            = BUF_W'(e);
-    op.req.op           = REQ_REDUCE;
-    op.req.cls          = CLASS_LOCAL;
-    op.req.amo_op       = 4'(AMO_ADD);
-    op.req.amo_type     = 3'(TYPE_U32);
-    op.req.sem          = SEM_RELAXED;
-    op.req.chunk        = chunk_at(index);
-    op.req.mask         = random_lanes();
-    op.req.data         = random_chunk();
-    op.req.tag          = TXN_TAG_W'(tag_counter);
-    op.req.id           = REQ_ID_W'(rnd());
+    op_valid        = 1'b1;
+    op              = '0;
+    op.entry        = BUF_W'(e);
+    op.req.op       = REQ_REDUCE;
+    op.req.cls      = CLASS_LOCAL;
+    op.req.amo_op   = 4'(AMO_ADD);
+    op.req.amo_type = 3'(TYPE_U32);
+    op.req.sem      = SEM_RELAXED;
+    op.req.chunk    = chunk_at(index);
+    op.req.mask     = random_lanes();
+    op.req.data     = random_chunk();
+    op.req.tag      = TXN_TAG_W'(tag_counter);
+    op.req.id       = REQ_ID_W'(rnd());
   endtask
 
   task automatic drive_alloc(input int unsigned index);
@@ -425,7 +425,7 @@ module tb;
         void'(results.pop_front());
       end
     end
-    alu_ready = chance(alu_ready_pct);
+    alu_ready   = chance(alu_ready_pct);
 
     // slice answers
     fetch_ready = chance(fetch_ready_pct);
@@ -480,7 +480,7 @@ module tb;
     if (cmd_clean) begin
       clean_valid = 1'b1;
       clean_entry = cmd_clean_entry;
-      cmd_clean = 1'b0;
+      cmd_clean   = 1'b0;
     end
     acq_clean = acq_clean || cmd_acq;
     leave_wb = cmd_leave;
@@ -515,7 +515,7 @@ module tb;
         end
       end
     end
-    last_tags = tags;
+    last_tags  = tags;
     last_known = rst_n;
   endtask
 
@@ -557,8 +557,10 @@ module tb;
         item = expected.pop_front();
         if (item.entry != alu.entry || item.mask != alu.mask || item.operand != alu.operand ||
             item.tag != alu.tag || !alu.reduce || alu.amo_op != AMO_ADD) begin
-          fail_check($sformatf("ALU operation out of order or changed (entry %0d, want %0d)",
-                               alu.entry, item.entry));
+          fail_check(
+              $sformatf(
+              "ALU operation out of order or changed (entry %0d, want %0d)", alu.entry, item.entry
+              ));
         end
         if (old !== item.old) begin
           fail_check($sformatf("entry %0d: old chunk differs from the reference", alu.entry));
@@ -571,8 +573,8 @@ module tb;
           item.due = pending[pending.size()-1].due + 1;
         end
         item.entry = alu.entry;
-        item.mask = alu.mask;
-        item.data = apply_add(old, alu.operand, alu.mask);
+        item.mask  = alu.mask;
+        item.data  = apply_add(old, alu.operand, alu.mask);
         pending.push_back(item);
       end
       result_count++;
@@ -581,12 +583,12 @@ module tb;
 
     // fetch: the slice reads its copy when it takes the request
     if (fetch_valid && fetch_ready) begin
-      fill_item_t item;
+      fill_item_t  item;
       int unsigned index;
       index = index_of(fetch.chunk);
-      item.due   = cycle + between(fill_lat_min, fill_lat_max);
+      item.due = cycle + between(fill_lat_min, fill_lat_max);
       item.entry = fetch.entry;
-      item.data  = mem[index];
+      item.data = mem[index];
       item.error = chance(fill_error_pct);
       fills.push_back(item);
       fetch_count++;
@@ -603,7 +605,7 @@ module tb;
     // write: the slice applies it when it takes it
     if (write_valid && write_ready) begin
       int unsigned index;
-      done_item_t item;
+      done_item_t  item;
       index = index_of(write.chunk);
       mem[index] = merge(mem[index], write.data, write.mask);
       item.due = cycle + between(done_lat_min, done_lat_max);
@@ -638,7 +640,7 @@ module tb;
 
     // release flush
     if (flush_valid && flush_ready) begin
-      flush_req = 1'b0;
+      flush_req  = 1'b0;
       flush_wait = 1'b1;
       for (int c = 0; c < CHUNKS; c++) begin
         int e;
@@ -799,7 +801,11 @@ module tb;
     while (cmd_alloc) begin
       step();
     end
-    while (find_entry(index) < 0 || tags[find_entry(index)].fetching) begin
+    while (find_entry(
+        index
+    ) < 0 || tags[find_entry(
+        index
+    )].fetching) begin
       step();
     end
   endtask
@@ -834,8 +840,9 @@ module tb;
     oldest_clean = order[4];
     steps(2);
     if (!alloc_ok || alloc_entry != BUF_W'(oldest_clean)) begin
-      fail_check($sformatf("victim %0d (ok %0b), oldest clean entry is %0d", alloc_entry, alloc_ok,
-                           oldest_clean));
+      fail_check(
+          $sformatf(
+          "victim %0d (ok %0b), oldest clean entry is %0d", alloc_entry, alloc_ok, oldest_clean));
     end
 
     // Every entry dirty: the oldest dirty one is written to make room.
@@ -849,8 +856,12 @@ module tb;
       fail_check("allocation offered with every entry dirty");
     end
     if (!write_valid || write.entry != BUF_W'(order[0])) begin
-      fail_check($sformatf("room write of entry %0d (valid %0b), oldest dirty is %0d", write.entry,
-                           write_valid, order[0]));
+      fail_check($sformatf(
+                 "room write of entry %0d (valid %0b), oldest dirty is %0d",
+                 write.entry,
+                 write_valid,
+                 order[0]
+                 ));
     end
     write_ready_pct = 100;
     settle();
@@ -926,9 +937,10 @@ module tb;
       end
     end
     cmd_op = 1'b0;
-    $display("hot chunk: %0d of %0d cycles took an operation (%0d per mille, target %0d), %0d writes, %0d while busy",
-             taken, offered, taken * 1000 / offered, HOT_TARGET_PERMILLE, write_count - writes_before,
-             busy_write_count - busy_before);
+    $display(
+        "hot chunk: %0d of %0d cycles took an operation (%0d per mille, target %0d), %0d writes, %0d while busy",
+        taken, offered, taken * 1000 / offered, HOT_TARGET_PERMILLE, write_count - writes_before,
+        busy_write_count - busy_before);
     if (taken * 1000 < offered * HOT_TARGET_PERMILLE) begin
       fail_check("hot chunk below 0.95 operations per cycle");
     end
@@ -971,13 +983,16 @@ module tb;
       end
     end
     if (written_at == 0 || done_at < written_at + 20) begin
-      fail_check($sformatf("eviction done in cycle %0d before its write (cycle %0d) was answered",
-                           done_at, written_at));
+      fail_check($sformatf(
+                 "eviction done in cycle %0d before its write (cycle %0d) was answered",
+                 done_at,
+                 written_at
+                 ));
     end
 
     // An entry already freed is answered at once.
     far_held[7] = 1'b1;
-    evict_req = 1'b1;
+    evict_req   = 1'b1;
     evict_entry = BUF_W'(e);
     steps(4);
     if (evict_req || evict_wait) begin
@@ -1082,8 +1097,9 @@ module tb;
     end
     settle();
     if (fail_count != fails_before + 1 || find_entry(20) >= 0) begin
-      fail_check($sformatf("failed fetch: %0d fail pulses, entry %0d", fail_count - fails_before,
-                           find_entry(20)));
+      fail_check(
+          $sformatf(
+          "failed fetch: %0d fail pulses, entry %0d", fail_count - fails_before, find_entry(20)));
     end
     fill_error_pct = 0;
     load(20);
@@ -1106,7 +1122,8 @@ module tb;
       steps(4);
     end
     if (u_dut.writes_r[e] != 2'd3) begin
-      fail_check($sformatf("entry with slow answers has %0d writes in flight, want 3", u_dut.writes_r[e]));
+      fail_check($sformatf(
+                 "entry with slow answers has %0d writes in flight, want 3", u_dut.writes_r[e]));
     end
     drain_and_compare("write limit");
   endtask
@@ -1136,8 +1153,11 @@ module tb;
       $display("age limit %0d: written %0d cycles after the entry became dirty", limit,
                write_at - dirty_at);
       if (write_at - dirty_at < limit || write_at - dirty_at > limit + 6) begin
-        fail_check($sformatf("age limit %0d: write offered %0d cycles after the entry became dirty",
-                             limit, write_at - dirty_at));
+        fail_check($sformatf(
+                   "age limit %0d: write offered %0d cycles after the entry became dirty",
+                   limit,
+                   write_at - dirty_at
+                   ));
       end
       settle();
     end
@@ -1225,9 +1245,10 @@ module tb;
     test_random(RANDOM_CYCLES, 1'b0);
     test_random(RANDOM_CYCLES, 1'b1);
 
-    $display("operations %0d, results %0d, fetches %0d, failed %0d, writes %0d, evictions %0d, flushes %0d, plain writes %0d",
-             op_count, result_count, fetch_count, fail_count, write_count, evict_count, flush_count,
-             plain_count);
+    $display(
+        "operations %0d, results %0d, fetches %0d, failed %0d, writes %0d, evictions %0d, flushes %0d, plain writes %0d",
+        op_count, result_count, fetch_count, fail_count, write_count, evict_count, flush_count,
+        plain_count);
     if (errors != 0) begin
       $fatal(1, "FAIL amo_buf: %0d errors", errors);
     end
