@@ -1,4 +1,4 @@
-// Chunk buffer of the atomic unit: 32 chunks with byte dirty bits, their fetches, writes and frees.
+// Chunk buffer of the atomic unit, with 32 chunks, byte dirty bits and their fetches, writes and frees.
 module bzm_amo_buf
   import bzm_amo_pkg::*;
 (
@@ -165,7 +165,7 @@ module bzm_amo_buf
   logic fill_write;
   logic fill_starved_r;
 
-  // WRITE PATH: CHOICE, COPY, WRITE REGISTER
+  // WRITE CHOICE, COPY AND WRITE REGISTER
   logic copy_want;
   logic copy_first;
   logic copy_go;

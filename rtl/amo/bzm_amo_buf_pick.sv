@@ -27,7 +27,7 @@ module bzm_amo_buf_pick
 );
 
   // ORDER OF ALLOCATION
-  logic [BUF_ENTRIES-1:0] older_r[BUF_ENTRIES];  // bit j: entry j was allocated before entry i
+  logic [BUF_ENTRIES-1:0] older_r[BUF_ENTRIES];  // bit j set when entry j is older than entry i
 
   logic [BUF_ENTRIES-1:0] alloc_onehot;
   logic [BUF_ENTRIES-1:0] free_all;
@@ -125,7 +125,7 @@ module bzm_amo_buf_pick
     end
   end
 
-  // The order needs no reset: a row is written at each allocation, and only rows of
+  // The order needs no reset, because a row is written at each allocation and only rows of
   // allocated entries are read.
   always_ff @(posedge i_clk) begin
     if (i_alloc) begin

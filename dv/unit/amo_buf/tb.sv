@@ -1,4 +1,4 @@
-// Chunk buffer testbench: directed sequences and random traffic against models of I2, the ALU and the slice.
+// Chunk buffer testbench with directed sequences and random traffic against models of I2, the ALU and the slice.
 module tb;
   import bzm_amo_pkg::*;
 
@@ -352,7 +352,7 @@ module tb;
     alloc_wb    = region_wb[index];
   endtask
 
-  // A plain write that passes I2: the slice takes it, so the slice copy and the
+  // A plain write that passes I2 is taken by the slice, so the slice copy and the
   // reference change together.
   task automatic plain_write(input int unsigned index);
     logic [CHUNK_BITS-1:0] data;
@@ -466,7 +466,7 @@ module tb;
     if (random_on && rst_n) begin
       drive_random();
     end
-    // I2 makes one decision a cycle: an allocation or an operation
+    // one decision a cycle, an allocation or an operation
     if (cmd_alloc && alloc_ok && find_entry(cmd_alloc_chunk) < 0) begin
       drive_alloc(cmd_alloc_chunk);
       cmd_alloc = 1'b0;
@@ -523,7 +523,7 @@ module tb;
   task automatic observe();
     check_wake();
 
-    // operation accepted: the reference takes it in acceptance order
+    // reference takes operations in acceptance order
     if (op_valid && op_ready) begin
       int unsigned index;
       index = index_of(op.req.chunk);
@@ -533,7 +533,7 @@ module tb;
       tag_counter++;
     end
 
-    // ALU takes L2: old plus the results written since the RAM read
+    // ALU take of L2, with old and the results written since the RAM read
     if (alu_valid && !alu_waiting) begin
       alu_since = cycle;
     end
@@ -581,7 +581,7 @@ module tb;
     end
     alu_waiting = alu_valid && !alu_ready;
 
-    // fetch: the slice reads its copy when it takes the request
+    // The slice reads its copy when it takes a fetch.
     if (fetch_valid && fetch_ready) begin
       fill_item_t  item;
       int unsigned index;
@@ -602,7 +602,7 @@ module tb;
       presented_fill = -1;
     end
 
-    // write: the slice applies it when it takes it
+    // The slice applies a write when it takes it.
     if (write_valid && write_ready) begin
       int unsigned index;
       done_item_t  item;
@@ -845,7 +845,7 @@ module tb;
           "victim %0d (ok %0b), oldest clean entry is %0d", alloc_entry, alloc_ok, oldest_clean));
     end
 
-    // Every entry dirty: the oldest dirty one is written to make room.
+    // With every entry dirty, the oldest dirty one is written to make room.
     for (int c = 4; c < BUF_ENTRIES; c++) begin
       one_op(c);
     end
@@ -1057,7 +1057,7 @@ module tb;
       fail_check("flush after a region change left the entry dirty");
     end
 
-    // Leaving write-back: flush busy until every dirty entry is written and answered.
+    // Leaving write-back keeps flush busy until every dirty entry is written and answered.
     region_wb[14] = 1'b1;
     load(14);
     one_op(14);
