@@ -3,6 +3,7 @@
 bzm_amo_pkg.sv
 bzm_amo_in.sv
 bzm_amo_hold.sv
+bzm_amo_buf_pick.sv
 bzm_amo_buf.sv
 bzm_amo_alu.sv
 bzm_amo_far.sv
