@@ -1,0 +1,168 @@
+// One lane of the F32 adder: alignment in the first stage, sum, normalization and rounding in the second.
+module bzm_amo_alu_fadd (
+    input  logic        i_clk,
+    input  logic        i_load,
+    input  logic [31:0] i_a,
+    input  logic [31:0] i_b,
+    output logic [31:0] o_sum
+);
+
+  localparam logic [31:0] CANONICAL_NAN = 32'h7FC0_0000;
+  localparam int unsigned SHIFT_MAX = 26;  // every bit of the smaller operand is then sticky
+
+  typedef struct packed {
+    logic        special;        // the sum is special_value
+    logic [31:0] special_value;
+    logic        sign;           // sign of the larger magnitude
+    logic [7:0]  exp;            // its exponent
+    logic [23:0] big;            // its significand
+    logic [26:0] lesser;        // smaller significand, aligned, with guard, round and sticky
+    logic        subtract;
+  } stage_t;
+
+  // FIRST STAGE
+  logic        a_sign, b_sign;
+  logic [ 7:0] a_exp, b_exp;
+  logic [22:0] a_frac, b_frac;
+  logic        a_zero, b_zero, a_inf, b_inf, a_nan, b_nan;
+  logic [ 8:0] diff_ab;
+  logic [ 7:0] diff_ba;
+  logic        exp_equal, frac_less, swap_exp, swap;
+  logic [ 7:0] distance;
+  logic [ 4:0] shift;
+  logic [23:0] shift_in;
+  logic [49:0] shifted;
+  logic [26:0] aligned_far, aligned_equal;
+  stage_t      stage_d, stage_q;
+
+  assign {a_sign, a_exp, a_frac} = i_a;
+  assign {b_sign, b_exp, b_frac} = i_b;
+
+  // Subnormal inputs are zeros of their sign.
+  assign a_zero = a_exp == 8'd0;
+  assign b_zero = b_exp == 8'd0;
+  assign a_inf  = a_exp == 8'hFF && a_frac == '0;
+  assign b_inf  = b_exp == 8'hFF && b_frac == '0;
+  assign a_nan  = a_exp == 8'hFF && a_frac != '0;
+  assign b_nan  = b_exp == 8'hFF && b_frac != '0;
+
+  // Both exponent differences are formed at once, so the shift does not wait for a compare.
+  assign diff_ab   = {1'b0, a_exp} - {1'b0, b_exp};
+  assign diff_ba   = b_exp - a_exp;
+  assign exp_equal = a_exp == b_exp;
+  assign frac_less = a_frac < b_frac;
+  assign swap_exp  = diff_ab[8];
+  assign swap      = exp_equal ? frac_less : swap_exp;
+  assign distance  = swap_exp ? diff_ba : diff_ab[7:0];
+  assign shift     = distance > 8'(SHIFT_MAX) ? 5'(SHIFT_MAX) : distance[4:0];
+  assign shift_in  = swap_exp ? {1'b1, a_frac} : {1'b1, b_frac};
+  assign shifted   = {shift_in, 26'd0} >> shift;
+
+  // Equal exponents need no shift, so their order comes from the fraction compare alone.
+  assign aligned_far   = {shifted[49:24], |shifted[23:0]};
+  assign aligned_equal = {frac_less ? {1'b1, a_frac} : {1'b1, b_frac}, 3'd0};
+
+  always_comb begin
+    stage_d          = '0;
+    stage_d.sign     = swap ? b_sign : a_sign;
+    stage_d.exp      = swap ? b_exp : a_exp;
+    stage_d.big      = swap ? {1'b1, b_frac} : {1'b1, a_frac};
+    stage_d.lesser   = exp_equal ? aligned_equal : aligned_far;
+    stage_d.subtract = a_sign != b_sign;
+
+    // SPECIAL OPERANDS
+    stage_d.special = a_zero || b_zero || a_inf || b_inf || a_nan || b_nan;
+    if (a_nan || b_nan || (a_inf && b_inf && a_sign != b_sign)) begin
+      stage_d.special_value = CANONICAL_NAN;
+    end else if (a_inf) begin
+      stage_d.special_value = i_a;
+    end else if (b_inf) begin
+      stage_d.special_value = i_b;
+    end else if (a_zero && b_zero) begin
+      stage_d.special_value = {a_sign && b_sign, 31'd0};
+    end else if (a_zero) begin
+      stage_d.special_value = i_b;
+    end else begin
+      stage_d.special_value = i_a;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      stage_q <= stage_d;
+    end
+  end
+
+  // SECOND STAGE
+  logic [27:0] sum;
+  logic [23:0] near_mant;
+  logic        near_guard, near_sticky, near_up;
+  // The leading one of a significand is implied in the packed sum.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [24:0] rounded;
+  logic signed [9:0] near_exp, far_exp, cancel_exp;
+  logic [ 4:0] lead;
+  logic [26:0] cancel_norm;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        cancel;
+
+  assign sum = stage_q.subtract ? {1'b0, stage_q.big, 3'd0} - {1'b0, stage_q.lesser}
+                                : {1'b0, stage_q.big, 3'd0} + {1'b0, stage_q.lesser};
+
+  // At most one place of normalization, then round to nearest even.
+  always_comb begin
+    if (sum[27]) begin
+      near_mant   = sum[27:4];
+      near_guard  = sum[3];
+      near_sticky = |sum[2:0];
+      near_exp    = $signed({2'b00, stage_q.exp}) + 10'sd1;
+    end else if (sum[26]) begin
+      near_mant   = sum[26:3];
+      near_guard  = sum[2];
+      near_sticky = |sum[1:0];
+      near_exp    = $signed({2'b00, stage_q.exp});
+    end else begin
+      near_mant   = sum[25:2];
+      near_guard  = sum[1];
+      near_sticky = sum[0];
+      near_exp    = $signed({2'b00, stage_q.exp}) - 10'sd1;
+    end
+  end
+
+  assign near_up = near_guard && (near_sticky || near_mant[0]);
+  assign rounded = {1'b0, near_mant} + 25'(near_up);
+  assign far_exp = near_exp + 10'(rounded[24]);
+
+  // A cancellation of two places or more leaves an exact sum, so it needs no rounding.
+  assign cancel = sum[27:25] == 3'b000;
+
+  always_comb begin
+    lead = 5'd0;
+    for (int i = 0; i < 27; i++) begin
+      if (sum[i]) begin
+        lead = 5'(26 - i);
+      end
+    end
+  end
+
+  assign cancel_norm = sum[26:0] << lead;
+  assign cancel_exp  = $signed({2'b00, stage_q.exp}) - $signed({5'd0, lead});
+
+  always_comb begin
+    if (stage_q.special) begin
+      o_sum = stage_q.special_value;
+    end else if (sum == '0) begin
+      o_sum = 32'd0;
+    end else if (cancel) begin
+      o_sum = cancel_exp <= 0 ? {stage_q.sign, 31'd0}
+                              : {stage_q.sign, cancel_exp[7:0], cancel_norm[25:3]};
+    end else if (far_exp >= 10'sd255) begin
+      o_sum = {stage_q.sign, 8'hFF, 23'd0};
+    end else if (far_exp <= 0) begin
+      o_sum = {stage_q.sign, 31'd0};
+    end else begin
+      o_sum = {stage_q.sign, far_exp[7:0], rounded[22:0]};
+    end
+  end
+
+endmodule
