@@ -2,9 +2,9 @@ UNIT_SEEDS  ?= 1 2 3
 UNIT_OUT    := $(BUILD)/unit
 VL_BINARY   := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal
 
-.PHONY: unit-test unit-ram unit-csr unit-mshr unit-scope unit-plru
+.PHONY: unit-test unit-ram unit-csr unit-mshr unit-scope unit-plru unit-amo-alu
 
-unit-test: unit-ram unit-csr unit-mshr unit-scope unit-plru
+unit-test: unit-ram unit-csr unit-mshr unit-scope unit-plru unit-amo-alu
 
 # Verilator build, then the simulator, on each seed
 define unit_sv_rules
@@ -38,4 +38,19 @@ unit-csr:
 	  echo "unit csr verilator seed $$s"; \
 	  $(UNIT_OUT)/csr/tb +seed=$$s +verilator+rand+reset+2 +verilator+seed+$$s > $(UNIT_OUT)/csr/run-$$s.log 2>&1 \
 	    || { tail -20 $(UNIT_OUT)/csr/run-$$s.log; exit 1; }; \
+	done
+
+# Atomic unit ALU against its C++ reference, behind a model of the chunk buffer's RAM timing
+unit-amo-alu:
+	@mkdir -p $(UNIT_OUT)/amo_alu
+	$(VERILATOR) --cc --exe --build -j $(JOBS) --assert -x-initial unique -x-assign unique \
+	  --top-module alu_harness --Mdir $(UNIT_OUT)/amo_alu -o tb -CFLAGS -O1 \
+	  -f dv/unit/amo_alu/files.f dv/unit/amo_alu/tb.cpp > $(UNIT_OUT)/amo_alu/build.log 2>&1 \
+	  || (tail -30 $(UNIT_OUT)/amo_alu/build.log; exit 1)
+	@for s in $(UNIT_SEEDS); do \
+	  echo "unit amo_alu verilator seed $$s"; \
+	  $(UNIT_OUT)/amo_alu/tb +seed=$$s +verilator+rand+reset+2 +verilator+seed+$$s > $(UNIT_OUT)/amo_alu/run-$$s.log 2>&1 \
+	    || { tail -20 $(UNIT_OUT)/amo_alu/run-$$s.log; exit 1; }; \
+	  grep -q '^PASS' $(UNIT_OUT)/amo_alu/run-$$s.log || { tail -20 $(UNIT_OUT)/amo_alu/run-$$s.log; exit 1; }; \
+	  grep -e '^rate' -e '^f32' $(UNIT_OUT)/amo_alu/run-$$s.log; \
 	done

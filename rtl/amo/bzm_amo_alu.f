@@ -1,0 +1,4 @@
+rtl/bzm_pkg.sv
+rtl/amo/bzm_amo_pkg.sv
+rtl/amo/bzm_amo_alu_fadd.sv
+rtl/amo/bzm_amo_alu.sv
