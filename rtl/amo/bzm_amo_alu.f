@@ -1,4 +1,5 @@
 rtl/bzm_pkg.sv
 rtl/amo/bzm_amo_pkg.sv
+rtl/amo/bzm_amo_alu_pkg.sv
 rtl/amo/bzm_amo_alu_fadd.sv
 rtl/amo/bzm_amo_alu.sv

@@ -1,6 +1,7 @@
 // Lane ALU of the atomic unit: sixteen 32-bit lanes, paired for 64-bit types, with result forwarding.
 module bzm_amo_alu
   import bzm_amo_pkg::*;
+  import bzm_amo_alu_pkg::*;
 (
     input  logic       i_clk,
     input  logic       i_rst_n,
@@ -51,14 +52,14 @@ module bzm_amo_alu
         add_hi = b[63:32];
       end
     endcase
-    sum_lo       = {1'b0, a[31:0]} + {1'b0, add_lo};
-    sum_hi       = a[63:32] + add_hi;
-    sum_hi_carry = a[63:32] + add_hi + 32'd1;
+    sum_lo       = add32(a[31:0], add_lo, 1'b0);
+    sum_hi       = 32'(add32(a[63:32], add_hi, 1'b0));
+    sum_hi_carry = 32'(add32(a[63:32], add_hi, 1'b1));
     sum          = {wide && sum_lo[32] ? sum_hi_carry : sum_hi, sum_lo[31:0]};
 
     // compares in the type's ordering
-    below_lo = a[31:0] < b[31:0];
-    below_hi = a[63:32] < b[63:32];
+    below_lo = below32(a[31:0], b[31:0]);
+    below_hi = below32(a[63:32], b[63:32]);
     eq_lo   = a[31:0] == b[31:0];
     eq_hi   = a[63:32] == b[63:32];
     zero_lo = a[31:0] == '0;
@@ -161,15 +162,29 @@ module bzm_amo_alu
   // An F32 result is formed in the second stage, too late for the next operation's first.
   assign stall_float = hit_s && s_float;
 
+  localparam int unsigned SOURCE_RAM = 0;
+  localparam int unsigned SOURCE_S = 1;
+  localparam int unsigned SOURCE_W = 2;
+  localparam int unsigned SOURCE_H = 3;
+  localparam int unsigned SOURCES = 4;
+
+  logic [SOURCES-1:0]                 select;
+  logic [SOURCES-1:0][CHUNK_BITS-1:0] source;
+
+  assign select[SOURCE_S]   = hit_s;
+  assign select[SOURCE_W]   = !hit_s && hit_w && recent_w;
+  assign select[SOURCE_H]   = !hit_s && !hit_w && hit_h && recent_h;
+  assign select[SOURCE_RAM] = !hit_s && !(hit_w && recent_w) && !(!hit_w && hit_h && recent_h);
+
+  assign source[SOURCE_RAM] = i_op.old;
+  assign source[SOURCE_S]   = s_new;
+  assign source[SOURCE_W]   = w_wr.data;
+  assign source[SOURCE_H]   = h_data;
+
   always_comb begin
-    if (hit_s) begin
-      old = s_new;
-    end else if (hit_w) begin
-      old = recent_w ? w_wr.data : i_op.old;
-    end else if (hit_h && recent_h) begin
-      old = h_data;
-    end else begin
-      old = i_op.old;
+    old = '0;
+    for (int k = 0; k < SOURCES; k++) begin
+      old = old | (select[k] ? source[k] : '0);
     end
   end
 
@@ -187,20 +202,35 @@ module bzm_amo_alu
 
   assign is_float = i_op.amo_type == TYPE_F32;
 
+  // The result is formed for every source and selected last, because the select waits
+  // for the entry compares while the operands are already there.
   always_comb begin
-    for (int p = 0; p < PAIRS; p++) begin
-      int_result[64*p+:64] = pair_result(i_op.amo_op, i_op.amo_type, old[64*p+:64],
-                                         i_op.operand[64*p+:64], i_op.cmp[64*p+:64]);
+    int_result = '0;
+    for (int k = 0; k < SOURCES; k++) begin
+      logic [CHUNK_BITS-1:0] image;
+      for (int p = 0; p < PAIRS; p++) begin
+        image[64*p+:64] = pair_result(i_op.amo_op, i_op.amo_type, source[k][64*p+:64],
+                                      i_op.operand[64*p+:64], i_op.cmp[64*p+:64]);
+      end
+      image      = (image & bits_of(i_op.mask)) | (source[k] & ~bits_of(i_op.mask));
+      int_result = int_result | (select[k] ? image : '0);
     end
   end
 
   for (genvar l = 0; l < LANES; l++) begin : g_fadd
-    bzm_amo_alu_fadd u_fadd (
-        .i_clk (i_clk),
-        .i_load(take),
-        .i_a   (old[32*l+:32]),
-        .i_b   (i_op.operand[32*l+:32]),
-        .o_sum (float_result[32*l+:32])
+    logic [SOURCES-1:0][31:0] lane_source;
+    for (genvar k = 0; k < SOURCES; k++) begin : g_source
+      assign lane_source[k] = source[k][32*l+:32];
+    end
+    bzm_amo_alu_fadd #(
+        .SOURCES(SOURCES)
+    ) u_fadd (
+        .i_clk   (i_clk),
+        .i_load  (take),
+        .i_a     (lane_source),
+        .i_select(select),
+        .i_b     (i_op.operand[32*l+:32]),
+        .o_sum   (float_result[32*l+:32])
     );
   end
 
@@ -220,7 +250,7 @@ module bzm_amo_alu
       s_entry   <= i_op.entry;
       s_mask    <= i_op.mask;
       s_old     <= old;
-      s_new     <= (int_result & bits_of(i_op.mask)) | (old & ~bits_of(i_op.mask));
+      s_new     <= int_result;
       s_reduce  <= i_op.reduce;
       s_id      <= i_op.id;
       s_tag     <= i_op.tag;
@@ -307,6 +337,10 @@ module bzm_amo_alu
     i_valid |-> i_op.mask != '0 && i_op.amo_op <= AMO_CAS && i_op.amo_type <= TYPE_F32 &&
       (i_op.amo_type != TYPE_F32 || i_op.amo_op == AMO_ADD))
   else $error("bzm_amo_alu: malformed operation");
+
+  a_select_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot(select))
+  else $error("bzm_amo_alu: forwarding select is not one-hot");
 
   a_no_float_forward :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

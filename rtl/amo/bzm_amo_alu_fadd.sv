@@ -1,14 +1,18 @@
 // One lane of the F32 adder: alignment in the first stage, sum, normalization and rounding in the second.
-module bzm_amo_alu_fadd (
-    input  logic        i_clk,
-    input  logic        i_load,
-    input  logic [31:0] i_a,
-    input  logic [31:0] i_b,
-    output logic [31:0] o_sum
+module bzm_amo_alu_fadd
+  import bzm_amo_alu_pkg::*;
+#(
+    parameter int unsigned SOURCES = 4
+) (
+    input  logic                     i_clk,
+    input  logic                     i_load,
+    input  logic [SOURCES-1:0][31:0] i_a,       // candidates of the first addend
+    input  logic [SOURCES-1:0]       i_select,  // one-hot
+    input  logic [31:0]              i_b,
+    output logic [31:0]              o_sum
 );
 
   localparam logic [31:0] CANONICAL_NAN = 32'h7FC0_0000;
-  localparam int unsigned SHIFT_MAX = 26;  // every bit of the smaller operand is then sticky
 
   typedef struct packed {
     logic        special;        // the sum is special_value
@@ -21,6 +25,7 @@ module bzm_amo_alu_fadd (
   } stage_t;
 
   // FIRST STAGE
+  logic [31:0] a;
   logic        a_sign, b_sign;
   logic [ 7:0] a_exp, b_exp;
   logic [22:0] a_frac, b_frac;
@@ -29,13 +34,32 @@ module bzm_amo_alu_fadd (
   logic [ 7:0] diff_ba;
   logic        exp_equal, frac_less, swap_exp, swap;
   logic [ 7:0] distance;
-  logic [ 4:0] shift;
+  logic        distance_far;
   logic [23:0] shift_in;
   logic [49:0] shifted;
   logic [26:0] aligned_far, aligned_equal;
   stage_t      stage_d, stage_q;
 
-  assign {a_sign, a_exp, a_frac} = i_a;
+  // The exponent differences and the fraction compare are formed for every candidate,
+  // so they do not wait for the forwarding select, which comes late.
+  always_comb begin
+    a         = '0;
+    diff_ab   = '0;
+    diff_ba   = '0;
+    exp_equal = 1'b0;
+    frac_less = 1'b0;
+    for (int k = 0; k < SOURCES; k++) begin
+      if (i_select[k]) begin
+        a         = a | i_a[k];
+        diff_ab   = diff_ab | 9'(add32({24'd0, i_a[k][30:23]}, ~{24'd0, i_b[30:23]}, 1'b1));
+        diff_ba   = diff_ba | 8'(add32({24'd0, i_b[30:23]}, ~{24'd0, i_a[k][30:23]}, 1'b1));
+        exp_equal = exp_equal | (i_a[k][30:23] == i_b[30:23]);
+        frac_less = frac_less | below32({9'd0, i_a[k][22:0]}, {9'd0, i_b[22:0]});
+      end
+    end
+  end
+
+  assign {a_sign, a_exp, a_frac} = a;
   assign {b_sign, b_exp, b_frac} = i_b;
 
   // Subnormal inputs are zeros of their sign.
@@ -46,20 +70,16 @@ module bzm_amo_alu_fadd (
   assign a_nan  = a_exp == 8'hFF && a_frac != '0;
   assign b_nan  = b_exp == 8'hFF && b_frac != '0;
 
-  // Both exponent differences are formed at once, so the shift does not wait for a compare.
-  assign diff_ab   = {1'b0, a_exp} - {1'b0, b_exp};
-  assign diff_ba   = b_exp - a_exp;
-  assign exp_equal = a_exp == b_exp;
-  assign frac_less = a_frac < b_frac;
-  assign swap_exp  = diff_ab[8];
-  assign swap      = exp_equal ? frac_less : swap_exp;
-  assign distance  = swap_exp ? diff_ba : diff_ab[7:0];
-  assign shift     = distance > 8'(SHIFT_MAX) ? 5'(SHIFT_MAX) : distance[4:0];
-  assign shift_in  = swap_exp ? {1'b1, a_frac} : {1'b1, b_frac};
-  assign shifted   = {shift_in, 26'd0} >> shift;
+  assign swap_exp     = diff_ab[8];
+  assign swap         = exp_equal ? frac_less : swap_exp;
+  assign distance     = swap_exp ? diff_ba : diff_ab[7:0];
+  assign distance_far = distance[7:5] != '0;
+  assign shift_in     = swap_exp ? {1'b1, a_frac} : {1'b1, b_frac};
+  assign shifted      = {shift_in, 26'd0} >> distance[4:0];
 
-  // Equal exponents need no shift, so their order comes from the fraction compare alone.
-  assign aligned_far   = {shifted[49:24], |shifted[23:0]};
+  // From 27 places on every bit of the smaller significand is sticky. Equal exponents
+  // need no shift, so their order comes from the fraction compare alone.
+  assign aligned_far   = distance_far ? 27'd1 : {shifted[49:24], |shifted[23:0]};
   assign aligned_equal = {frac_less ? {1'b1, a_frac} : {1'b1, b_frac}, 3'd0};
 
   always_comb begin
@@ -75,7 +95,7 @@ module bzm_amo_alu_fadd (
     if (a_nan || b_nan || (a_inf && b_inf && a_sign != b_sign)) begin
       stage_d.special_value = CANONICAL_NAN;
     end else if (a_inf) begin
-      stage_d.special_value = i_a;
+      stage_d.special_value = a;
     end else if (b_inf) begin
       stage_d.special_value = i_b;
     end else if (a_zero && b_zero) begin
@@ -83,7 +103,7 @@ module bzm_amo_alu_fadd (
     end else if (a_zero) begin
       stage_d.special_value = i_b;
     end else begin
-      stage_d.special_value = i_a;
+      stage_d.special_value = a;
     end
   end
 
@@ -106,8 +126,9 @@ module bzm_amo_alu_fadd (
   /* verilator lint_on UNUSEDSIGNAL */
   logic        cancel;
 
-  assign sum = stage_q.subtract ? {1'b0, stage_q.big, 3'd0} - {1'b0, stage_q.lesser}
-                                : {1'b0, stage_q.big, 3'd0} + {1'b0, stage_q.lesser};
+  assign sum = 28'(add32({5'd0, stage_q.big, 3'd0},
+                     stage_q.subtract ? ~{5'd0, stage_q.lesser} : {5'd0, stage_q.lesser},
+                     stage_q.subtract));
 
   // At most one place of normalization, then round to nearest even.
   always_comb begin
@@ -130,22 +151,25 @@ module bzm_amo_alu_fadd (
   end
 
   assign near_up = near_guard && (near_sticky || near_mant[0]);
-  assign rounded = {1'b0, near_mant} + 25'(near_up);
+  assign rounded = 25'(add32({8'd0, near_mant}, 32'd0, near_up));
   assign far_exp = near_exp + 10'(rounded[24]);
 
   // A cancellation of two places or more leaves an exact sum, so it needs no rounding.
   assign cancel = sum[27:25] == 3'b000;
 
+  // leading zeros and normalization in five halving steps
   always_comb begin
-    lead = 5'd0;
-    for (int i = 0; i < 27; i++) begin
-      if (sum[i]) begin
-        lead = 5'(26 - i);
+    logic [31:0] bits;
+    bits = {sum[26:0], 5'd0};
+    for (int level = 4; level >= 0; level--) begin
+      lead[level] = (bits & ~(32'hFFFF_FFFF >> (1 << level))) == '0;
+      if (lead[level]) begin
+        bits = bits << (1 << level);
       end
     end
+    cancel_norm = bits[31:5];
   end
 
-  assign cancel_norm = sum[26:0] << lead;
   assign cancel_exp  = $signed({2'b00, stage_q.exp}) - $signed({5'd0, lead});
 
   always_comb begin
