@@ -32,15 +32,17 @@ synth:
 	  SYNTH_OUT="$(SYNTH_DIR)" sh tools/synth.sh
 
 # ATOMIC UNIT ALU ALONE
-# The lane ALU with the unit's port budgets, to check its two stages before the unit is whole.
+# The lane ALU, to check its two stages before the unit is whole. AMO_ALU_SDC selects the
+# port budgets: the ALU's own (inputs from the buffer's register and RAM) or the unit's.
 AMO_ALU_SYNTH_DIR ?= $(BUILD)/amo/alu_synth
+AMO_ALU_SDC       ?= syn/bzm_amo_alu.sdc
 
 .PHONY: amo-alu-synth
 
 amo-alu-synth:
 	@test -d "$(ASAP7_DIR)" || { echo "amo-alu-synth: ASAP7 platform not found at '$(ASAP7_DIR)' (set FLOW_HOME)"; exit 1; }
-	@echo "amo-alu-synth: bzm_amo_alu at the slow corner, reports in $(AMO_ALU_SYNTH_DIR)"
+	@echo "amo-alu-synth: bzm_amo_alu at the slow corner with $(AMO_ALU_SDC), reports in $(AMO_ALU_SYNTH_DIR)"
 	@SYNTH="$(SYNTH)" SYNTH_TOP=bzm_amo_alu SYNTH_FILELIST=rtl/amo/bzm_amo_alu.f SYNTH_LIBS="$(SYNTH_LIBS)" \
-	  SYNTH_LEFS="$(SYNTH_LEFS)" SYNTH_SDC=syn/bzm_amo_top.sdc SYNTH_DONT_USE="$(ASAP7_DONT_USE)" \
+	  SYNTH_LEFS="$(SYNTH_LEFS)" SYNTH_SDC=$(AMO_ALU_SDC) SYNTH_DONT_USE="$(ASAP7_DONT_USE)" \
 	  SYNTH_RESET=i_rst_n SYNTH_UNITS="g_fadd" SYNTH_THREADS=$(JOBS) \
 	  SYNTH_OUT="$(AMO_ALU_SYNTH_DIR)" sh tools/synth.sh
