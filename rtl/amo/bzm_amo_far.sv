@@ -325,7 +325,7 @@ module bzm_amo_far
       end
       default: ;
     endcase
-    enc_size = {1'b0, enc_wide, 1'b0} + 3'd2 + 3'(enc_cas);
+    enc_size = 3'd2 + 3'(enc_wide) + 3'(enc_cas);
   end
 
   // Bus words: the lane at its own bytes, and for CAS the swap value in the other half of
