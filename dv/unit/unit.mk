@@ -39,3 +39,5 @@ unit-csr:
 	  $(UNIT_OUT)/csr/tb +seed=$$s +verilator+rand+reset+2 +verilator+seed+$$s > $(UNIT_OUT)/csr/run-$$s.log 2>&1 \
 	    || { tail -20 $(UNIT_OUT)/csr/run-$$s.log; exit 1; }; \
 	done
+
+include dv/unit/amo_far/amo_far.mk
