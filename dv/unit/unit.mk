@@ -41,3 +41,4 @@ unit-csr:
 	done
 
 include dv/unit/amo_far/amo_far.mk
+include dv/unit/amo_csr/amo_csr.mk

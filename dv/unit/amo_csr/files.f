@@ -1,0 +1,4 @@
+rtl/bzm_pkg.sv
+rtl/amo/bzm_amo_pkg.sv
+rtl/amo/bzm_amo_csr.sv
+dv/unit/amo_csr/csr_harness.sv
