@@ -56,3 +56,5 @@ unit-amo-alu:
 	done
 
 include dv/unit/amo_buf/amo_buf.mk
+include dv/unit/amo_far/amo_far.mk
+include dv/unit/amo_csr/amo_csr.mk
