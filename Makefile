@@ -35,6 +35,7 @@ elab:
 # TESTS
 include dv/unit/unit.mk
 -include dv/tb/tb.mk
+include dv/amo/amo.mk
 
 test: unit-test tb-test
 
