@@ -61,7 +61,8 @@ struct AmoResponse {
 inline int expected_rsp_op(int req_op) {
   switch (req_op) {
     case kReqRead:
-    case kReqAtomic: return kRspReadData;
+    case kReqAtomic:
+    case kReqUnknown: return kRspReadData;
     case kReqAcquire: return kRspAcquireAck;
     case kReqRelease: return kRspReleaseAck;
     default: return kRspWriteAck;

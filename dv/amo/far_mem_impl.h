@@ -1,0 +1,149 @@
+#pragma once
+
+#include <algorithm>
+#include <cinttypes>
+
+#include "verilated.h"
+
+// Bytes of a 256-bit bus signal.
+template <class Wide>
+inline void bus_bytes(const Wide& wide, uint8_t* out, int bytes) {
+  for (int b = 0; b < bytes; ++b) out[b] = uint8_t(wide[b / 4] >> (8 * (b % 4)));
+}
+
+template <class Wide>
+inline void bus_set(Wide& wide, const uint8_t* in, int bytes) {
+  for (int w = 0; w < bytes / 4; ++w)
+    wide[w] = uint32_t(in[4 * w]) | uint32_t(in[4 * w + 1]) << 8 | uint32_t(in[4 * w + 2]) << 16 |
+              uint32_t(in[4 * w + 3]) << 24;
+}
+
+template <class Top>
+void FarMem::drive_reset(Top& top) {
+  top.i_awready = 0;
+  top.i_wready = 0;
+  top.i_bvalid = 0;
+  top.i_bid = 0;
+  top.i_bresp = 0;
+  top.i_rvalid = 0;
+  top.i_rid = 0;
+  top.i_rresp = 0;
+  top.i_rlast = 0;
+  for (int w = 0; w < 8; ++w) top.i_rdata[w] = 0;
+}
+
+template <class Top>
+void FarMem::observe(const Top& top, uint64_t cycle) {
+  // ADDRESS
+  if (top.o_awvalid && aw_ready_) {
+    Txn txn;
+    txn.id = int(top.o_awid);
+    txn.addr = uint64_t(top.o_awaddr);
+    txn.size = int(top.o_awsize);
+    txn.atop = int(top.o_awatop);
+    txn.user = int(top.o_awuser);
+    txn.aw_cycle = cycle;
+    txn.serial = ++serial_;
+    if (check_aw(txn, int(top.o_awlen), int(top.o_awburst), int(top.o_awcache), int(top.o_awprot))) {
+      txns_.push_back(txn);
+      ++aw_count;
+      ++outstanding;
+      max_outstanding = std::max(max_outstanding, outstanding);
+      if (outstanding > kFarMaxOutstanding)
+        TB_ERROR("far: %d AXI atomics outstanding, more than %d", outstanding, kFarMaxOutstanding);
+    }
+  }
+
+  // DATA
+  if (top.o_wvalid && w_ready_) {
+    Beat beat;
+    bus_bytes(top.o_wdata, beat.data, 32);
+    beat.strobe = uint32_t(top.o_wstrb);
+    beat.last = top.o_wlast;
+    if (!beat.last) TB_ERROR("far: W beat without WLAST");
+    w_waiting_.push_back(beat);
+  }
+  pair_w();
+
+  // RESPONSES
+  if (b_valid_ && top.o_bready) {
+    Txn* txn = find(b_serial_);
+    txn->b_sent = true;
+    b_valid_ = false;
+  }
+  if (r_valid_ && top.o_rready) {
+    Txn* txn = find(r_serial_);
+    txn->r_sent = true;
+    r_valid_ = false;
+  }
+  if (!top.o_rready) TB_ERROR("far: o_rready low outside reset");
+  txns_.erase(std::remove_if(txns_.begin(), txns_.end(),
+                             [&](const Txn& t) {
+                               bool done = t.performed && t.b_sent && (t.r_sent || !t.needs_r);
+                               if (done) --outstanding;
+                               return done;
+                             }),
+              txns_.end());
+
+  outstanding_sum += uint64_t(outstanding);
+  if (outstanding > 0) ++busy_cycles;
+  if (outstanding >= kFarMaxOutstanding) ++full_cycles;
+}
+
+template <class Top>
+void FarMem::drive(Top& top, uint64_t cycle) {
+  // perform what is due, per ID in AW order
+  if (!held_) {
+    std::set<int> blocked;
+    for (auto& txn : txns_) {
+      if (txn.performed) continue;
+      if (!txn.has_data || blocked.count(txn.id) || cycle < txn.due) {
+        blocked.insert(txn.id);
+        continue;
+      }
+      perform(txn, cycle);
+      blocked.insert(txn.id);
+    }
+  }
+  remote_step(cycle);
+
+  aw_ready_ = rng_.chance(config.aw_ready);
+  w_ready_ = rng_.chance(config.w_ready);
+  top.i_awready = aw_ready_;
+  top.i_wready = w_ready_;
+
+  // B
+  if (!b_valid_) {
+    std::vector<Txn*> ready;
+    for (auto& txn : txns_)
+      if (txn.performed && !txn.b_sent && cycle >= txn.b_at) ready.push_back(&txn);
+    if (!ready.empty()) {
+      Txn* txn = ready[rng_.next() % ready.size()];
+      b_serial_ = txn->serial;
+      b_valid_ = true;
+      top.i_bid = uint8_t(txn->id);
+      top.i_bresp = uint8_t(txn->resp);
+    }
+  }
+  top.i_bvalid = b_valid_;
+
+  // R
+  if (!r_valid_) {
+    std::vector<Txn*> ready;
+    for (auto& txn : txns_)
+      if (txn.performed && txn.needs_r && !txn.r_sent && cycle >= txn.r_at) ready.push_back(&txn);
+    if (!ready.empty()) {
+      Txn* txn = ready[rng_.next() % ready.size()];
+      r_serial_ = txn->serial;
+      r_valid_ = true;
+      uint8_t data[32] = {};
+      int bytes = txn->atop == kAtopCompare ? (1 << txn->size) / 2 : (1 << txn->size);
+      for (int b = 0; b < bytes; ++b) data[(txn->addr + uint64_t(b)) & 31] = uint8_t(txn->old >> (8 * b));
+      bus_set(top.i_rdata, data, 32);
+      top.i_rid = uint8_t(txn->id);
+      top.i_rresp = uint8_t(txn->resp);
+      top.i_rlast = 1;
+    }
+  }
+  top.i_rvalid = r_valid_;
+}
