@@ -12,3 +12,54 @@ $(AMO_OUT)/model_selftest: $(AMO_MODEL_SRCS) $(AMO_DIR)/model_selftest.cpp $(wil
 
 amo-model-test: $(AMO_OUT)/model_selftest
 	$(AMO_OUT)/model_selftest
+
+# TESTBENCH OF THE UNIT ALONE
+AMO_TB_SRCS   := $(filter-out $(AMO_DIR)/model_selftest.cpp,$(wildcard $(AMO_DIR)/*.cpp)) dv/tb/common.cpp
+AMO_TB_HDRS   := $(wildcard $(AMO_DIR)/*.h) dv/tb/common.h include/bzm_amo_regs.h
+AMO_TB_OUT    := $(AMO_OUT)/tb
+AMO_TB_BIN    := $(AMO_TB_OUT)/vl/Vbzm_amo_top
+AMO_TB_SIM_F  ?= rtl/amo/bzm_amo_sim.f
+AMO_TB_LIST   ?= $(AMO_DIR)/tests.list
+AMO_TB_RTL    := $(wildcard rtl/amo/*.sv rtl/amo/*.f)
+AMO_TB_VFLAGS := --cc --exe --build -j $(JOBS) --output-groups 32 --top-module bzm_amo_top \
+                 --assert -x-assign unique -x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+                 -CFLAGS "-O2 -std=c++17 -I$(abspath $(AMO_DIR)) -I$(abspath dv/tb) -I$(abspath include)" \
+                 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
+AMO_TB_RUN     = $(AMO_TB_BIN) +seed=1 $(if $(INIT_SEED),+init_seed=$(INIT_SEED))
+
+.PHONY: amo-tb-build amo-tb-test amo-targets amo-target-pass amo-target-hot-reduce amo-target-hot-atomic \
+        amo-target-f32 amo-target-far amo-target-latency
+
+amo-tb-build: $(AMO_TB_BIN)
+
+$(AMO_TB_BIN): $(AMO_TB_SRCS) $(AMO_TB_HDRS) $(AMO_TB_RTL)
+	@mkdir -p $(AMO_TB_OUT)/vl
+	$(VERILATOR) $(AMO_TB_VFLAGS) --Mdir $(AMO_TB_OUT)/vl -F $(AMO_TB_SIM_F) $(abspath $(AMO_TB_SRCS)) \
+	  > $(AMO_TB_OUT)/vl/build.log 2>&1 || (tail -40 $(AMO_TB_OUT)/vl/build.log; exit 1)
+
+amo-tb-test: $(AMO_TB_BIN)
+	bash dv/tb/run_tests.sh --bin $(AMO_TB_BIN) --list $(AMO_TB_LIST) --known $(AMO_DIR)/known_issues.list \
+	  --logs $(AMO_TB_OUT)/logs --no-sim -j $(JOBS) $(if $(INIT_SEED),--init-seed $(INIT_SEED))
+
+# Each target prints its figure and fails below it.
+amo-targets: amo-target-pass amo-target-hot-reduce amo-target-hot-atomic amo-target-f32 amo-target-far \
+             amo-target-latency
+
+amo-target-pass: $(AMO_TB_BIN)
+	$(AMO_TB_RUN) +test=amo_target_pass_through +cycles=60000
+
+amo-target-hot-reduce: $(AMO_TB_BIN)
+	$(AMO_TB_RUN) +test=amo_target_hot_reduce +cycles=200000
+
+amo-target-hot-atomic: $(AMO_TB_BIN)
+	$(AMO_TB_RUN) +test=amo_target_hot_atomic +cycles=60000
+
+amo-target-f32: $(AMO_TB_BIN)
+	$(AMO_TB_RUN) +test=amo_target_f32_word +cycles=60000
+	$(AMO_TB_RUN) +test=amo_target_f32_chunks +cycles=60000
+
+amo-target-far: $(AMO_TB_BIN)
+	$(AMO_TB_RUN) +test=amo_target_far +cycles=200000
+
+amo-target-latency: $(AMO_TB_BIN)
+	$(AMO_TB_RUN) +test=amo_target_local_latency +cycles=60000

@@ -502,7 +502,9 @@ void AmoBoard::on_response(const AmoResponse& rsp, uint64_t cycle) {
           if (!req.lane_selected(lane)) continue;
           std::string why;
           uint64_t addr = (req.addr & ~63ull) + uint64_t(lane * bytes);
-          if (!words_.at(addr).answer_without_effect(lane_kind(req, lane), why))
+          // A failed lane has no effect, but the other lanes of a far atomic keep theirs, and an
+          // atomic whose acquire part failed has had its effect, so either outcome is allowed.
+          if (!words_.at(addr).lose(lane_kind(req, lane), why))
             TB_ERROR("failed %s id %d tag %d lane %d: %s", req_op_name(req.op), req.id, req.tag, lane, why.c_str());
         }
       } else {

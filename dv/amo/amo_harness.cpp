@@ -1,0 +1,411 @@
+#include "amo_harness.h"
+
+#include <cinttypes>
+#include <random>
+
+#include "Vbzm_amo_top.h"
+#include "bzm_amo_regs.h"
+#include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
+AmoHarness::AmoHarness(const AmoOptions& opts, int argc, char** argv)
+    : options(opts), rng(opts.seed * 0x2545F4914F6CDD1Dull + 11), far(rng, store), slice(rng, store) {
+  store.set_seed(opts.seed);
+  context_ = new VerilatedContext;
+
+  // RANDOM INITIAL STATE
+  // As for the slice, every register and memory bit starts random from a printed seed.
+  bool drawn = options.init_seed == 0;
+  if (drawn) options.init_seed = std::random_device{}() % kAmoInitSeedMax + 1;
+  std::vector<std::string> args(argv, argv + argc);
+  args.push_back("+verilator+rand+reset+2");
+  args.push_back("+verilator+seed+" + std::to_string(options.init_seed));
+  std::vector<const char*> raw;
+  for (auto& arg : args) raw.push_back(arg.c_str());
+  context_->commandArgs(int(raw.size()), raw.data());
+  if (context_->randReset() != 2 || uint64_t(context_->randSeed()) != options.init_seed)
+    TB_ERROR("initial state not random: rand reset %d, seed %d", context_->randReset(), context_->randSeed());
+  std::printf("initial state: random, seed %" PRIu64 " (%s; replay with +init_seed=%" PRIu64 ")\n", options.init_seed,
+              drawn ? "drawn" : "given", options.init_seed);
+  top_ = new Vbzm_amo_top(context_);
+
+  // models
+  board.initial_byte = [this](uint64_t addr) { return slice.view(addr); };
+  slice.policy_of = [this](uint64_t addr) { return policy_of(addr); };
+  far.on_remote = [this](uint64_t addr, int type, uint64_t operand, uint64_t when) {
+    board.on_remote(addr, kAmoAdd, type, operand, when);
+  };
+  far.on_perform = [this](const FarRecord& record) {
+    // no die copy may be older than memory when a far atomic is performed
+    if (!slice.drop_answered(record.addr >> 6))
+      TB_ERROR("far atomic on %" PRIx64 " without an answered drop of its chunk since the unit's last fetch or write",
+               record.addr);
+  };
+  slice.on_request = [this](const AmoRequest& req, uint64_t when) {
+    if (req.id == board.own_id) return;
+    auto& queue = pass_queue_[req.id];
+    if (queue.empty()) {
+      TB_ERROR("slice port: request of id %d that the unit did not accept", req.id);
+      return;
+    }
+    pass_tag_[key(req.id, req.tag)] = queue.front().first;
+    uint64_t added = when - queue.front().second;
+    pass_request_worst = std::max(pass_request_worst, added);
+    ++pass_requests;
+    queue.pop_front();
+  };
+  slice.on_answer = [this](const AmoRequest& req, const AmoResponse& rsp, uint64_t offered) {
+    (void)rsp;
+    if (req.id == board.own_id) return;
+    auto it = pass_tag_.find(key(req.id, req.tag));
+    if (it == pass_tag_.end()) return;
+    pass_offer_[key(req.id, it->second)] = offered;
+    pass_tag_.erase(it);
+  };
+
+  top_->i_clk = 0;
+  top_->i_rst_n = 0;
+  top_->i_psel = 0;
+  top_->i_penable = 0;
+  top_->i_pwrite = 0;
+  top_->i_paddr = 0;
+  top_->i_pwdata = 0;
+  top_->i_rsp_ready = 0;
+  drive_request(current_, false);
+  far.drive_reset(*top_);
+  slice.drive_reset(*top_);
+  top_->eval();
+}
+
+AmoHarness::~AmoHarness() {
+  top_->final();
+#if VM_COVERAGE
+  if (!options.coverage_file.empty()) context_->coveragep()->write(options.coverage_file.c_str());
+#endif
+  delete top_;
+  delete context_;
+}
+
+bool AmoHarness::failed() const { return hung || Log::get().errors() > 0; }
+
+// REQUEST PORT
+void AmoHarness::drive_request(const AmoRequest& req, bool valid) {
+  top_->i_req_valid = valid;
+  top_->i_req_op = uint8_t(req.op & 7);
+  top_->i_req_scope = uint8_t(req.scope & 3);
+  top_->i_req_addr = req.addr & ((1ull << 48) - 1);
+  top_->i_req_mask = req.mask;
+  bus_set(top_->i_req_data, req.data, 64);
+  bus_set(top_->i_req_cmp, req.compare, 64);
+  top_->i_req_amo_op = uint8_t(req.amo_op & 15);
+  top_->i_req_amo_type = uint8_t(req.amo_type & 7);
+  top_->i_req_sem = uint8_t(req.sem & 3);
+  top_->i_req_id = uint8_t(req.id);
+  top_->i_req_tag = uint8_t(req.tag);
+}
+
+int AmoHarness::alloc_tag(int id) {
+  if (tags_[id].all()) return -1;
+  int start = rng.range(0, 255);
+  for (int i = 0; i < 256; ++i) {
+    int tag = (start + i) & 255;
+    if (!tags_[id].test(size_t(tag))) return tag;
+  }
+  return -1;
+}
+
+void AmoHarness::send(const AmoRequest& req) {
+  tags_[req.id].set(size_t(req.tag));
+  answers.erase(key(req.id, req.tag));
+  directed_.push_back(req);
+}
+
+// CLOCK
+void AmoHarness::tick() {
+  top_->i_clk = 0;
+  top_->eval();
+  Log::get().set_cycle(cycle);
+  observe();
+  top_->i_clk = 1;
+  top_->eval();
+  context_->timeInc(1);
+  ++cycle;
+  drive();
+  if (tick_hook && !in_reset_) tick_hook(cycle - 1);
+
+  if (!in_reset_) {
+    bool busy = req_valid_ || board.pending_count() > 0;
+    if (!busy) last_progress_ = cycle;
+    if (busy && cycle - last_progress_ > watchdog_cycles && !hung) {
+      TB_ERROR("watchdog: no request accepted and no response for %" PRIu64 " cycles (%zu outstanding)",
+               watchdog_cycles, board.pending_count());
+      hung = true;
+    }
+    if (cycle > options.cycles && !hung) {
+      TB_ERROR("cycle budget of %" PRIu64 " exceeded", options.cycles);
+      hung = true;
+    }
+  }
+  if (Log::get().stopped() || (options.stop_on_error && Log::get().errors() > 0)) hung = true;
+}
+
+void AmoHarness::run(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles && !hung; ++i) tick();
+}
+
+void AmoHarness::observe() {
+  if (in_reset_) {
+    if (top_->o_req_ready) TB_ERROR("o_req_ready high in reset");
+    if (top_->o_rsp_valid) TB_ERROR("o_rsp_valid high in reset");
+    if (top_->o_dn_req_valid || top_->o_dn_rsp_ready) TB_ERROR("slice port active in reset");
+    if (top_->o_awvalid || top_->o_wvalid || top_->o_bready || top_->o_rready) TB_ERROR("AXI active in reset");
+    if (top_->o_pready) TB_ERROR("o_pready high in reset");
+    return;
+  }
+  far.observe(*top_, cycle);
+  slice.observe(*top_, cycle);
+
+  // request accepted
+  if (req_valid_ && top_->o_req_ready) {
+    board.on_accept(current_, cycle);
+    if (accept_hook) accept_hook(current_, cycle);
+    accept_cycle[key(current_.id, current_.tag)] = cycle;
+    bool passed = current_.op <= kReqDrop && current_.id != board.own_id;
+    if (passed) pass_queue_[current_.id].push_back({current_.tag, cycle});
+    ++accepted;
+    req_valid_ = false;
+    last_progress_ = cycle;
+  }
+
+  // response
+  AmoResponse rsp;
+  rsp.op = top_->o_rsp_op;
+  rsp.id = top_->o_rsp_id;
+  rsp.tag = top_->o_rsp_tag;
+  rsp.error = top_->o_rsp_error;
+  bus_bytes(top_->o_rsp_data, rsp.data, 64);
+  if (rsp_stall_ && (!top_->o_rsp_valid || rsp.op != rsp_last_.op || rsp.id != rsp_last_.id ||
+                     rsp.tag != rsp_last_.tag || rsp.error != rsp_last_.error ||
+                     std::memcmp(rsp.data, rsp_last_.data, sizeof rsp.data)))
+    TB_ERROR("response changed or dropped while o_rsp_valid waited for i_rsp_ready");
+  if (top_->o_rsp_valid && !rsp_stall_) {
+    auto offer = pass_offer_.find(key(rsp.id, rsp.tag));
+    if (offer != pass_offer_.end()) {
+      pass_answer_worst = std::max(pass_answer_worst, cycle - offer->second);
+      ++pass_answers;
+      pass_offer_.erase(offer);
+    }
+  }
+  rsp_stall_ = top_->o_rsp_valid && !rsp_ready_;
+  rsp_last_ = rsp;
+  if (top_->o_rsp_valid && rsp_ready_) {
+    ++responses;
+    last_progress_ = cycle;
+    bool known = board.pending(rsp.id, rsp.tag);
+    board.on_response(rsp, cycle);
+    if (known) {
+      tags_[rsp.id].reset(size_t(rsp.tag));
+      answers[key(rsp.id, rsp.tag)] = rsp;
+      answer_cycle[key(rsp.id, rsp.tag)] = cycle;
+    }
+    if (response_hook) response_hook(rsp, cycle);
+  }
+
+  // APB
+  if (apb_active_ && top_->i_penable && top_->o_pready) {
+    apb_rdata_ = top_->o_prdata;
+    apb_slverr_ = top_->o_pslverr;
+  }
+}
+
+void AmoHarness::drive() {
+  if (in_reset_) return;
+  far.drive(*top_, cycle);
+  slice.drive(*top_, cycle);
+
+  // next request
+  if (!req_valid_) {
+    if (!directed_.empty()) {
+      current_ = directed_.front();
+      directed_.pop_front();
+      req_valid_ = true;
+    } else if (generate && generator) {
+      AmoRequest req;
+      if (generator(req)) {
+        tags_[req.id].set(size_t(req.tag));
+        current_ = req;
+        req_valid_ = true;
+      }
+    }
+  }
+  drive_request(current_, req_valid_);
+
+  rsp_ready_ = !rng.chance(response_stall);
+  top_->i_rsp_ready = rsp_ready_;
+}
+
+// Reset of the unit together with the slice and the interconnect. Requests in flight are lost,
+// so the scoreboard keeps both outcomes of each, and the slice loses its cache.
+bool AmoHarness::reset_unit(int reset_cycles) {
+  in_reset_ = true;
+  top_->i_rst_n = 0;
+  drive_request(current_, false);
+  far.drive_reset(*top_);
+  slice.drive_reset(*top_);
+  top_->i_rsp_ready = 0;
+  for (int i = 0; i < reset_cycles; ++i) tick();
+  board.on_reset(cycle);
+  far.reset();
+  slice.reset();
+  pass_queue_.clear();
+  pass_tag_.clear();
+  pass_offer_.clear();
+  for (auto& tags : tags_) tags.reset();
+  req_valid_ = false;
+  rsp_stall_ = false;
+  for (auto& region : regions) region = AmoRegion();
+  default_policy = 0;
+  enabled = true;
+
+  // cycle 0 is the first with reset high; the request port takes a transfer from cycle 1
+  top_->i_clk = 0;
+  top_->i_rst_n = 1;
+  top_->eval();
+  in_reset_ = false;
+  uint64_t released = cycle;
+  tick();
+  rsp_ready_ = true;
+  top_->i_rsp_ready = 1;
+  top_->i_clk = 0;
+  top_->eval();
+  if (!top_->o_req_ready) TB_ERROR("o_req_ready low in cycle %" PRIu64 " after reset", cycle - released);
+  first_ready_cycle = cycle;
+  last_progress_ = cycle;
+  return !hung;
+}
+
+// REGISTERS
+uint32_t AmoHarness::apb_read(uint32_t addr, bool* slverr) {
+  apb_active_ = true;
+  top_->i_psel = 1;
+  top_->i_penable = 0;
+  top_->i_pwrite = 0;
+  top_->i_paddr = uint16_t(addr);
+  tick();
+  top_->i_penable = 1;
+  tick();
+  apb_active_ = false;
+  top_->i_psel = 0;
+  top_->i_penable = 0;
+  if (slverr) *slverr = apb_slverr_;
+  return apb_rdata_;
+}
+
+void AmoHarness::apb_write(uint32_t addr, uint32_t data, bool* slverr) {
+  apb_active_ = true;
+  top_->i_psel = 1;
+  top_->i_penable = 0;
+  top_->i_pwrite = 1;
+  top_->i_paddr = uint16_t(addr);
+  top_->i_pwdata = data;
+  tick();
+  top_->i_penable = 1;
+  tick();
+  apb_active_ = false;
+  top_->i_psel = 0;
+  top_->i_penable = 0;
+  top_->i_pwrite = 0;
+  if (slverr) *slverr = apb_slverr_;
+}
+
+void AmoHarness::program_region(int region, uint64_t base, uint64_t limit, int policy, bool enable) {
+  apb_write(BZM_AMO_REGION_BASE_LO_OFFSET(region), uint32_t(base) & BZM_AMO_REGION_LO_ADDR_MASK);
+  apb_write(BZM_AMO_REGION_BASE_HI_OFFSET(region), uint32_t(base >> 32) & BZM_AMO_REGION_HI_ADDR_MASK);
+  apb_write(BZM_AMO_REGION_LIMIT_LO_OFFSET(region), uint32_t(limit) & BZM_AMO_REGION_LO_ADDR_MASK);
+  apb_write(BZM_AMO_REGION_LIMIT_HI_OFFSET(region), uint32_t(limit >> 32) & BZM_AMO_REGION_HI_ADDR_MASK);
+  apb_write(BZM_AMO_REGION_CTRL_OFFSET(region), uint32_t(enable) | uint32_t(policy) << BZM_AMO_REGION_CTRL_POLICY_SHIFT);
+  regions[region].enable = enable;
+  regions[region].policy = policy;
+  regions[region].base = base & ~0xFFFull;
+  regions[region].limit = limit & ~0xFFFull;
+}
+
+void AmoHarness::set_control(bool enable, int policy) {
+  apb_write(BZM_AMO_CTRL_OFFSET, uint32_t(enable) | uint32_t(policy) << BZM_AMO_CTRL_DEFAULT_POLICY_SHIFT);
+  enabled = enable;
+  default_policy = policy;
+}
+
+int AmoHarness::policy_of(uint64_t addr) const {
+  for (auto& region : regions)
+    if (region.enable && addr >= region.base && addr < region.limit + 4096) return region.policy;
+  return default_policy;
+}
+
+// WAITS
+bool AmoHarness::wait_response(int id, int tag, AmoResponse* out, uint64_t limit) {
+  uint64_t start = cycle;
+  for (;;) {
+    if (answers.count(key(id, tag)) && !board.pending(id, tag) && !tags_[id].test(size_t(tag))) {
+      if (out) *out = answers[key(id, tag)];
+      return true;
+    }
+    if (hung || cycle - start > limit) {
+      if (!hung) TB_ERROR("no response for id %d tag %d within %" PRIu64 " cycles", id, tag, limit);
+      hung = true;
+      return false;
+    }
+    tick();
+  }
+}
+
+bool AmoHarness::wait_idle(uint64_t limit) {
+  generate = false;
+  uint64_t start = cycle, quiet_since = cycle;
+  for (;;) {
+    bool busy = !directed_.empty() || req_valid_ || board.pending_count() > 0 || far.outstanding > 0 || !slice.idle();
+    if (busy) quiet_since = cycle;
+    if (cycle - quiet_since >= 32) return true;
+    if (hung) return false;
+    if (cycle - start > limit) {
+      TB_ERROR("unit not idle within %" PRIu64 " cycles (%zu outstanding, %d far)", limit, board.pending_count(),
+               far.outstanding);
+      hung = true;
+      return false;
+    }
+    tick();
+  }
+}
+
+bool AmoHarness::read_chunk(int id, uint64_t addr, AmoResponse* out) {
+  AmoRequest req;
+  req.op = kReqRead;
+  req.addr = addr & ~63ull;
+  req.mask = ~0ull;
+  req.id = id;
+  req.tag = alloc_tag(id);
+  send(req);
+  return wait_response(id, req.tag, out);
+}
+
+void AmoHarness::check_words_final(int id) {
+  std::set<uint64_t> chunks;
+  for (uint64_t addr : board.word_addresses()) chunks.insert(addr & ~63ull);
+  for (uint64_t chunk : chunks) {
+    AmoResponse rsp;
+    if (!read_chunk(id, chunk, &rsp)) return;
+    if (rsp.error) {
+      TB_ERROR("final read of %" PRIx64 " answered with error", chunk);
+      continue;
+    }
+    for (uint64_t addr : board.word_addresses()) {
+      if ((addr & ~63ull) != chunk) continue;
+      int bytes = board.word(addr)->bytes();
+      uint64_t value = 0;
+      std::memcpy(&value, rsp.data + (addr & 63), size_t(bytes));
+      board.check_final(addr, bytes, value);
+    }
+  }
+}

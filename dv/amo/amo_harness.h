@@ -1,0 +1,120 @@
+#pragma once
+
+#include <bitset>
+#include <deque>
+#include <functional>
+#include <map>
+
+#include "amo_board.h"
+#include "far_mem.h"
+#include "slice_port.h"
+
+class Vbzm_amo_top;
+class VerilatedContext;
+
+constexpr uint64_t kAmoInitSeedMax = 0x7FFFFFFF;  // Verilator takes an int seed
+
+struct AmoOptions {
+  std::string test;
+  uint64_t seed = 1;
+  uint64_t cycles = 200000;  // budget; the run fails past it
+  uint64_t init_seed = 0;  // seed of the random initial state; 0 draws one
+  std::string coverage_file;
+  bool stop_on_error = false;
+};
+
+struct AmoRegion {
+  bool enable = false;
+  int policy = 0;
+  uint64_t base = 0;  // first byte of the first page
+  uint64_t limit = 0;  // first byte of the last page
+};
+
+class AmoHarness {
+ public:
+  AmoHarness(const AmoOptions& options, int argc, char** argv);
+  ~AmoHarness();
+
+  AmoOptions options;
+  Rng rng;
+  ByteStore store;
+  FarMem far;
+  SlicePort slice;
+  AmoBoard board;
+  uint64_t cycle = 0;
+  uint64_t watchdog_cycles = 20000;
+  double response_stall = 0.1;  // chance of i_rsp_ready low in a cycle
+  bool hung = false;
+
+  // clock and reset
+  void tick();
+  void run(uint64_t cycles);
+  bool reset_unit(int reset_cycles = 4);
+  bool failed() const;
+
+  // registers and the region mirror shared by the unit and the slice model
+  uint32_t apb_read(uint32_t addr, bool* slverr = nullptr);
+  void apb_write(uint32_t addr, uint32_t data, bool* slverr = nullptr);
+  void program_region(int region, uint64_t base, uint64_t limit, int policy, bool enable = true);
+  void set_control(bool enable, int default_policy);
+  int policy_of(uint64_t addr) const;
+  AmoRegion regions[kAmoRegions];
+  int default_policy = 0;
+  bool enabled = true;
+
+  // request port
+  using Generator = std::function<bool(AmoRequest&)>;
+  Generator generator;
+  bool generate = false;
+  int alloc_tag(int id);
+  void send(const AmoRequest& req);  // queued ahead of generated traffic
+  bool wait_response(int id, int tag, AmoResponse* out = nullptr, uint64_t limit = 20000);
+  bool wait_idle(uint64_t limit = 50000);
+  bool read_chunk(int id, uint64_t addr, AmoResponse* out);  // plain DIE read through the unit
+  void check_words_final(int id);  // reads every word the scoreboard tracks and checks its value
+  size_t queued() const { return directed_.size() + (req_valid_ ? 1 : 0); }
+  int outstanding() const { return int(board.pending_count()); }
+
+  // results at the ports
+  uint64_t accepted = 0;
+  uint64_t responses = 0;
+  uint64_t first_ready_cycle = 0;
+  std::map<int, uint64_t> accept_cycle;  // by key(id, tag)
+  std::map<int, uint64_t> answer_cycle;
+  std::map<int, AmoResponse> answers;
+  static int key(int id, int tag) { return (id << 8) | tag; }
+
+  // pass-through timing: cycles from upstream acceptance to the slice port, and from the slice's
+  // answer to the upstream offer, per passed request
+  uint64_t pass_requests = 0, pass_request_worst = 0;
+  uint64_t pass_answers = 0, pass_answer_worst = 0;
+
+  std::function<void(const AmoRequest&, uint64_t)> accept_hook;
+  std::function<void(const AmoResponse&, uint64_t)> response_hook;
+  std::function<void(uint64_t)> tick_hook;
+
+ private:
+  void observe();
+  void drive();
+  void drive_request(const AmoRequest& req, bool valid);
+
+  VerilatedContext* context_ = nullptr;
+  Vbzm_amo_top* top_ = nullptr;
+  bool in_reset_ = false;
+  std::deque<AmoRequest> directed_;
+  AmoRequest current_;
+  bool req_valid_ = false;
+  bool rsp_ready_ = false;
+  bool rsp_stall_ = false;
+  AmoResponse rsp_last_;
+  std::bitset<256> tags_[kAmoRequesters];
+  uint64_t last_progress_ = 0;
+  bool apb_active_ = false;
+  uint32_t apb_rdata_ = 0;
+  bool apb_slverr_ = false;
+
+  // passed requests by id, in upstream acceptance order, and by slice tag once sent
+  std::map<int, std::deque<std::pair<int, uint64_t>>> pass_queue_;
+  std::map<int, int> pass_tag_;  // key(id, slice tag) to upstream tag
+  std::map<int, uint64_t> pass_offer_;  // key(id, upstream tag) to the slice's offer cycle
+};

@@ -1,0 +1,74 @@
+#include <cinttypes>
+#include <cstdlib>
+
+#include "amo_harness.h"
+#include "amo_tests.h"
+#include "verilated.h"
+
+std::map<std::string, AmoTestFunction>& amo_test_registry() {
+  static std::map<std::string, AmoTestFunction> registry;
+  return registry;
+}
+
+namespace {
+
+bool plusarg(int argc, char** argv, const char* name, std::string& value) {
+  std::string prefix = std::string("+") + name + "=";
+  for (int i = 1; i < argc; ++i)
+    if (std::strncmp(argv[i], prefix.c_str(), prefix.size()) == 0) {
+      value = argv[i] + prefix.size();
+      return true;
+    }
+  return false;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  AmoOptions options;
+  std::string value;
+  if (plusarg(argc, argv, "list", value)) {
+    for (const auto& entry : amo_test_registry()) std::printf("%s\n", entry.first.c_str());
+    return 0;
+  }
+  if (!plusarg(argc, argv, "test", options.test)) {
+    std::fprintf(stderr, "usage: %s +test=NAME [+seed=N] [+init_seed=N] [+cycles=N] [+cov=FILE] | +list=1\n", argv[0]);
+    return 2;
+  }
+  if (plusarg(argc, argv, "seed", value)) options.seed = std::strtoull(value.c_str(), nullptr, 0);
+  if (plusarg(argc, argv, "cycles", value)) options.cycles = std::strtoull(value.c_str(), nullptr, 0);
+  if (plusarg(argc, argv, "init_seed", value)) {
+    options.init_seed = std::strtoull(value.c_str(), nullptr, 0);
+    if (options.init_seed == 0 || options.init_seed > kAmoInitSeedMax) {
+      std::fprintf(stderr, "+init_seed must lie in 1 to %" PRIu64 "\n", kAmoInitSeedMax);
+      return 2;
+    }
+  }
+  plusarg(argc, argv, "cov", options.coverage_file);
+  options.stop_on_error = plusarg(argc, argv, "stop_on_error", value);
+  if (plusarg(argc, argv, "max_errors", value)) Log::get().set_max_errors(std::atoi(value.c_str()));
+
+  auto it = amo_test_registry().find(options.test);
+  if (it == amo_test_registry().end()) {
+    std::fprintf(stderr, "unknown test %s\n", options.test.c_str());
+    return 2;
+  }
+
+  bool failed;
+  {
+    AmoHarness harness(options, argc, argv);
+    it->second(harness);
+    if (!harness.hung) harness.board.end_of_test_checks();
+    auto& board = harness.board;
+    std::printf("checked: %" PRIu64 " responses, %" PRIu64 " atomics, %" PRIu64 " reductions, %" PRIu64
+                " lanes, %" PRIu64 " errors, %" PRIu64 " plain bytes, %" PRIu64 " final words, peak %zu orders; %" PRIu64
+                " cycles\n",
+                board.responses, board.atomics_checked, board.reductions_checked, board.lanes_checked,
+                board.errors_checked, board.plain_bytes_checked, board.finals_checked, board.peak_states, harness.cycle);
+    if (board.responses == 0) TB_ERROR("the test checked no response");
+    failed = harness.failed();
+  }
+  std::printf("%s %s seed %" PRIu64 " (%d errors)\n", failed ? "FAIL" : "PASS", options.test.c_str(), options.seed,
+              Log::get().errors());
+  return failed ? 1 : 0;
+}

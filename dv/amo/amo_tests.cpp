@@ -1,0 +1,495 @@
+#include <cinttypes>
+
+#include "amo_harness.h"
+#include "amo_tests.h"
+#include "bzm_amo_regs.h"
+
+namespace {
+
+// ADDRESS MAP OF THE TESTS
+// One 64 KiB region of each policy; the default policy is write-back.
+constexpr uint64_t kRegionBase[4] = {0x100000, 0x200000, 0x300000, 0x400000};
+constexpr uint64_t kRegionSize = 0x10000;
+constexpr int kPolicyWriteBack = 0, kPolicyWriteThrough = 1, kPolicyStreaming = 2, kPolicyUncached = 3;
+constexpr int kRequesterIds = 63;  // 0 to 62, since 63 is the unit's own id
+
+bool far_placed(int policy, int scope) {
+  if (policy == kPolicyUncached) return true;
+  return policy != kPolicyWriteBack && scope != 0;
+}
+
+void setup(AmoHarness& h) {
+  h.reset_unit();
+  for (int policy = 0; policy < 4; ++policy)
+    h.program_region(policy, kRegionBase[policy], kRegionBase[policy] + kRegionSize - 4096, policy);
+}
+
+void figure(const char* name, double value, const char* relation, double target, bool met) {
+  std::printf("AMO %s: %.3f (target %s %.3f) %s\n", name, value, relation, target, met ? "met" : "MISSED");
+  if (!met) TB_ERROR("%s of %.3f misses its target of %s %.3f", name, value, relation, target);
+}
+
+int free_id(AmoHarness& h, int tag_hint = -1) {
+  (void)tag_hint;
+  for (int tries = 0; tries < 64; ++tries) {
+    int id = h.rng.range(0, kRequesterIds - 1);
+    if (h.alloc_tag(id) >= 0) return id;
+  }
+  return -1;
+}
+
+uint64_t lane_mask(int type, int lane) { return (type_bytes(type) == 4 ? 0xFull : 0xFFull) << (lane * type_bytes(type)); }
+
+AmoRequest atomic(int op, int amo_op, int type, uint64_t addr, uint64_t mask, int scope, int sem, int id, int tag) {
+  AmoRequest req;
+  req.op = op;
+  req.amo_op = amo_op;
+  req.amo_type = type;
+  req.addr = addr & ~63ull;
+  req.mask = mask;
+  req.scope = scope;
+  req.sem = sem;
+  req.id = id;
+  req.tag = tag;
+  return req;
+}
+
+// Sends one request and waits for its answer.
+AmoResponse one(AmoHarness& h, AmoRequest req) {
+  if (req.tag < 0) req.tag = h.alloc_tag(req.id);
+  h.send(req);
+  AmoResponse rsp;
+  h.wait_response(req.id, req.tag, &rsp);
+  return rsp;
+}
+
+AmoResponse add_one(AmoHarness& h, int id, uint64_t addr, uint64_t operand, int scope, int sem = kSemRelaxed,
+                    int op = kReqAtomic) {
+  auto req = atomic(op, kAmoAdd, kTypeU32, addr, lane_mask(kTypeU32, int((addr & 63) / 4)), scope, sem, id, -1);
+  req.set_operand(int((addr & 63) / 4), operand);
+  return one(h, req);
+}
+
+uint32_t old_value(const AmoResponse& rsp, uint64_t addr) {
+  uint32_t value;
+  std::memcpy(&value, rsp.data + (addr & 63), 4);
+  return value;
+}
+
+// RANDOM ATOMIC TRAFFIC
+struct Mix {
+  uint64_t base = kRegionBase[0];
+  int chunks = 4;
+  int scope = 0;
+  double reduce = 0.3;
+  double release = 0.1;
+  double acquire = 0.1;
+  double plain = 0.0;  // plain reads and writes of bytes outside the atomic lanes
+  int max_outstanding = 4;
+  bool wide_types = true;
+};
+
+uint64_t small_operand(Rng& rng, int type) {
+  switch (rng.range(0, 5)) {
+    case 0: return type_bytes(type) == 4 ? 0xFFFFFFFFull : ~0ull;  // -1
+    case 1: return uint64_t(rng.next());
+    default: return uint64_t(rng.range(0, 7));
+  }
+}
+
+// Even chunks hold 32-bit words and odd chunks 64-bit words, so no word changes width. Lanes
+// 0 to 7 of a chunk (bytes 0 to 31 of a 32-bit chunk) carry atomics; plain writes use the rest
+// of a 32-bit chunk.
+bool random_atomic(AmoHarness& h, const Mix& mix, AmoRequest& req) {
+  if (h.outstanding() >= mix.max_outstanding) return false;
+  int id = free_id(h);
+  if (id < 0) return false;
+  int chunk = h.rng.range(0, mix.chunks - 1);
+  if (!mix.wide_types) chunk &= ~1;
+  uint64_t addr = mix.base + uint64_t(chunk) * 64;
+  bool wide = chunk & 1;
+
+  if (!wide && h.rng.chance(mix.plain)) {
+    req = AmoRequest();
+    req.op = h.rng.chance(0.5) ? kReqRead : kReqWrite;
+    req.addr = addr;
+    req.mask = uint64_t(h.rng.next()) & 0xFFFFFFFF00000000ull;
+    if (req.mask == 0) req.mask = 1ull << 40;
+    for (auto& byte : req.data) byte = uint8_t(h.rng.next());
+    req.id = id;
+    req.tag = h.alloc_tag(id);
+    return true;
+  }
+
+  static const int narrow[] = {kTypeU32, kTypeS32, kTypeF32};
+  static const int broad[] = {kTypeU64, kTypeS64};
+  int type = wide ? broad[h.rng.range(0, 1)] : narrow[h.rng.range(0, 2)];
+  int amo_op = type == kTypeF32 ? kAmoAdd : h.rng.range(0, kAmoOps - 1);
+  bool reduce = amo_op != kAmoExch && amo_op != kAmoCas && h.rng.chance(mix.reduce);
+  int sem = kSemRelaxed;
+  if (h.rng.chance(mix.release)) sem = kSemRelease;
+  if (h.rng.chance(mix.acquire)) sem = sem == kSemRelease ? kSemAcqRel : kSemAcquire;
+  int lanes = wide ? 4 : 8;
+  uint64_t mask = 0;
+  if (h.rng.chance(0.4)) {
+    mask = lane_mask(type, h.rng.range(0, lanes - 1));
+  } else {
+    for (int lane = 0; lane < lanes; ++lane)
+      if (h.rng.chance(0.5)) mask |= lane_mask(type, lane);
+    if (mask == 0) mask = lane_mask(type, 0);
+  }
+  req = atomic(reduce ? kReqReduce : kReqAtomic, amo_op, type, addr, mask, mix.scope, sem, id, h.alloc_tag(id));
+  for (int lane = 0; lane < lanes; ++lane) {
+    uint64_t operand = small_operand(h.rng, type);
+    if (type == kTypeF32) operand = h.rng.chance(0.5) ? 0x3F800000u : 0xC0000000u;  // 1.0 or -2.0
+    req.set_operand(lane, operand);
+    req.set_compare(lane, uint64_t(h.rng.range(0, 7)));
+  }
+  return true;
+}
+
+void random_run(AmoHarness& h, const Mix& mix, uint64_t cycles) {
+  h.generator = [&h, mix](AmoRequest& req) { return random_atomic(h, mix, req); };
+  h.generate = true;
+  h.run(cycles);
+  h.wait_idle();
+  h.far.config.remote_rate = 0;
+  h.check_words_final(0);
+}
+
+// Runs random atomics of one placement cell and checks that they went where the table puts them.
+void placement_run(AmoHarness& h, int policy, int scope, uint64_t cycles) {
+  setup(h);
+  Mix mix;
+  mix.base = kRegionBase[policy];
+  mix.scope = scope;
+  uint64_t fetches = h.slice.own_fetches;
+  random_run(h, mix, cycles);
+  bool far = far_placed(policy, scope);
+  uint64_t fetched = h.slice.own_fetches - fetches;
+  std::printf("placement %s at %s: %" PRIu64 " fetches, %" PRIu64 " AXI atomics\n",
+              policy == 0 ? "WB" : policy == 1 ? "WT" : policy == 2 ? "STREAM" : "UC", scope_name(scope), fetched,
+              h.far.aw_count);
+  // The final reads are plain and fetch nothing, so any fetch came from an atomic.
+  if (far && fetched) TB_ERROR("far cell: %" PRIu64 " fetches of the buffer", fetched);
+  if (far && h.far.aw_count == 0) TB_ERROR("far cell: no AXI atomic issued");
+  if (!far && h.far.aw_count) TB_ERROR("local cell: %" PRIu64 " AXI atomics", h.far.aw_count);
+  if (!far && fetched == 0) TB_ERROR("local cell: no fetch");
+}
+
+}  // namespace
+
+// OPERATIONS AND TYPES AGAINST THE MODEL
+AMO_TEST(amo_ops_local) { placement_run(h, kPolicyWriteBack, 0, 20000); }
+AMO_TEST(amo_ops_far) { placement_run(h, kPolicyWriteThrough, 1, 20000); }
+
+AMO_TEST(amo_ops_lanes_hot) {
+  setup(h);
+  Mix mix;
+  mix.chunks = 2;
+  mix.max_outstanding = 3;
+  mix.release = mix.acquire = 0;
+  random_run(h, mix, 20000);
+}
+
+// Every cell of the placement table.
+AMO_TEST(amo_placement) {
+  for (int policy = 0; policy < 4; ++policy)
+    for (int scope = 0; scope < 3; ++scope) {
+      h.far.aw_count = 0;
+      placement_run(h, policy, scope, 3000);
+      if (h.hung) return;
+    }
+}
+
+// ERRORS
+AMO_TEST(amo_errors_refused) {
+  setup(h);
+  std::vector<AmoRequest> bad;
+  uint64_t addr = kRegionBase[0];
+  for (int op = 10; op < 16; ++op) bad.push_back(atomic(kReqAtomic, op, kTypeU32, addr, 0xF, 0, 0, 1, -1));
+  for (int type = 5; type < 8; ++type) bad.push_back(atomic(kReqAtomic, kAmoAdd, type, addr, 0xF, 0, 0, 1, -1));
+  for (int op = 1; op < kAmoOps; ++op) bad.push_back(atomic(kReqAtomic, op, kTypeF32, addr, 0xF, 0, 0, 2, -1));
+  bad.push_back(atomic(kReqReduce, kAmoExch, kTypeU32, addr, 0xF, 0, 0, 3, -1));
+  bad.push_back(atomic(kReqReduce, kAmoCas, kTypeU64, addr, 0xFF, 0, 0, 3, -1));
+  bad.push_back(atomic(kReqAtomic, kAmoAdd, kTypeU32, addr, 0xF, 3, 0, 4, -1));
+  bad.push_back(atomic(kReqReduce, kAmoAdd, kTypeU32, addr, 0xF, 3, 0, 4, -1));
+  bad.push_back(atomic(kReqAtomic, kAmoAdd, kTypeU32, addr, 0, 0, 0, 5, -1));
+  bad.push_back(atomic(kReqAtomic, kAmoAdd, kTypeU32, addr, 0x7, 0, 0, 5, -1));
+  bad.push_back(atomic(kReqAtomic, kAmoAdd, kTypeU64, addr, 0xF, 0, 0, 5, -1));
+  bad.push_back(atomic(kReqReduce, kAmoAdd, kTypeU64, addr, 0xFFF0, 0, 0, 5, -1));
+  bad.push_back(atomic(kReqAtomic, kAmoAdd, kTypeU32, addr, 0xF, 0, 0, 63, -1));
+  AmoRequest own_read;
+  own_read.op = kReqRead;
+  own_read.addr = addr;
+  own_read.mask = ~0ull;
+  own_read.id = 63;
+  own_read.tag = -1;
+  bad.push_back(own_read);
+  AmoRequest unknown = own_read;
+  unknown.op = kReqUnknown;
+  unknown.id = 6;
+  bad.push_back(unknown);
+  for (auto& req : bad) {
+    req.set_operand(0, 1);
+    auto rsp = one(h, req);
+    if (!rsp.error) TB_ERROR("%s op %d type %d mask %016" PRIx64 " id %d not refused", req_op_name(req.op), req.amo_op,
+                             req.amo_type, req.mask, req.id);
+  }
+
+  // ATOMIC and REDUCE while the unit is disabled
+  h.set_control(false, 0);
+  uint64_t refused = bad.size();
+  for (int op : {kReqAtomic, kReqReduce}) {
+    auto req = atomic(op, kAmoAdd, kTypeU32, addr, 0xF, 0, 0, 7, -1);
+    auto rsp = one(h, req);
+    if (!rsp.error) TB_ERROR("%s accepted while CTRL.ENABLE is 0", req_op_name(op));
+    ++refused;
+  }
+  h.set_control(true, 0);
+  h.wait_idle();
+  uint32_t status = h.apb_read(BZM_AMO_ERR_STATUS_OFFSET);
+  uint32_t count = h.apb_read(BZM_AMO_CNT_REFUSED_OFFSET);
+  if (!(status & BZM_AMO_ERR_STATUS_REFUSED_MASK)) TB_ERROR("ERR_STATUS.REFUSED not set");
+  if (count != refused) TB_ERROR("CNT_REFUSED reads %u, expected %" PRIu64, count, refused);
+  h.check_words_final(0);
+}
+
+// A fetch answered with error fails the waiting atomics without effect.
+AMO_TEST(amo_errors_fetch) {
+  setup(h);
+  uint64_t addr = kRegionBase[0] + 0x400;
+  h.slice.config.error_lines.insert(addr >> 7);
+  h.slice.config.read_error = 1.0;
+  h.board.error_lines.insert(addr >> 7);
+  uint32_t before = 0;
+  for (int b = 0; b < 4; ++b) before |= uint32_t(h.slice.view(addr + uint64_t(b))) << (8 * b);
+  auto rsp = add_one(h, 1, addr, 5, 0);
+  if (!rsp.error) TB_ERROR("atomic on a failing fetch answered without error");
+  h.slice.config.read_error = 0;
+  h.wait_idle();
+  AmoResponse read;
+  h.read_chunk(2, addr, &read);
+  if (old_value(read, addr) != before) TB_ERROR("failed atomic had an effect: %08x, was %08x", old_value(read, addr), before);
+  if (!(h.apb_read(BZM_AMO_ERR_STATUS_OFFSET) & BZM_AMO_ERR_STATUS_FETCH_ERR_MASK)) TB_ERROR("ERR_STATUS.FETCH_ERR not set");
+  if (h.apb_read(BZM_AMO_CNT_FETCH_ERR_OFFSET) < 1) TB_ERROR("CNT_FETCH_ERR not counted");
+}
+
+// SLVERR and DECERR on far lanes: the request fails, the other lanes may keep their effect.
+AMO_TEST(amo_errors_far) {
+  setup(h);
+  Mix mix;
+  mix.base = kRegionBase[kPolicyUncached];
+  mix.chunks = 8;
+  h.far.config.error_all = true;
+  h.far.config.error_rate = 0.2;
+  h.board.all_errors_allowed = true;
+  h.generator = [&h, mix](AmoRequest& req) { return random_atomic(h, mix, req); };
+  h.generate = true;
+  h.run(15000);
+  h.wait_idle();
+  h.far.config.error_rate = 0;
+  h.check_words_final(0);
+  uint32_t counted = h.apb_read(BZM_AMO_CNT_FAR_ERR_OFFSET);
+  std::printf("far errors injected %" PRIu64 ", counted %u\n", h.far.errors_injected, counted);
+  if (h.far.errors_injected == 0) TB_ERROR("no far error injected");
+  if (counted != h.far.errors_injected) TB_ERROR("CNT_FAR_ERR reads %u, %" PRIu64 " injected", counted, h.far.errors_injected);
+  if (!(h.apb_read(BZM_AMO_ERR_STATUS_OFFSET) & BZM_AMO_ERR_STATUS_FAR_ERR_MASK)) TB_ERROR("ERR_STATUS.FAR_ERR not set");
+}
+
+// RESET UNDER TRAFFIC
+AMO_TEST(amo_reset_traffic) {
+  setup(h);
+  Mix mix;
+  mix.chunks = 8;
+  mix.plain = 0.2;
+  mix.max_outstanding = 6;
+  for (int round = 0; round < 3 && !h.hung; ++round) {
+    mix.base = kRegionBase[round == 1 ? kPolicyWriteThrough : 0];
+    mix.scope = round == 1 ? 1 : 0;
+    h.generator = [&h, mix](AmoRequest& req) { return random_atomic(h, mix, req); };
+    h.generate = true;
+    h.run(uint64_t(h.rng.range(500, 3000)));
+    h.generate = false;
+    setup(h);
+    // a request offered in the first cycle the port takes one
+    auto req = atomic(kReqAtomic, kAmoAdd, kTypeU32, mix.base, 0xF, mix.scope, 0, 1, -1);
+    req.tag = h.alloc_tag(1);
+    h.send(req);
+    h.tick();
+    if (!h.accept_cycle.count(AmoHarness::key(1, req.tag)) || h.accept_cycle[AmoHarness::key(1, req.tag)] != h.first_ready_cycle)
+      TB_ERROR("request offered in the first cycle after reset not taken in that cycle");
+    h.wait_response(1, req.tag);
+  }
+  random_run(h, mix, 3000);
+}
+
+// TARGETS
+// 63 requesters (every id but the unit's own) send 32-bit ADD reductions at DIE scope to 8 words.
+AMO_TEST(amo_target_hot_reduce) {
+  setup(h);
+  h.response_stall = 0;
+  h.slice.config.req_ready = 1.0;
+  uint64_t words[8];
+  for (int k = 0; k < 8; ++k) words[k] = kRegionBase[0] + 0x1000 + uint64_t(k) * 64 + uint64_t(k % 16) * 4;
+  int next_id = 0;
+  h.generator = [&](AmoRequest& req) {
+    for (int tries = 0; tries < kRequesterIds; ++tries) {
+      int id = next_id;
+      next_id = (next_id + 1) % kRequesterIds;
+      int tag = h.alloc_tag(id);
+      if (tag < 0) continue;
+      uint64_t addr = words[h.rng.range(0, 7)];
+      int lane = int((addr & 63) / 4);
+      req = atomic(kReqReduce, kAmoAdd, kTypeU32, addr, lane_mask(kTypeU32, lane), 0, 0, id, tag);
+      req.set_operand(lane, 1);
+      return true;
+    }
+    return false;
+  };
+  h.generate = true;
+  h.run(2000);
+  uint64_t start = h.cycle, accepted = h.accepted;
+  h.run(100000);
+  double rate = double(h.accepted - accepted) / double(h.cycle - start);
+  h.wait_idle();
+  h.check_words_final(0);
+  figure("hot reductions, requests per cycle", rate, ">=", 0.95, rate >= 0.95);
+}
+
+void hot_atomic(AmoHarness& h, int type, uint64_t operand, int chunks, const char* name, double target) {
+  setup(h);
+  h.response_stall = 0;
+  h.slice.config.req_ready = 1.0;
+  int next_id = 0, next_chunk = 0;
+  uint64_t word = kRegionBase[0] + 0x2000 + 0x24;
+  h.generator = [&](AmoRequest& req) {
+    for (int tries = 0; tries < kRequesterIds; ++tries) {
+      int id = next_id;
+      next_id = (next_id + 1) % kRequesterIds;
+      int tag = h.alloc_tag(id);
+      if (tag < 0) continue;
+      if (chunks == 1) {
+        int lane = int((word & 63) / 4);
+        req = atomic(kReqAtomic, kAmoAdd, type, word, lane_mask(type, lane), 0, 0, id, tag);
+        req.set_operand(lane, operand);
+      } else {
+        uint64_t chunk = kRegionBase[0] + 0x3000 + uint64_t(next_chunk) * 64;
+        next_chunk = (next_chunk + 1) % chunks;
+        req = atomic(kReqAtomic, kAmoAdd, type, chunk, ~0ull, 0, 0, id, tag);
+        for (int lane = 0; lane < 16; ++lane) req.set_operand(lane, operand);
+      }
+      return true;
+    }
+    return false;
+  };
+  h.generate = true;
+  h.run(2000);
+  uint64_t start = h.cycle, accepted = h.accepted;
+  h.run(20000);
+  double rate = double(h.accepted - accepted) / double(h.cycle - start);
+  h.wait_idle();
+  h.check_words_final(0);
+  figure(name, rate, ">=", target, rate >= target);
+}
+
+AMO_TEST(amo_target_hot_atomic) { hot_atomic(h, kTypeU32, 1, 1, "hot atomics on one word, requests per cycle", 0.95); }
+AMO_TEST(amo_target_f32_word) { hot_atomic(h, kTypeF32, 0x3F800000, 1, "F32 ADD on one word, requests per cycle", 0.45); }
+AMO_TEST(amo_target_f32_chunks) { hot_atomic(h, kTypeF32, 0x3F800000, 16, "F32 ADD on 16 chunks, requests per cycle", 0.95); }
+
+// Far atomics at DEVICE scope in a write-through region, while a remote agent adds to the same
+// words. Even chunks take reductions and odd chunks atomics with return, one word each.
+AMO_TEST(amo_target_far) {
+  setup(h);
+  h.response_stall = 0;
+  constexpr int kChunks = 64;
+  for (int k = 0; k < kChunks; ++k) h.far.config.remote_words.push_back({kRegionBase[1] + uint64_t(k) * 64 + 8, kTypeU32});
+  h.far.config.remote_rate = 0.02;
+  h.generator = [&](AmoRequest& req) {
+    int id = free_id(h);
+    if (id < 0) return false;
+    int chunk = h.rng.range(0, kChunks - 1);
+    req = atomic(chunk & 1 ? kReqAtomic : kReqReduce, kAmoAdd, kTypeU32, kRegionBase[1] + uint64_t(chunk) * 64,
+                 lane_mask(kTypeU32, 2), 1, 0, id, h.alloc_tag(id));
+    req.set_operand(2, 1);
+    return true;
+  };
+  h.generate = true;
+  h.run(5000);
+  uint64_t sum = h.far.outstanding_sum, start = h.cycle;
+  int peak = h.far.max_outstanding;
+  h.far.max_outstanding = 0;
+  h.run(40000);
+  double mean = double(h.far.outstanding_sum - sum) / double(h.cycle - start);
+  h.wait_idle(100000);
+  h.far.config.remote_rate = 0;
+  h.check_words_final(0);
+  std::printf("far: %" PRIu64 " AXI atomics, %" PRIu64 " remote adds, peak %d outstanding (warm-up %d)\n", h.far.aw_count,
+              h.far.remote_adds, h.far.max_outstanding, peak);
+  figure("far atomics, peak outstanding", h.far.max_outstanding, ">=", 32, h.far.max_outstanding >= 32);
+  figure("far atomics, mean outstanding", mean, ">=", 0.95 * 32, mean >= 0.95 * 32);
+}
+
+// A local atomic on a buffered chunk, one at a time, with the age limit forcing writes of the
+// chunk while atomics go on.
+AMO_TEST(amo_target_local_latency) {
+  setup(h);
+  h.response_stall = 0;
+  h.apb_write(BZM_AMO_AGE_LIMIT_OFFSET, 16);
+  uint64_t worst = 0, samples = 0;
+  uint64_t chunk = kRegionBase[0] + 0x4000;
+  add_one(h, 1, chunk, 1, 0);  // fetch
+  for (int n = 0; n < 400 && !h.hung; ++n) {
+    uint64_t addr = chunk + uint64_t(h.rng.range(0, 15)) * 4;
+    int id = h.rng.range(0, kRequesterIds - 1);
+    auto req = atomic(h.rng.chance(0.5) ? kReqAtomic : kReqReduce, kAmoAdd, kTypeU32, addr,
+                      lane_mask(kTypeU32, int((addr & 63) / 4)), 0, 0, id, h.alloc_tag(id));
+    req.set_operand(int((addr & 63) / 4), 1);
+    h.send(req);
+    h.wait_response(id, req.tag);
+    uint64_t latency = h.answer_cycle[AmoHarness::key(id, req.tag)] - h.accept_cycle[AmoHarness::key(id, req.tag)];
+    worst = std::max(worst, latency);
+    ++samples;
+    h.run(uint64_t(h.rng.range(0, 12)));
+  }
+  std::printf("local latency: %" PRIu64 " samples, %" PRIu64 " unit writes of the chunk\n", samples, h.slice.own_writes);
+  if (h.slice.own_writes == 0) TB_ERROR("the age limit caused no write of the chunk");
+  h.wait_idle();
+  h.check_words_final(0);
+  figure("local atomic on a buffered chunk, worst cycles", double(worst), "<=", 6, worst <= 6);
+}
+
+// All-hit plain traffic through the unit, 25% partial writes, as the slice's use case 5.
+AMO_TEST(amo_target_pass_through) {
+  setup(h);
+  h.response_stall = 0;
+  h.slice.config.req_ready = 1.0;
+  h.slice.config.fixed = true;
+  h.slice.config.latency_min = 3;
+  h.generator = [&](AmoRequest& req) {
+    int id = free_id(h);
+    if (id < 0) return false;
+    req = AmoRequest();
+    req.id = id;
+    req.tag = h.alloc_tag(id);
+    req.addr = kRegionBase[0] + 0x8000 + uint64_t(h.rng.range(0, 63)) * 64;
+    req.op = h.rng.chance(0.25) ? kReqWrite : kReqRead;
+    req.mask = ~0ull;
+    if (req.op == kReqWrite) {
+      req.mask = uint64_t(h.rng.next());
+      if (req.mask == 0) req.mask = 1;
+      for (auto& byte : req.data) byte = uint8_t(h.rng.next());
+    }
+    return true;
+  };
+  h.generate = true;
+  h.run(2000);
+  uint64_t start = h.cycle, accepted = h.accepted;
+  h.run(20000);
+  double rate = double(h.accepted - accepted) / double(h.cycle - start);
+  h.wait_idle();
+  std::printf("pass-through: %" PRIu64 " requests and %" PRIu64 " answers timed\n", h.pass_requests, h.pass_answers);
+  figure("pass-through, requests per cycle", rate, ">=", 0.95, rate >= 0.95);
+  figure("pass-through, cycles added to a request", double(h.pass_request_worst), "<=", 2, h.pass_request_worst <= 2);
+  figure("pass-through, cycles added to a response", double(h.pass_answer_worst), "<=", 1, h.pass_answer_worst <= 1);
+}
