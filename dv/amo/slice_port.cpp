@@ -95,7 +95,21 @@ void SlicePort::accept(const AmoRequest& req, uint64_t cycle) {
   entry.serial = ++serial_;
   int latency = config.fixed ? config.latency_min : rng_.range(config.latency_min, config.latency_max);
   entry.due = cycle + uint64_t(latency);
+  auto delay = config.line_delay.find(line_of_addr(req.addr));
+  if (delay != config.line_delay.end() && req.id != config.own_id && req.op != kReqAcquire && req.op != kReqRelease)
+    entry.due += uint64_t(delay->second);
   requests_.push_back(entry);
+}
+
+void SlicePort::clean_walk(const std::function<bool(uint64_t)>& leaves, uint64_t cycle) {
+  for (auto& entry : cache_) {
+    if (entry.second.dirty == 0 || !leaves(entry.first)) continue;
+    std::map<uint64_t, uint8_t> bytes;
+    for (int b = 0; b < 32; ++b)
+      if ((entry.second.dirty >> b) & 1) bytes[entry.first + uint64_t(b)] = entry.second.data[b];
+    write_memory(config.own_id, line_of_addr(entry.first), bytes, cycle);
+    entry.second.dirty = 0;
+  }
 }
 
 // EFFECTS

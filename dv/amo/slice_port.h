@@ -22,6 +22,7 @@ struct SliceConfig {
   double write_error = 0.0;  // per memory write of a line in error_lines
   std::set<uint64_t> error_lines;
   int own_id = kAmoOwnIdDefault;
+  std::map<uint64_t, int> line_delay;  // extra latency of passed requests to a line
 };
 
 // MODEL OF THE SLICE BEHIND THE UNIT
@@ -52,6 +53,9 @@ class SlicePort {
   bool idle() const { return requests_.empty() && writes_.empty() && answers_.empty(); }
   bool drop_answered(uint64_t chunk) const;  // no own fetch or write since the chunk's last drop
   int releases_outstanding(int id) const;
+  // Writes every dirty sector that `leaves` selects to memory, as the slice's clean walk does
+  // when a region leaves write-back.
+  void clean_walk(const std::function<bool(uint64_t)>& leaves, uint64_t cycle);
 
   // statistics
   uint64_t accepted = 0;

@@ -1,0 +1,37 @@
+#pragma once
+
+#include "amo_harness.h"
+
+// ADDRESS MAP OF THE TESTS
+// One 64 KiB region of each policy; the default policy is write-back.
+constexpr uint64_t kRegionBase[4] = {0x100000, 0x200000, 0x300000, 0x400000};
+constexpr uint64_t kRegionSize = 0x10000;
+constexpr int kPolicyWriteBack = 0, kPolicyWriteThrough = 1, kPolicyStreaming = 2, kPolicyUncached = 3;
+constexpr int kRequesterIds = 63;  // 0 to 62, since 63 is the unit's own id
+
+bool far_placed(int policy, int scope);
+void setup(AmoHarness& h);
+void figure(const char* name, double value, const char* relation, double target, bool met);
+int free_id(AmoHarness& h);
+uint64_t lane_mask(int type, int lane);
+AmoRequest atomic(int op, int amo_op, int type, uint64_t addr, uint64_t mask, int scope, int sem, int id, int tag);
+AmoResponse one(AmoHarness& h, AmoRequest req);
+AmoResponse add_one(AmoHarness& h, int id, uint64_t addr, uint64_t operand, int scope, int sem = kSemRelaxed,
+                    int op = kReqAtomic);
+uint32_t old_value(const AmoResponse& rsp, uint64_t addr);
+
+// RANDOM ATOMIC TRAFFIC
+struct Mix {
+  uint64_t base = kRegionBase[0];
+  int chunks = 4;
+  int scope = 0;
+  double reduce = 0.3;
+  double release = 0.1;
+  double acquire = 0.1;
+  double plain = 0.0;  // plain reads and writes of bytes outside the atomic lanes
+  int max_outstanding = 4;
+  bool wide_types = true;
+};
+
+bool random_atomic(AmoHarness& h, const Mix& mix, AmoRequest& req);
+void random_run(AmoHarness& h, const Mix& mix, uint64_t cycles);
