@@ -63,3 +63,25 @@ amo-target-far: $(AMO_TB_BIN)
 
 amo-target-latency: $(AMO_TB_BIN)
 	$(AMO_TB_RUN) +test=amo_target_local_latency +cycles=60000
+
+# TESTBENCH IN FRONT OF THE SLICE
+# The slice's file list, then the unit's own files (its list also names the slice's package).
+AMO_SLICE_OUT   := $(AMO_OUT)/tb-slice
+AMO_SLICE_BIN   := $(AMO_SLICE_OUT)/vl/Vbzm_amo_slice_tb
+AMO_SLICE_LIST  ?= $(AMO_DIR)/tests_slice.list
+AMO_UNIT_FILES   = $(addprefix rtl/amo/,$(filter-out ../%,$(shell cat rtl/amo/bzm_amo_files.f 2>/dev/null)))
+AMO_SLICE_VFLAGS = $(subst --top-module bzm_amo_top,--top-module bzm_amo_slice_tb,$(AMO_TB_VFLAGS)) -CFLAGS -DAMO_WITH_SLICE
+
+.PHONY: amo-slice-build amo-slice-test
+
+amo-slice-build: $(AMO_SLICE_BIN)
+
+$(AMO_SLICE_BIN): $(AMO_TB_SRCS) $(AMO_TB_HDRS) $(AMO_TB_RTL) $(TB_RTL) $(AMO_DIR)/bzm_amo_slice_tb.sv
+	@mkdir -p $(AMO_SLICE_OUT)/vl
+	$(VERILATOR) $(AMO_SLICE_VFLAGS) --Mdir $(AMO_SLICE_OUT)/vl -F $(RTL_SIM_F) $(AMO_UNIT_FILES) \
+	  $(AMO_DIR)/bzm_amo_slice_tb.sv $(abspath $(AMO_TB_SRCS)) > $(AMO_SLICE_OUT)/vl/build.log 2>&1 \
+	  || (tail -40 $(AMO_SLICE_OUT)/vl/build.log; exit 1)
+
+amo-slice-test: $(AMO_SLICE_BIN)
+	bash dv/tb/run_tests.sh --bin $(AMO_SLICE_BIN) --list $(AMO_SLICE_LIST) --known $(AMO_DIR)/known_issues.list \
+	  --logs $(AMO_SLICE_OUT)/logs --no-sim -j $(JOBS) $(if $(INIT_SEED),--init-seed $(INIT_SEED))

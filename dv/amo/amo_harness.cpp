@@ -3,7 +3,12 @@
 #include <cinttypes>
 #include <random>
 
+#ifdef AMO_WITH_SLICE
+#include "Vbzm_amo_slice_tb.h"
+#include "regs.h"
+#else
 #include "Vbzm_amo_top.h"
+#endif
 #include "bzm_amo_regs.h"
 #include "verilated.h"
 #if VM_COVERAGE
@@ -11,7 +16,7 @@
 #endif
 
 AmoHarness::AmoHarness(const AmoOptions& opts, int argc, char** argv)
-    : options(opts), rng(opts.seed * 0x2545F4914F6CDD1Dull + 11), far(rng, store), slice(rng, store) {
+    : options(opts), rng(opts.seed * 0x2545F4914F6CDD1Dull + 11), far(rng, store), slice(rng, store), slice_mem(rng, store) {
   store.set_seed(opts.seed);
   context_ = new VerilatedContext;
 
@@ -29,10 +34,10 @@ AmoHarness::AmoHarness(const AmoOptions& opts, int argc, char** argv)
     TB_ERROR("initial state not random: rand reset %d, seed %d", context_->randReset(), context_->randSeed());
   std::printf("initial state: random, seed %" PRIu64 " (%s; replay with +init_seed=%" PRIu64 ")\n", options.init_seed,
               drawn ? "drawn" : "given", options.init_seed);
-  top_ = new Vbzm_amo_top(context_);
+  top_ = new AmoTop(context_);
 
   // models
-  board.initial_byte = [this](uint64_t addr) { return slice.view(addr); };
+  board.initial_byte = [this](uint64_t addr) { return kWithSlice ? store.peek(addr) : slice.view(addr); };
   slice.policy_of = [this](uint64_t addr) { return policy_of(addr); };
   far.on_remote = [this](uint64_t addr, int type, uint64_t operand, uint64_t when) {
     board.on_remote(addr, kAmoAdd, type, operand, when);
@@ -67,15 +72,16 @@ AmoHarness::AmoHarness(const AmoOptions& opts, int argc, char** argv)
 
   top_->i_clk = 0;
   top_->i_rst_n = 0;
-  top_->i_psel = 0;
-  top_->i_penable = 0;
-  top_->i_pwrite = 0;
-  top_->i_paddr = 0;
-  top_->i_pwdata = 0;
+  drive_apb(false, false, false, false, 0, 0);
   top_->i_rsp_ready = 0;
   drive_request(current_, false);
   far.drive_reset(*top_);
+#ifdef AMO_WITH_SLICE
+  drive_apb(true, false, false, false, 0, 0);
+  slice_mem.drive_reset(*top_);
+#else
   slice.drive_reset(*top_);
+#endif
   top_->eval();
 }
 
@@ -159,13 +165,31 @@ void AmoHarness::observe() {
   if (in_reset_) {
     if (top_->o_req_ready) TB_ERROR("o_req_ready high in reset");
     if (top_->o_rsp_valid) TB_ERROR("o_rsp_valid high in reset");
+#ifndef AMO_WITH_SLICE
     if (top_->o_dn_req_valid || top_->o_dn_rsp_ready) TB_ERROR("slice port active in reset");
+#endif
     if (top_->o_awvalid || top_->o_wvalid || top_->o_bready || top_->o_rready) TB_ERROR("AXI active in reset");
     if (top_->o_pready) TB_ERROR("o_pready high in reset");
     return;
   }
   far.observe(*top_, cycle);
+#ifdef AMO_WITH_SLICE
+  slice_mem.observe(*top_, cycle);
+  if (top_->o_mon_req_valid && top_->o_mon_req_ready) {
+    AmoRequest req;
+    req.op = int(top_->o_mon_req_op);
+    req.scope = int(top_->o_mon_req_scope);
+    req.addr = uint64_t(top_->o_mon_req_addr);
+    req.mask = uint64_t(top_->o_mon_req_mask);
+    req.id = int(top_->o_mon_req_id);
+    req.tag = int(top_->o_mon_req_tag);
+    slice.monitor_request(req, cycle);
+  }
+  if (top_->o_mon_rsp_valid && top_->o_mon_rsp_ready)
+    slice.monitor_answer(int(top_->o_mon_rsp_id), int(top_->o_mon_rsp_tag), top_->o_mon_rsp_error, cycle);
+#else
   slice.observe(*top_, cycle);
+#endif
 
   // request accepted
   if (req_valid_ && top_->o_req_ready) {
@@ -214,16 +238,26 @@ void AmoHarness::observe() {
   }
 
   // APB
-  if (apb_active_ && top_->i_penable && top_->o_pready) {
+  if (apb_active_ && !apb_slice_ && top_->i_penable && top_->o_pready) {
     apb_rdata_ = top_->o_prdata;
     apb_slverr_ = top_->o_pslverr;
   }
+#ifdef AMO_WITH_SLICE
+  if (apb_active_ && apb_slice_ && top_->i_slice_penable && top_->o_slice_pready) {
+    apb_rdata_ = top_->o_slice_prdata;
+    apb_slverr_ = top_->o_slice_pslverr;
+  }
+#endif
 }
 
 void AmoHarness::drive() {
   if (in_reset_) return;
   far.drive(*top_, cycle);
+#ifdef AMO_WITH_SLICE
+  slice_mem.drive(*top_, cycle);
+#else
   slice.drive(*top_, cycle);
+#endif
 
   // next request
   if (!req_valid_) {
@@ -253,12 +287,17 @@ bool AmoHarness::reset_unit(int reset_cycles) {
   top_->i_rst_n = 0;
   drive_request(current_, false);
   far.drive_reset(*top_);
+#ifdef AMO_WITH_SLICE
+  slice_mem.drive_reset(*top_);
+#else
   slice.drive_reset(*top_);
+#endif
   top_->i_rsp_ready = 0;
   for (int i = 0; i < reset_cycles; ++i) tick();
   board.on_reset(cycle);
   far.reset();
   slice.reset();
+  slice_mem.reset();
   pass_queue_.clear();
   pass_tag_.clear();
   pass_offer_.clear();
@@ -287,37 +326,35 @@ bool AmoHarness::reset_unit(int reset_cycles) {
 }
 
 // REGISTERS
-uint32_t AmoHarness::apb_read(uint32_t addr, bool* slverr) {
-  apb_active_ = true;
-  top_->i_psel = 1;
-  top_->i_penable = 0;
-  top_->i_pwrite = 0;
-  top_->i_paddr = uint16_t(addr);
-  tick();
-  top_->i_penable = 1;
-  tick();
-  apb_active_ = false;
-  top_->i_psel = 0;
-  top_->i_penable = 0;
-  if (slverr) *slverr = apb_slverr_;
-  return apb_rdata_;
+void AmoHarness::drive_apb(bool slice_port, bool select, bool enable, bool write, uint32_t addr, uint32_t data) {
+  if (!slice_port) {
+    top_->i_psel = select;
+    top_->i_penable = enable;
+    top_->i_pwrite = write;
+    top_->i_paddr = uint16_t(addr);
+    top_->i_pwdata = data;
+    return;
+  }
+#ifdef AMO_WITH_SLICE
+  top_->i_slice_psel = select;
+  top_->i_slice_penable = enable;
+  top_->i_slice_pwrite = write;
+  top_->i_slice_paddr = uint16_t(addr);
+  top_->i_slice_pwdata = data;
+#endif
 }
 
-void AmoHarness::apb_write(uint32_t addr, uint32_t data, bool* slverr) {
+uint32_t AmoHarness::apb_access(bool slice_port, bool write, uint32_t addr, uint32_t data, bool* slverr) {
   apb_active_ = true;
-  top_->i_psel = 1;
-  top_->i_penable = 0;
-  top_->i_pwrite = 1;
-  top_->i_paddr = uint16_t(addr);
-  top_->i_pwdata = data;
+  apb_slice_ = slice_port;
+  drive_apb(slice_port, true, false, write, addr, data);
   tick();
-  top_->i_penable = 1;
+  drive_apb(slice_port, true, true, write, addr, data);
   tick();
   apb_active_ = false;
-  top_->i_psel = 0;
-  top_->i_penable = 0;
-  top_->i_pwrite = 0;
+  drive_apb(slice_port, false, false, false, 0, 0);
   if (slverr) *slverr = apb_slverr_;
+  return apb_rdata_;
 }
 
 void AmoHarness::program_region(int region, uint64_t base, uint64_t limit, int policy, bool enable) {
@@ -326,6 +363,14 @@ void AmoHarness::program_region(int region, uint64_t base, uint64_t limit, int p
   apb_write(BZM_AMO_REGION_LIMIT_LO_OFFSET(region), uint32_t(limit) & BZM_AMO_REGION_LO_ADDR_MASK);
   apb_write(BZM_AMO_REGION_LIMIT_HI_OFFSET(region), uint32_t(limit >> 32) & BZM_AMO_REGION_HI_ADDR_MASK);
   apb_write(BZM_AMO_REGION_CTRL_OFFSET(region), uint32_t(enable) | uint32_t(policy) << BZM_AMO_REGION_CTRL_POLICY_SHIFT);
+#ifdef AMO_WITH_SLICE
+  // the slice's table is kept equal to the unit's
+  slice_apb_write(region_reg(region, kRegRegionBaseLo), uint32_t(base) & 0xFFFFF000u);
+  slice_apb_write(region_reg(region, kRegRegionBaseHi), uint32_t(base >> 32) & 0xFFFF);
+  slice_apb_write(region_reg(region, kRegRegionLimitLo), uint32_t(limit) & 0xFFFFF000u);
+  slice_apb_write(region_reg(region, kRegRegionLimitHi), uint32_t(limit >> 32) & 0xFFFF);
+  slice_apb_write(region_reg(region, kRegRegionCtrl), uint32_t(enable) | uint32_t(policy) << 4);
+#endif
   regions[region].enable = enable;
   regions[region].policy = policy;
   regions[region].base = base & ~0xFFFull;
@@ -365,7 +410,8 @@ bool AmoHarness::wait_idle(uint64_t limit) {
   generate = false;
   uint64_t start = cycle, quiet_since = cycle;
   for (;;) {
-    bool busy = !directed_.empty() || req_valid_ || board.pending_count() > 0 || far.outstanding > 0 || !slice.idle();
+    bool below = kWithSlice ? !slice_mem.idle() : !slice.idle();
+    bool busy = !directed_.empty() || req_valid_ || board.pending_count() > 0 || far.outstanding > 0 || below;
     if (busy) quiet_since = cycle;
     if (cycle - quiet_since >= 32) return true;
     if (hung) return false;

@@ -7,9 +7,19 @@
 
 #include "amo_board.h"
 #include "far_mem.h"
+#include "slice_mem.h"
 #include "slice_port.h"
 
+// The unit alone, with the slice port model, or in front of the real slice.
+#ifdef AMO_WITH_SLICE
+class Vbzm_amo_slice_tb;
+using AmoTop = Vbzm_amo_slice_tb;
+constexpr bool kWithSlice = true;
+#else
 class Vbzm_amo_top;
+using AmoTop = Vbzm_amo_top;
+constexpr bool kWithSlice = false;
+#endif
 class VerilatedContext;
 
 constexpr uint64_t kAmoInitSeedMax = 0x7FFFFFFF;  // Verilator takes an int seed
@@ -39,7 +49,8 @@ class AmoHarness {
   Rng rng;
   ByteStore store;
   FarMem far;
-  SlicePort slice;
+  SlicePort slice;  // the unit alone
+  SliceMem slice_mem;  // memory behind the real slice
   AmoBoard board;
   uint64_t cycle = 0;
   uint64_t watchdog_cycles = 20000;
@@ -53,8 +64,10 @@ class AmoHarness {
   bool failed() const;
 
   // registers and the region mirror shared by the unit and the slice model
-  uint32_t apb_read(uint32_t addr, bool* slverr = nullptr);
-  void apb_write(uint32_t addr, uint32_t data, bool* slverr = nullptr);
+  uint32_t apb_read(uint32_t addr, bool* slverr = nullptr) { return apb_access(false, false, addr, 0, slverr); }
+  void apb_write(uint32_t addr, uint32_t data, bool* slverr = nullptr) { apb_access(false, true, addr, data, slverr); }
+  uint32_t slice_apb_read(uint32_t addr) { return apb_access(true, false, addr, 0, nullptr); }
+  void slice_apb_write(uint32_t addr, uint32_t data) { apb_access(true, true, addr, data, nullptr); }
   void program_region(int region, uint64_t base, uint64_t limit, int policy, bool enable = true);
   void set_control(bool enable, int default_policy);
   int policy_of(uint64_t addr) const;
@@ -97,9 +110,11 @@ class AmoHarness {
   void observe();
   void drive();
   void drive_request(const AmoRequest& req, bool valid);
+  uint32_t apb_access(bool slice_port, bool write, uint32_t addr, uint32_t data, bool* slverr);
+  void drive_apb(bool slice_port, bool select, bool enable, bool write, uint32_t addr, uint32_t data);
 
   VerilatedContext* context_ = nullptr;
-  Vbzm_amo_top* top_ = nullptr;
+  AmoTop* top_ = nullptr;
   bool in_reset_ = false;
   std::deque<AmoRequest> directed_;
   AmoRequest current_;
@@ -110,6 +125,7 @@ class AmoHarness {
   std::bitset<256> tags_[kAmoRequesters];
   uint64_t last_progress_ = 0;
   bool apb_active_ = false;
+  bool apb_slice_ = false;
   uint32_t apb_rdata_ = 0;
   bool apb_slverr_ = false;
 

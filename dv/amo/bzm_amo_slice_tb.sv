@@ -112,7 +112,23 @@ module bzm_amo_slice_tb (
     input  logic [  6:0] i_slice_rid,
     input  logic [255:0] i_slice_rdata,
     input  logic [  1:0] i_slice_rresp,
-    input  logic         i_slice_rlast
+    input  logic         i_slice_rlast,
+
+    // SLICE PORT MONITOR
+    output logic         o_mon_req_valid,
+    output logic         o_mon_req_ready,
+    output logic [  2:0] o_mon_req_op,
+    output logic [  1:0] o_mon_req_scope,
+    output logic [ 47:0] o_mon_req_addr,
+    output logic [ 63:0] o_mon_req_mask,
+    output logic [  5:0] o_mon_req_id,
+    output logic [  7:0] o_mon_req_tag,
+    output logic         o_mon_rsp_valid,
+    output logic         o_mon_rsp_ready,
+    output logic [  1:0] o_mon_rsp_op,
+    output logic [  5:0] o_mon_rsp_id,
+    output logic [  7:0] o_mon_rsp_tag,
+    output logic         o_mon_rsp_error
 );
 
   // SLICE PORT BETWEEN THE TWO
@@ -132,6 +148,21 @@ module bzm_amo_slice_tb (
   logic [  7:0] dn_rsp_tag;
   logic [511:0] dn_rsp_data;
   logic         dn_rsp_error;
+
+  assign o_mon_req_valid = dn_req_valid;
+  assign o_mon_req_ready = dn_req_ready;
+  assign o_mon_req_op    = dn_req_op;
+  assign o_mon_req_scope = dn_req_scope;
+  assign o_mon_req_addr  = dn_req_addr;
+  assign o_mon_req_mask  = dn_req_mask;
+  assign o_mon_req_id    = dn_req_id;
+  assign o_mon_req_tag   = dn_req_tag;
+  assign o_mon_rsp_valid = dn_rsp_valid;
+  assign o_mon_rsp_ready = dn_rsp_ready;
+  assign o_mon_rsp_op    = dn_rsp_op;
+  assign o_mon_rsp_id    = dn_rsp_id;
+  assign o_mon_rsp_tag   = dn_rsp_tag;
+  assign o_mon_rsp_error = dn_rsp_error;
 
   bzm_amo_top u_amo (
       .i_clk         (i_clk),

@@ -1,6 +1,11 @@
 #include "far_mem.h"
 
+#include "amo_harness.h"
+#ifdef AMO_WITH_SLICE
+#include "Vbzm_amo_slice_tb.h"
+#else
 #include "Vbzm_amo_top.h"
+#endif
 
 // BACKING STORE
 namespace {
@@ -175,6 +180,6 @@ void FarMem::remote_step(uint64_t cycle) {
   if (on_remote) on_remote(word.first, word.second, operand, cycle);
 }
 
-template void FarMem::observe<Vbzm_amo_top>(const Vbzm_amo_top&, uint64_t);
-template void FarMem::drive<Vbzm_amo_top>(Vbzm_amo_top&, uint64_t);
-template void FarMem::drive_reset<Vbzm_amo_top>(Vbzm_amo_top&);
+template void FarMem::observe<AmoTop>(const AmoTop&, uint64_t);
+template void FarMem::drive<AmoTop>(AmoTop&, uint64_t);
+template void FarMem::drive_reset<AmoTop>(AmoTop&);

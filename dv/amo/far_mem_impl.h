@@ -3,7 +3,6 @@
 #include <algorithm>
 #include <cinttypes>
 
-#include "verilated.h"
 
 // Bytes of a 256-bit bus signal.
 template <class Wide>

@@ -2,7 +2,6 @@
 
 #include <cinttypes>
 
-#include "Vbzm_amo_top.h"
 
 namespace {
 
@@ -17,6 +16,7 @@ void SlicePort::reset() {
   cache_.clear();
   answers_.clear();
   chunk_clean_.clear();
+  monitored_.clear();
   pool_tags_.clear();
   releases_.clear();
   accept_cycle.clear();
@@ -67,6 +67,37 @@ void SlicePort::check_own(const AmoRequest& req) {
     default:
       TB_ERROR("slice port: own request with op %d", req.op);
   }
+}
+
+void SlicePort::monitor_request(const AmoRequest& req, uint64_t cycle) {
+  (void)cycle;
+  ++accepted;
+  uint64_t key = (uint64_t(req.id) << 8) | uint64_t(req.tag);
+  if (monitored_.count(key)) TB_ERROR("slice port: id %d tag %d sent while outstanding", req.id, req.tag);
+  monitored_[key] = req;
+  if (req.id == config.own_id) {
+    check_own(req);
+    if (req.op == kReqRead || req.op == kReqWrite) chunk_clean_[req.addr >> 6] = false;
+  } else {
+    ++passed;
+    if (!pool_tags_.insert(req.tag).second) TB_ERROR("slice port: tag %d used by two outstanding passed requests", req.tag);
+  }
+  if (req.op == kReqRelease && ++releases_[req.id] > 3)
+    TB_ERROR("slice port: a fourth release of id %d outstanding, which stalls the slice's port stage", req.id);
+}
+
+void SlicePort::monitor_answer(int id, int tag, bool error, uint64_t cycle) {
+  (void)cycle;
+  auto it = monitored_.find((uint64_t(id) << 8) | uint64_t(tag));
+  if (it == monitored_.end()) {
+    TB_ERROR("slice port: answer of id %d tag %d without a request", id, tag);
+    return;
+  }
+  const AmoRequest& req = it->second;
+  if (req.id != config.own_id) pool_tags_.erase(req.tag);
+  if (req.op == kReqRelease) --releases_[req.id];
+  if (req.op == kReqDrop && req.id == config.own_id && !error) chunk_clean_[req.addr >> 6] = true;
+  monitored_.erase(it);
 }
 
 void SlicePort::accept(const AmoRequest& req, uint64_t cycle) {

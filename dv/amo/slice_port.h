@@ -48,6 +48,10 @@ class SlicePort {
   void drive_reset(Top& top);
   void reset();
 
+  // In front of the real slice the same checks of the unit's requests run on the monitored port.
+  void monitor_request(const AmoRequest& req, uint64_t cycle);
+  void monitor_answer(int id, int tag, bool error, uint64_t cycle);
+
   uint8_t view(uint64_t addr) const;  // what a read of the slice returns now
   void hold(bool held) { held_ = held; }  // nothing takes effect while held
   bool idle() const { return requests_.empty() && writes_.empty() && answers_.empty(); }
@@ -99,6 +103,7 @@ class SlicePort {
   AmoRequest offer_;
   std::set<int> pool_tags_;
   std::map<int, int> releases_;  // outstanding per id
+  std::map<uint64_t, AmoRequest> monitored_;  // by id and tag
 
   Rng& rng_;
   ByteStore& store_;
