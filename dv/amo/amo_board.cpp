@@ -535,34 +535,13 @@ void AmoBoard::on_remote(uint64_t addr, int amo_op, int amo_type, uint64_t opera
   if (!word.answer(kind, why)) TB_ERROR("remote %s on word %" PRIx64 ": %s", amo_op_name(amo_op), addr, why.c_str());
 }
 
+// A reset of the unit resets the slice and the interconnect with it, so buffered and cached
+// bytes and every transaction in flight are lost. Words start again from memory.
 void AmoBoard::on_reset(uint64_t cycle) {
-  // A reset ends the requests in flight unanswered, so each of them may or may not have taken
-  // effect. Their words keep the states of both outcomes.
-  for (auto& entry : pending_) {
-    const Pending& p = entry.second;
-    const AmoRequest& req = p.req;
-    if (p.malformed) continue;
-    if (req.op == kReqWrite) {
-      plain_write_answer(p, true, cycle);
-      for (int b = 0; b < kAmoChunkBytes; ++b)
-        if ((req.mask >> b) & 1) {
-          uint64_t addr = (req.addr & ~63ull) + uint64_t(b);
-          if (word_of(addr) == ~0ull)
-            for (auto& version : versions(addr)) version.certain = false;
-        }
-      continue;
-    }
-    if (req.op != kReqAtomic && req.op != kReqReduce) continue;
-    int bytes = type_bytes(req.amo_type);
-    for (int lane = 0; lane < req.lanes(); ++lane) {
-      if (!req.lane_selected(lane)) continue;
-      std::string why;
-      uint64_t addr = (req.addr & ~63ull) + uint64_t(lane * bytes);
-      if (!words_.at(addr).lose(lane_kind(req, lane), why))
-        TB_ERROR("reset: %s id %d tag %d lane %d: %s", req_op_name(req.op), req.id, req.tag, lane, why.c_str());
-    }
-  }
+  (void)cycle;
   pending_.clear();
+  words_.clear();
+  bytes_.clear();
 }
 
 void AmoBoard::check_final(uint64_t addr, int bytes, uint64_t value) {

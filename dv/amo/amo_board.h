@@ -85,7 +85,8 @@ class AmoBoard {
   void on_response(const AmoResponse& rsp, uint64_t cycle);
   // An atomic of the remote agent on one word, performed at memory in `cycle`.
   void on_remote(uint64_t addr, int amo_op, int amo_type, uint64_t operand, uint64_t cycle);
-  // Forget every request in flight: a reset ends them without an answer.
+  // Forget every request in flight and every word: a reset ends them without an answer and
+  // loses what the unit and the slice held.
   void on_reset(uint64_t cycle);
   // Check the word's final value, read after the traffic ended.
   void check_final(uint64_t addr, int bytes, uint64_t value);

@@ -302,19 +302,29 @@ void board_checks() {
     rsp.data[0] = 10;
     b.on_response(rsp, 5);
   }), "a plain read that misses an answered reduction");
-  // a reset leaves either outcome
-  expect(!board_flags([](AmoBoard& b) {
+  // a failed atomic may or may not have had its effect
+  for (uint64_t final_value : {10, 11}) {
+    expect(!board_flags([final_value](AmoBoard& b) {
+      b.all_errors_allowed = true;
+      auto x = atomic(1, 1, kReqAtomic, kAmoAdd, 1);
+      b.on_accept(x, 1);
+      b.on_response(answer(x, 0, true), 2);
+      b.check_final(0x1000, 4, final_value);
+    }), "a failed atomic with or without effect");
+  }
+  expect(board_flags([](AmoBoard& b) {
+    b.all_errors_allowed = true;
     auto x = atomic(1, 1, kReqAtomic, kAmoAdd, 1);
     b.on_accept(x, 1);
-    b.on_reset(2);
-    b.check_final(0x1000, 4, 11);
-  }), "an atomic lost at reset, performed");
+    b.on_response(answer(x, 0, true), 2);
+    b.check_final(0x1000, 4, 12);
+  }), "a failed atomic applied twice");
   expect(board_flags([](AmoBoard& b) {
     auto x = atomic(1, 1, kReqAtomic, kAmoAdd, 1);
     b.on_accept(x, 1);
     b.on_reset(2);
-    b.check_final(0x1000, 4, 12);
-  }), "an atomic lost at reset, performed twice");
+    b.on_response(answer(x, 10), 3);
+  }), "an answer after reset to a request lost in it");
   Log::get().set_max_printed(40);
 }
 
