@@ -109,6 +109,8 @@ bool WordOrder::commit(std::vector<State> next, std::string& why, const char* ev
   }
   states_ = std::move(unique);
   peak_states = std::max(peak_states, states_.size());
+  for (auto& read : reads_)
+    for (auto& state : states_) read.second.insert(state.value);
   return true;
 }
 
@@ -215,21 +217,36 @@ bool WordOrder::lose(const Kind& kind, std::string& why) {
   return commit(std::move(next), why, "loss at reset");
 }
 
-bool WordOrder::readable(uint64_t value, uint64_t byte_mask, std::string& why) {
-  if (failed || overflow) return true;
+void WordOrder::open_read(uint64_t serial) {
+  auto& seen = reads_[serial];
+  if (failed || overflow) return;
+  for (auto& state : closure()) seen.insert(state.value);
+}
+
+bool WordOrder::readable(uint64_t serial, uint64_t value, uint64_t byte_mask, std::string& why) {
+  auto& seen = reads_[serial];
+  if (failed || overflow) {
+    reads_.erase(serial);
+    return true;
+  }
   uint64_t bits = 0;
   for (int b = 0; b < bytes_; ++b)
     if ((byte_mask >> b) & 1) bits |= 0xFFull << (8 * b);
   std::vector<State> grown = closure();
   if (overflow) {
     why = "the search of orders passed its limit";
+    reads_.erase(serial);
     return false;
   }
-  for (auto& state : grown)
-    if ((state.value & bits) == (value & bits)) return true;
-  char text[96];
-  std::snprintf(text, sizeof text, "read value 0x%" PRIx64 " under mask 0x%" PRIx64 " is reached by no order; ",
-                value & bits, byte_mask);
+  for (auto& state : grown) seen.insert(state.value);
+  bool found = false;
+  for (uint64_t candidate : seen) found = found || (candidate & bits) == (value & bits);
+  size_t count = seen.size();
+  reads_.erase(serial);
+  if (found) return true;
+  char text[128];
+  std::snprintf(text, sizeof text, "read value 0x%" PRIx64 " under mask 0x%" PRIx64 " is none of the %zu values the word held; ",
+                value & bits, byte_mask, count);
   why = text + describe();
   return false;
 }
@@ -270,7 +287,7 @@ uint64_t AmoBoard::word_of(uint64_t byte_addr) const {
   return ~0ull;
 }
 
-WordOrder& AmoBoard::word_for(uint64_t addr, int bytes) {
+WordOrder& AmoBoard::word_for(uint64_t addr, int bytes, bool from_memory) {
   auto it = words_.find(addr);
   if (it != words_.end()) {
     if (it->second.bytes() != bytes)
@@ -284,13 +301,16 @@ WordOrder& AmoBoard::word_for(uint64_t addr, int bytes) {
   // The word starts from the bytes' settled values. A plain write still in flight would make
   // the start uncertain, which the tests avoid.
   uint64_t value = 0;
-  for (int b = 0; b < bytes; ++b) {
+  for (int b = 0; b < bytes && from_memory && memory_byte; ++b)
+    value |= uint64_t(memory_byte(addr + uint64_t(b))) << (8 * b);
+  for (int b = 0; b < bytes && !(from_memory && memory_byte); ++b) {
     auto& list = versions(addr + uint64_t(b));
     for (auto& version : list)
       if (version.ack == kNever)
         TB_ERROR("test setup: first atomic on word %" PRIx64 " while a plain write of it is in flight", addr);
     value |= uint64_t(list.back().value) << (8 * b);
   }
+  if (addr == trace_word) TB_INFO("word %" PRIx64 " starts at 0x%" PRIx64, addr, value);
   return words_.emplace(addr, WordOrder(bytes, {value})).first->second;
 }
 
@@ -401,10 +421,16 @@ void AmoBoard::check_read(const Pending& p, const AmoResponse& rsp, uint64_t cyc
   }
   for (auto& entry : word_reads) {
     std::string why;
-    if (!words_.at(entry.first).readable(entry.second.first, entry.second.second, why))
+    if (!words_.at(entry.first).readable(p.serial, entry.second.first, entry.second.second, why))
       TB_ERROR("read id %d tag %d word %" PRIx64 ": %s", p.req.id, p.req.tag, entry.first, why.c_str());
     plain_bytes_checked += uint64_t(__builtin_popcountll(entry.second.second));
   }
+}
+
+static uint64_t lane_old(const AmoResponse& rsp, int lane, int bytes) {
+  uint64_t old = 0;
+  std::memcpy(&old, rsp.data + lane * bytes, size_t(bytes));
+  return old;
 }
 
 void AmoBoard::check_atomic(const Pending& p, const AmoResponse& rsp) {
@@ -426,6 +452,10 @@ void AmoBoard::check_atomic(const Pending& p, const AmoResponse& rsp) {
     } else {
       ok = word.answer(lane_kind(req, lane), why);
     }
+    if (addr == trace_word)
+      TB_INFO("word %" PRIx64 ": %s %s id %d tag %d answered (old 0x%" PRIx64 "), %zu states", addr, req_op_name(req.op),
+              amo_op_name(req.amo_op), req.id, req.tag, req.op == kReqAtomic ? lane_old(rsp, lane, bytes) : 0,
+              word.states());
     ++lanes_checked;
     peak_states = std::max(peak_states, word.peak_states);
     if (!ok)
@@ -444,14 +474,28 @@ void AmoBoard::on_accept(const AmoRequest& req, uint64_t cycle) {
   p.req = req;
   p.accept = cycle;
   p.malformed = malformed_reason(req, own_id);
+  p.serial = ++serial_;
   pending_[k] = p;
   if (p.malformed) return;
+
+  if (req.op == kReqRead) {
+    std::set<uint64_t> opened;
+    for (int b = 0; b < kAmoChunkBytes; ++b) {
+      uint64_t start = ((req.mask >> b) & 1) ? word_of((req.addr & ~63ull) + uint64_t(b)) : ~0ull;
+      if (start != ~0ull && opened.insert(start).second) words_.at(start).open_read(p.serial);
+    }
+  }
 
   if (req.op == kReqAtomic || req.op == kReqReduce) {
     int bytes = type_bytes(req.amo_type);
     for (int lane = 0; lane < req.lanes(); ++lane)
-      if (req.lane_selected(lane))
-        word_for((req.addr & ~63ull) + uint64_t(lane * bytes), bytes).accept(lane_kind(req, lane));
+      if (req.lane_selected(lane)) {
+        uint64_t addr = (req.addr & ~63ull) + uint64_t(lane * bytes);
+        word_for(addr, bytes).accept(lane_kind(req, lane));
+        if (addr == trace_word)
+          TB_INFO("word %" PRIx64 ": %s %s id %d tag %d accepted", addr, req_op_name(req.op), amo_op_name(req.amo_op),
+                  req.id, req.tag);
+      }
   } else if (req.op == kReqWrite) {
     plain_write_accept(pending_[k]);
   }
@@ -529,7 +573,8 @@ void AmoBoard::on_remote(uint64_t addr, int amo_op, int amo_type, uint64_t opera
   kind.op = amo_op;
   kind.type = amo_type;
   kind.operand = operand;
-  WordOrder& word = word_for(addr, type_bytes(amo_type));
+  WordOrder& word = word_for(addr, type_bytes(amo_type), true);
+  if (addr == trace_word) TB_INFO("word %" PRIx64 ": remote %s 0x%" PRIx64, addr, amo_op_name(amo_op), operand);
   word.accept(kind);
   std::string why;
   if (!word.answer(kind, why)) TB_ERROR("remote %s on word %" PRIx64 ": %s", amo_op_name(amo_op), addr, why.c_str());

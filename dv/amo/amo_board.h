@@ -40,7 +40,9 @@ class WordOrder {
   bool answer(const Kind& kind, std::string& why);  // REDUCE, plain write, remote agent
   bool answer_old(const Kind& kind, uint64_t old, std::string& why);  // ATOMIC
   bool lose(const Kind& kind, std::string& why);  // ended by a reset, with or without effect
-  bool readable(uint64_t value, uint64_t byte_mask, std::string& why);
+  // A plain read may return any value the word holds between its acceptance and its answer.
+  void open_read(uint64_t serial);
+  bool readable(uint64_t serial, uint64_t value, uint64_t byte_mask, std::string& why);
   std::set<uint64_t> values() const;  // with no operation pending, the final values allowed
   size_t pending() const;
   size_t states() const { return states_.size(); }
@@ -68,6 +70,7 @@ class WordOrder {
   std::map<Kind, int> index_;
   std::vector<int> pending_;
   std::vector<State> states_;
+  std::map<uint64_t, std::set<uint64_t>> reads_;  // values seen by each open read
 };
 
 // SCOREBOARD OF THE UNIT'S PORT
@@ -76,14 +79,18 @@ class AmoBoard {
   int own_id = kAmoOwnIdDefault;
   // Value of a byte before the test touched it, read from the memory model.
   std::function<uint8_t(uint64_t)> initial_byte;
+  // Value of a byte in memory; a word that the remote agent touches first starts from it.
+  std::function<uint8_t(uint64_t)> memory_byte;
   // Lines where an error answer to an atomic or plain request is allowed (injected errors).
   std::set<uint64_t> error_lines;
   bool all_errors_allowed = false;
   bool fence_errors_allowed = false;
+  uint64_t trace_word = ~0ull;  // print every event of the word at this address
 
   void on_accept(const AmoRequest& req, uint64_t cycle);
   void on_response(const AmoResponse& rsp, uint64_t cycle);
-  // An atomic of the remote agent on one word, performed at memory in `cycle`.
+  // An atomic of the remote agent on one word, performed at memory in `cycle`. It is reported
+  // before memory takes it.
   void on_remote(uint64_t addr, int amo_op, int amo_type, uint64_t operand, uint64_t cycle);
   // Forget every request in flight and every word: a reset ends them without an answer and
   // loses what the unit and the slice held.
@@ -113,6 +120,7 @@ class AmoBoard {
     AmoRequest req;
     uint64_t accept = 0;
     const char* malformed = nullptr;
+    uint64_t serial = 0;
   };
   struct Version {
     uint8_t value = 0;
@@ -122,7 +130,7 @@ class AmoBoard {
   };
 
   static int key(int id, int tag) { return (id << 8) | tag; }
-  WordOrder& word_for(uint64_t addr, int bytes);
+  WordOrder& word_for(uint64_t addr, int bytes, bool from_memory = false);
   uint64_t word_of(uint64_t byte_addr) const;  // start of the word that holds the byte, or ~0
   std::vector<Version>& versions(uint64_t addr);
   void plain_write_accept(const Pending& p);
@@ -133,6 +141,7 @@ class AmoBoard {
   bool error_allowed(const AmoRequest& req) const;
 
   std::unordered_map<int, Pending> pending_;
+  uint64_t serial_ = 0;
   std::map<uint64_t, WordOrder> words_;
   std::unordered_map<uint64_t, std::vector<Version>> bytes_;
 };

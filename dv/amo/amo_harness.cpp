@@ -38,6 +38,7 @@ AmoHarness::AmoHarness(const AmoOptions& opts, int argc, char** argv)
 
   // models
   board.initial_byte = [this](uint64_t addr) { return kWithSlice ? store.peek(addr) : slice.view(addr); };
+  board.memory_byte = [this](uint64_t addr) { return store.peek(addr); };
   slice.policy_of = [this](uint64_t addr) { return policy_of(addr); };
   far.on_remote = [this](uint64_t addr, int type, uint64_t operand, uint64_t when) {
     board.on_remote(addr, kAmoAdd, type, operand, when);
@@ -163,6 +164,8 @@ void AmoHarness::run(uint64_t cycles) {
 
 void AmoHarness::observe() {
   if (in_reset_) {
+    // Flops leave their random start only at the first edge in reset, so the checks begin after it.
+    if (cycle == 0) return;
     if (top_->o_req_ready) TB_ERROR("o_req_ready high in reset");
     if (top_->o_rsp_valid) TB_ERROR("o_rsp_valid high in reset");
 #ifndef AMO_WITH_SLICE
@@ -425,9 +428,10 @@ bool AmoHarness::wait_idle(uint64_t limit) {
   }
 }
 
-bool AmoHarness::read_chunk(int id, uint64_t addr, AmoResponse* out) {
+bool AmoHarness::read_chunk(int id, uint64_t addr, AmoResponse* out, int scope) {
   AmoRequest req;
   req.op = kReqRead;
+  req.scope = scope;
   req.addr = addr & ~63ull;
   req.mask = ~0ull;
   req.id = id;
@@ -436,12 +440,23 @@ bool AmoHarness::read_chunk(int id, uint64_t addr, AmoResponse* out) {
   return wait_response(id, req.tag, out);
 }
 
-void AmoHarness::check_words_final(int id) {
+void AmoHarness::check_words_final(int id, int scope) {
+  // An ACQUIRE at a scope wider than DIE makes the slice drop clean copies that memory may have
+  // left behind, which the remote agent's writes do.
+  if (scope > 0) {
+    AmoRequest acquire;
+    acquire.op = kReqAcquire;
+    acquire.scope = scope;
+    acquire.id = id;
+    acquire.tag = alloc_tag(id);
+    send(acquire);
+    if (!wait_response(id, acquire.tag)) return;
+  }
   std::set<uint64_t> chunks;
   for (uint64_t addr : board.word_addresses()) chunks.insert(addr & ~63ull);
   for (uint64_t chunk : chunks) {
     AmoResponse rsp;
-    if (!read_chunk(id, chunk, &rsp)) return;
+    if (!read_chunk(id, chunk, &rsp, scope)) return;
     if (rsp.error) {
       TB_ERROR("final read of %" PRIx64 " answered with error", chunk);
       continue;

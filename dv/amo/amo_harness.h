@@ -83,8 +83,10 @@ class AmoHarness {
   void send(const AmoRequest& req);  // queued ahead of generated traffic
   bool wait_response(int id, int tag, AmoResponse* out = nullptr, uint64_t limit = 20000);
   bool wait_idle(uint64_t limit = 50000);
-  bool read_chunk(int id, uint64_t addr, AmoResponse* out);  // plain DIE read through the unit
-  void check_words_final(int id);  // reads every word the scoreboard tracks and checks its value
+  bool read_chunk(int id, uint64_t addr, AmoResponse* out, int scope = 0);  // plain read through the unit
+  // Reads every word the scoreboard tracks, after an ACQUIRE at `scope` when it is wider than DIE,
+  // and checks its final value.
+  void check_words_final(int id, int scope = 0);
   size_t queued() const { return directed_.size() + (req_valid_ ? 1 : 0); }
   int outstanding() const { return int(board.pending_count()); }
 

@@ -32,7 +32,7 @@ int main(int argc, char** argv) {
     return 0;
   }
   if (!plusarg(argc, argv, "test", options.test)) {
-    std::fprintf(stderr, "usage: %s +test=NAME [+seed=N] [+init_seed=N] [+cycles=N] [+cov=FILE] | +list=1\n", argv[0]);
+    std::fprintf(stderr, "usage: %s +test=NAME [+seed=N] [+init_seed=N] [+cycles=N] [+cov=FILE] [+trace_word=ADDR] | +list=1\n", argv[0]);
     return 2;
   }
   if (plusarg(argc, argv, "seed", value)) options.seed = std::strtoull(value.c_str(), nullptr, 0);
@@ -57,6 +57,7 @@ int main(int argc, char** argv) {
   bool failed;
   {
     AmoHarness harness(options, argc, argv);
+    if (plusarg(argc, argv, "trace_word", value)) harness.board.trace_word = std::strtoull(value.c_str(), nullptr, 0);
     it->second(harness);
     if (!harness.hung) harness.board.end_of_test_checks();
     auto& board = harness.board;

@@ -7,6 +7,10 @@ bool far_placed(int policy, int scope) {
 
 void setup(AmoHarness& h) {
   h.reset_unit();
+  program_regions(h);
+}
+
+void program_regions(AmoHarness& h) {
   for (int policy = 0; policy < 4; ++policy)
     h.program_region(policy, kRegionBase[policy], kRegionBase[policy] + kRegionSize - 4096, policy);
 }

@@ -10,7 +10,8 @@ constexpr int kPolicyWriteBack = 0, kPolicyWriteThrough = 1, kPolicyStreaming = 
 constexpr int kRequesterIds = 63;  // 0 to 62, since 63 is the unit's own id
 
 bool far_placed(int policy, int scope);
-void setup(AmoHarness& h);
+void setup(AmoHarness& h);  // reset, then program_regions
+void program_regions(AmoHarness& h);
 void figure(const char* name, double value, const char* relation, double target, bool met);
 int free_id(AmoHarness& h);
 uint64_t lane_mask(int type, int lane);

@@ -147,6 +147,8 @@ AMO_TEST(amo_errors_far) {
 }
 
 // RESET UNDER TRAFFIC
+// Traffic of every kind is cut by a reset at a random cycle; a request offered before the reset
+// ends must be taken in the first cycle the port takes one.
 AMO_TEST(amo_reset_traffic) {
   setup(h);
   Mix mix;
@@ -160,15 +162,16 @@ AMO_TEST(amo_reset_traffic) {
     h.generate = true;
     h.run(uint64_t(h.rng.range(500, 3000)));
     h.generate = false;
-    setup(h);
-    // a request offered in the first cycle the port takes one
-    auto req = atomic(kReqAtomic, kAmoAdd, kTypeU32, mix.base, 0xF, mix.scope, 0, 1, -1);
-    req.tag = h.alloc_tag(1);
+    auto req = atomic(kReqAtomic, kAmoAdd, kTypeU32, mix.base, 0xF, mix.scope, 0, 1, h.alloc_tag(1));
+    req.set_operand(0, 1);
     h.send(req);
+    h.reset_unit();
     h.tick();
-    if (!h.accept_cycle.count(AmoHarness::key(1, req.tag)) || h.accept_cycle[AmoHarness::key(1, req.tag)] != h.first_ready_cycle)
+    auto accepted = h.accept_cycle.find(AmoHarness::key(1, req.tag));
+    if (accepted == h.accept_cycle.end() || accepted->second != h.first_ready_cycle)
       TB_ERROR("request offered in the first cycle after reset not taken in that cycle");
     h.wait_response(1, req.tag);
+    program_regions(h);
   }
   random_run(h, mix, 3000);
 }
@@ -270,9 +273,9 @@ AMO_TEST(amo_target_far) {
   h.far.max_outstanding = 0;
   h.run(40000);
   double mean = double(h.far.outstanding_sum - sum) / double(h.cycle - start);
-  h.wait_idle(100000);
   h.far.config.remote_rate = 0;
-  h.check_words_final(0);
+  h.wait_idle(100000);
+  h.check_words_final(0, 1);
   std::printf("far: %" PRIu64 " AXI atomics, %" PRIu64 " remote adds, peak %d outstanding (warm-up %d)\n", h.far.aw_count,
               h.far.remote_adds, h.far.max_outstanding, peak);
   figure("far atomics, peak outstanding", h.far.max_outstanding, ">=", 32, h.far.max_outstanding >= 32);

@@ -108,9 +108,9 @@ AMO_TEST(amo_uc3_far_counters) {
       TB_ERROR("DIE read of %" PRIx64 " after the atomic sees %u, the atomic returned %u", addr, old_value(read, addr),
                old_value(rsp, addr));
   }
-  h.wait_idle();
   h.far.config.remote_rate = 0;
-  h.check_words_final(0);
+  h.wait_idle();
+  h.check_words_final(0, 1);
 }
 
 // A region leaves write-back while its chunks are buffered and dirty. The unit's table changes

@@ -175,9 +175,9 @@ void FarMem::remote_step(uint64_t cycle) {
   int bytes = type_bytes(word.second);
   uint64_t operand = uint64_t(rng_.range(1, int(config.remote_operand_max)));
   uint64_t old = store_.read(word.first, bytes);
+  if (on_remote) on_remote(word.first, word.second, operand, cycle);
   store_.write(word.first, bytes, amo_apply(kAmoAdd, word.second, old, operand, 0));
   ++remote_adds;
-  if (on_remote) on_remote(word.first, word.second, operand, cycle);
 }
 
 template void FarMem::observe<AmoTop>(const AmoTop&, uint64_t);

@@ -286,6 +286,13 @@ void board_checks() {
     b.on_response(answer(x, 110), 3);
     b.check_final(0x1000, 4, 111);
   }), "a remote add before the atomic");
+  expect(!board_flags([](AmoBoard& b) {
+    auto x = atomic(1, 1, kReqAtomic, kAmoAdd, 1);
+    b.on_accept(x, 1);
+    b.on_remote(0x1000, kAmoAdd, kTypeU32, 6, 2);
+    b.on_response(answer(x, 10), 3);
+    b.check_final(0x1000, 4, 17);
+  }), "a remote add after the atomic was performed");
   // a plain read sees an answered reduction
   expect(board_flags([](AmoBoard& b) {
     auto r = atomic(1, 1, kReqReduce, kAmoAdd, 3);
