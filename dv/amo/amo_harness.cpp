@@ -386,6 +386,8 @@ void AmoHarness::set_control(bool enable, int policy) {
   default_policy = policy;
 }
 
+bool AmoHarness::irq() const { return top_->o_irq; }
+
 int AmoHarness::policy_of(uint64_t addr) const {
   for (auto& region : regions)
     if (region.enable && addr >= region.base && addr < region.limit + 4096) return region.policy;

@@ -71,6 +71,7 @@ class AmoHarness {
   void program_region(int region, uint64_t base, uint64_t limit, int policy, bool enable = true);
   void set_control(bool enable, int default_policy);
   int policy_of(uint64_t addr) const;
+  bool irq() const;
   AmoRegion regions[kAmoRegions];
   int default_policy = 0;
   bool enabled = true;

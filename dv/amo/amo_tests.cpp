@@ -146,6 +146,102 @@ AMO_TEST(amo_errors_far) {
   if (!(h.apb_read(BZM_AMO_ERR_STATUS_OFFSET) & BZM_AMO_ERR_STATUS_FAR_ERR_MASK)) TB_ERROR("ERR_STATUS.FAR_ERR not set");
 }
 
+// A drop answered with error fails the far atomics that wait for it, without effect.
+AMO_TEST(amo_errors_drop) {
+  setup(h);
+  uint64_t word = kRegionBase[kPolicyWriteThrough] + 0xE00 + 8;
+  h.slice.config.error_lines.insert(word >> 7);
+  h.slice.config.drop_error = 1.0;
+  h.board.error_lines.insert(word >> 7);
+  uint32_t before = uint32_t(h.store.read(word, 4));
+  auto rsp = add_one(h, 2, word, 3, 1);
+  if (!rsp.error) TB_ERROR("far atomic behind a failed drop answered without error");
+  h.wait_idle();
+  if (uint32_t(h.store.read(word, 4)) != before) TB_ERROR("far atomic behind a failed drop reached memory");
+  if (!(h.apb_read(BZM_AMO_ERR_STATUS_OFFSET) & BZM_AMO_ERR_STATUS_DROP_ERR_MASK)) TB_ERROR("ERR_STATUS.DROP_ERR not set");
+  h.slice.config.drop_error = 0;
+  auto again = add_one(h, 2, word, 3, 1);
+  if (again.error) TB_ERROR("far atomic after the failed drop answered with error");
+  h.wait_idle();
+  h.check_words_final(0);
+}
+
+// REGISTERS
+AMO_TEST(amo_registers) {
+  setup(h);
+  bool slverr = false;
+  auto expect_read = [&](uint32_t addr, uint32_t value, const char* name) {
+    uint32_t got = h.apb_read(addr, &slverr);
+    if (got != value || slverr) TB_ERROR("%s reads %08x (slverr %d), expected %08x", name, got, int(slverr), value);
+  };
+  expect_read(BZM_AMO_ID_OFFSET, BZM_AMO_ID_VALUE, "ID");
+  expect_read(BZM_AMO_CTRL_OFFSET, BZM_AMO_CTRL_RESET, "CTRL");
+  expect_read(BZM_AMO_AGE_LIMIT_OFFSET, BZM_AMO_AGE_LIMIT_RESET, "AGE_LIMIT");
+  expect_read(BZM_AMO_ERR_STATUS_OFFSET, 0, "ERR_STATUS");
+  expect_read(BZM_AMO_IRQ_ENABLE_OFFSET, 0, "IRQ_ENABLE");
+  expect_read(BZM_AMO_CNT_CTRL_OFFSET, 0, "CNT_CTRL");
+  for (uint32_t counter = BZM_AMO_CNT_LOCAL_OFFSET; counter <= BZM_AMO_CNT_REFUSED_OFFSET; counter += 4)
+    expect_read(counter, 0, "a counter after reset");
+
+  // read-write fields, and bits outside them
+  h.apb_write(BZM_AMO_AGE_LIMIT_OFFSET, 0xFFFFFFFF, &slverr);
+  if (slverr) TB_ERROR("AGE_LIMIT write refused");
+  expect_read(BZM_AMO_AGE_LIMIT_OFFSET, BZM_AMO_AGE_LIMIT_CYCLES_MASK, "AGE_LIMIT after writing ones");
+  h.apb_write(BZM_AMO_IRQ_ENABLE_OFFSET, 0xFFFFFFFF);
+  expect_read(BZM_AMO_IRQ_ENABLE_OFFSET, BZM_AMO_ERR_STATUS_ALL_MASK, "IRQ_ENABLE after writing ones");
+  h.apb_write(BZM_AMO_CTRL_OFFSET, 0xFFFFFFFF);
+  expect_read(BZM_AMO_CTRL_OFFSET, BZM_AMO_CTRL_ENABLE_MASK | BZM_AMO_CTRL_DEFAULT_POLICY_MASK, "CTRL after writing ones");
+  h.apb_write(BZM_AMO_CTRL_OFFSET, BZM_AMO_CTRL_RESET);
+
+  // unmapped offsets and read-only registers
+  for (uint32_t addr : {0x014u, 0x04Cu, 0x0FCu, 0x114u + 0x20u * 7, 0x200u, 0xFFCu}) {
+    uint32_t got = h.apb_read(addr, &slverr);
+    if (!slverr || got != 0) TB_ERROR("read of unmapped %03x gives %08x, slverr %d", addr, got, int(slverr));
+  }
+  for (uint32_t addr : {uint32_t(BZM_AMO_ID_OFFSET), uint32_t(BZM_AMO_CNT_LOCAL_OFFSET), 0x014u}) {
+    uint32_t before = h.apb_read(addr);
+    h.apb_write(addr, 0x5A5A5A5A, &slverr);
+    if (!slverr) TB_ERROR("write to %03x not refused", addr);
+    if (h.apb_read(addr) != before) TB_ERROR("refused write to %03x changed it", addr);
+  }
+
+  // an error status bit raises the interrupt only while enabled, and clears by writing one
+  auto bad = atomic(kReqAtomic, 12, kTypeU32, kRegionBase[0], 0xF, 0, 0, 3, -1);
+  one(h, bad);
+  h.run(4);
+  if (!(h.apb_read(BZM_AMO_ERR_STATUS_OFFSET) & BZM_AMO_ERR_STATUS_REFUSED_MASK)) TB_ERROR("REFUSED not set");
+  h.apb_write(BZM_AMO_IRQ_ENABLE_OFFSET, 0);
+  h.run(2);
+  if (h.irq()) TB_ERROR("o_irq high with IRQ_ENABLE clear");
+  h.apb_write(BZM_AMO_IRQ_ENABLE_OFFSET, BZM_AMO_ERR_STATUS_REFUSED_MASK);
+  h.run(2);
+  if (!h.irq()) TB_ERROR("o_irq low with REFUSED set and enabled");
+  h.apb_write(BZM_AMO_ERR_STATUS_OFFSET, BZM_AMO_ERR_STATUS_REFUSED_MASK);
+  h.run(2);
+  if (h.irq()) TB_ERROR("o_irq high after REFUSED was cleared");
+  expect_read(BZM_AMO_ERR_STATUS_OFFSET, 0, "ERR_STATUS after the write of one");
+
+  // counters and their clear
+  h.apb_write(BZM_AMO_CNT_CTRL_OFFSET, BZM_AMO_CNT_CTRL_CLEAR_MASK);
+  uint64_t aw_before = h.far.aw_count;
+  add_one(h, 1, kRegionBase[0] + 0x40, 1, 0);  // miss
+  add_one(h, 1, kRegionBase[0] + 0x44, 1, 0);  // hit
+  add_one(h, 1, kRegionBase[0] + 0x48, 1, 0, kSemRelaxed, kReqReduce);  // hit
+  auto far = atomic(kReqAtomic, kAmoAdd, kTypeU32, kRegionBase[kPolicyUncached], 0xFF, 0, 0, 1, -1);
+  one(h, far);  // two lanes
+  h.wait_idle();
+  h.run(4);
+  expect_read(BZM_AMO_CNT_LOCAL_OFFSET, 3, "CNT_LOCAL");
+  expect_read(BZM_AMO_CNT_REDUCE_OFFSET, 1, "CNT_REDUCE");
+  expect_read(BZM_AMO_CNT_BUF_MISS_OFFSET, 1, "CNT_BUF_MISS");
+  expect_read(BZM_AMO_CNT_BUF_HIT_OFFSET, 2, "CNT_BUF_HIT");
+  // The specification counts far atomics "issued"; the AXI transactions are taken as the count,
+  // since CNT_FAR_PENDING over CNT_FAR is their mean latency.
+  expect_read(BZM_AMO_CNT_FAR_OFFSET, uint32_t(h.far.aw_count - aw_before), "CNT_FAR");
+  if (h.apb_read(BZM_AMO_CNT_FAR_PENDING_OFFSET) < 2 * 40) TB_ERROR("CNT_FAR_PENDING below two lanes of 40 cycles");
+  h.check_words_final(0);
+}
+
 // RESET UNDER TRAFFIC
 // Traffic of every kind is cut by a reset at a random cycle; a request offered before the reset
 // ends must be taken in the first cycle the port takes one.

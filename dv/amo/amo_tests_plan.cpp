@@ -182,7 +182,8 @@ AMO_TEST(amo_buffer_pinned) {
     sent.push_back({id, req.tag});
   }
   h.run(2000);
-  if (h.slice.own_fetches > 32) TB_ERROR("%" PRIu64 " fetches for a buffer of 32 entries", h.slice.own_fetches);
+  if (h.slice.own_fetches != 32)
+    TB_ERROR("%" PRIu64 " fetches while every fetch waits, expected one per entry of the buffer of 32", h.slice.own_fetches);
   h.slice.hold(false);
   for (auto& s : sent) h.wait_response(s.first, s.second);
   h.wait_idle();
@@ -212,8 +213,11 @@ AMO_TEST(amo_hold_full) {
     h.send(req);
     sent.push_back({id, req.tag});
   }
+  uint64_t answered = h.responses;
   h.run(1000);
   if (h.accepted >= 24) TB_ERROR("all 24 requests accepted while the line's fetch waits");
+  if (h.accepted < 17) TB_ERROR("only %" PRIu64 " requests accepted, fewer than the hold queue of 16 and one fetching", h.accepted);
+  if (h.responses != answered) TB_ERROR("a request of the line answered while its fetch waits");
   h.slice.hold(false);
   for (auto& s : sent) h.wait_response(s.first, s.second);
   h.wait_idle();

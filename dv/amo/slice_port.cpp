@@ -230,6 +230,7 @@ void SlicePort::take_effect(Entry& entry, uint64_t cycle) {
       if (!bytes.empty()) write_memory(req.id, line, bytes, cycle);
       for (auto& write : writes_)
         if (write.line == line) entry.waits.push_back(write.serial);
+      entry.error = config.error_lines.count(line) && rng_.chance(config.drop_error);
       break;
     }
     case kReqAcquire:

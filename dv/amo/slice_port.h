@@ -20,6 +20,7 @@ struct SliceConfig {
   bool fixed = false;  // every request takes latency_min, answered at once, in order
   double read_error = 0.0;  // per read of a line in error_lines
   double write_error = 0.0;  // per memory write of a line in error_lines
+  double drop_error = 0.0;  // per DROP of a line in error_lines
   std::set<uint64_t> error_lines;
   int own_id = kAmoOwnIdDefault;
   std::map<uint64_t, int> line_delay;  // extra latency of passed requests to a line
