@@ -56,8 +56,16 @@ AmoHarness::AmoHarness(const AmoOptions& opts, int argc, char** argv)
       TB_ERROR("slice port: request of id %d that the unit did not accept", req.id);
       return;
     }
-    pass_tag_[key(req.id, req.tag)] = queue.front().first;
-    uint64_t added = when - queue.front().second;
+    // a passed request keeps everything but its tag
+    const AmoRequest& up = queue.front().req;
+    bool same = up.op == req.op && up.scope == req.scope && (up.addr & ((1ull << 48) - 64)) == req.addr &&
+                up.mask == req.mask && (req.op != kReqWrite || std::memcmp(up.data, req.data, 64) == 0);
+    if (!same)
+      TB_ERROR("slice port: request of id %d (upstream tag %d) reaches the slice as op %d scope %d addr %" PRIx64
+               " mask %016" PRIx64 ", sent as op %d scope %d addr %" PRIx64 " mask %016" PRIx64,
+               req.id, up.tag, req.op, req.scope, req.addr, req.mask, up.op, up.scope, up.addr, up.mask);
+    pass_tag_[key(req.id, req.tag)] = up.tag;
+    uint64_t added = when - queue.front().accept;
     pass_request_worst = std::max(pass_request_worst, added);
     ++pass_requests;
     queue.pop_front();
@@ -200,7 +208,7 @@ void AmoHarness::observe() {
     if (accept_hook) accept_hook(current_, cycle);
     accept_cycle[key(current_.id, current_.tag)] = cycle;
     bool passed = current_.op <= kReqDrop && current_.id != board.own_id;
-    if (passed) pass_queue_[current_.id].push_back({current_.tag, cycle});
+    if (passed) pass_queue_[current_.id].push_back({current_, cycle});
     ++accepted;
     req_valid_ = false;
     last_progress_ = cycle;

@@ -133,7 +133,11 @@ class AmoHarness {
   bool apb_slverr_ = false;
 
   // passed requests by id, in upstream acceptance order, and by slice tag once sent
-  std::map<int, std::deque<std::pair<int, uint64_t>>> pass_queue_;
+  struct Passed {
+    AmoRequest req;
+    uint64_t accept = 0;
+  };
+  std::map<int, std::deque<Passed>> pass_queue_;
   std::map<int, int> pass_tag_;  // key(id, slice tag) to upstream tag
   std::map<int, uint64_t> pass_offer_;  // key(id, upstream tag) to the slice's offer cycle
 };

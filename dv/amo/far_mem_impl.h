@@ -43,6 +43,13 @@ void FarMem::observe(const Top& top, uint64_t cycle) {
     txn.user = int(top.o_awuser);
     txn.aw_cycle = cycle;
     txn.serial = ++serial_;
+    // one AXI ID per chunk while its atomics are outstanding, so memory keeps their order
+    for (auto& other : txns_) {
+      bool same_chunk = (other.addr >> 6) == (txn.addr >> 6);
+      if (same_chunk != (other.id == txn.id))
+        TB_ERROR("far: AW id %d addr %" PRIx64 " while id %d addr %" PRIx64 " is outstanding", txn.id, txn.addr,
+                 other.id, other.addr);
+    }
     if (check_aw(txn, int(top.o_awlen), int(top.o_awburst), int(top.o_awcache), int(top.o_awprot))) {
       txns_.push_back(txn);
       ++aw_count;
