@@ -186,18 +186,23 @@ void AmoHarness::observe() {
   far.observe(*top_, cycle);
 #ifdef AMO_WITH_SLICE
   slice_mem.observe(*top_, cycle);
+  if (top_->o_mon_req_valid && !mon_req_waiting_) mon_req_offer_ = cycle;
+  mon_req_waiting_ = top_->o_mon_req_valid && !top_->o_mon_req_ready;
   if (top_->o_mon_req_valid && top_->o_mon_req_ready) {
     AmoRequest req;
     req.op = int(top_->o_mon_req_op);
     req.scope = int(top_->o_mon_req_scope);
     req.addr = uint64_t(top_->o_mon_req_addr);
     req.mask = uint64_t(top_->o_mon_req_mask);
+    bus_bytes(top_->o_mon_req_data, req.data, 64);
     req.id = int(top_->o_mon_req_id);
     req.tag = int(top_->o_mon_req_tag);
-    slice.monitor_request(req, cycle);
+    slice.monitor_request(req, mon_req_offer_);
   }
+  if (top_->o_mon_rsp_valid && !mon_rsp_waiting_) mon_rsp_offer_ = cycle;
+  mon_rsp_waiting_ = top_->o_mon_rsp_valid && !top_->o_mon_rsp_ready;
   if (top_->o_mon_rsp_valid && top_->o_mon_rsp_ready)
-    slice.monitor_answer(int(top_->o_mon_rsp_id), int(top_->o_mon_rsp_tag), top_->o_mon_rsp_error, cycle);
+    slice.monitor_answer(int(top_->o_mon_rsp_id), int(top_->o_mon_rsp_tag), top_->o_mon_rsp_error, mon_rsp_offer_);
 #else
   slice.observe(*top_, cycle);
 #endif

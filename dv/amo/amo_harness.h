@@ -100,8 +100,8 @@ class AmoHarness {
   std::map<int, AmoResponse> answers;
   static int key(int id, int tag) { return (id << 8) | tag; }
 
-  // pass-through timing: cycles from upstream acceptance to the slice port, and from the slice's
-  // answer to the upstream offer, per passed request
+  // pass-through timing: cycles from upstream acceptance to the first offer at the slice port,
+  // and from the slice's first offer of the answer to the first upstream offer, per passed request
   uint64_t pass_requests = 0, pass_request_worst = 0;
   uint64_t pass_answers = 0, pass_answer_worst = 0;
 
@@ -129,6 +129,10 @@ class AmoHarness {
   uint64_t last_progress_ = 0;
   bool apb_active_ = false;
   bool apb_slice_ = false;
+  bool mon_req_waiting_ = false;  // a request offered to the slice and not yet taken
+  uint64_t mon_req_offer_ = 0;
+  bool mon_rsp_waiting_ = false;  // a slice answer offered and not yet taken
+  uint64_t mon_rsp_offer_ = 0;
   uint32_t apb_rdata_ = 0;
   bool apb_slverr_ = false;
 

@@ -437,6 +437,7 @@ AMO_TEST(amo_target_pass_through) {
   double rate = double(h.accepted - accepted) / double(h.cycle - start);
   h.wait_idle();
   std::printf("pass-through: %" PRIu64 " requests and %" PRIu64 " answers timed\n", h.pass_requests, h.pass_answers);
+  if (h.pass_requests < 1000 || h.pass_answers < 1000) TB_ERROR("too few passed requests timed to give the figures");
   figure("pass-through, requests per cycle", rate, ">=", 0.95, rate >= 0.95);
   figure("pass-through, cycles added to a request", double(h.pass_request_worst), "<=", 2, h.pass_request_worst <= 2);
   figure("pass-through, cycles added to a response", double(h.pass_answer_worst), "<=", 1, h.pass_answer_worst <= 1);

@@ -121,6 +121,7 @@ module bzm_amo_slice_tb (
     output logic [  1:0] o_mon_req_scope,
     output logic [ 47:0] o_mon_req_addr,
     output logic [ 63:0] o_mon_req_mask,
+    output logic [511:0] o_mon_req_data,
     output logic [  5:0] o_mon_req_id,
     output logic [  7:0] o_mon_req_tag,
     output logic         o_mon_rsp_valid,
@@ -155,6 +156,7 @@ module bzm_amo_slice_tb (
   assign o_mon_req_scope = dn_req_scope;
   assign o_mon_req_addr  = dn_req_addr;
   assign o_mon_req_mask  = dn_req_mask;
+  assign o_mon_req_data  = dn_req_data;
   assign o_mon_req_id    = dn_req_id;
   assign o_mon_req_tag   = dn_req_tag;
   assign o_mon_rsp_valid = dn_rsp_valid;

@@ -69,8 +69,7 @@ void SlicePort::check_own(const AmoRequest& req) {
   }
 }
 
-void SlicePort::monitor_request(const AmoRequest& req, uint64_t cycle) {
-  (void)cycle;
+void SlicePort::monitor_request(const AmoRequest& req, uint64_t offered) {
   ++accepted;
   uint64_t key = (uint64_t(req.id) << 8) | uint64_t(req.tag);
   if (monitored_.count(key)) TB_ERROR("slice port: id %d tag %d sent while outstanding", req.id, req.tag);
@@ -84,10 +83,10 @@ void SlicePort::monitor_request(const AmoRequest& req, uint64_t cycle) {
   }
   if (req.op == kReqRelease && ++releases_[req.id] > 3)
     TB_ERROR("slice port: a fourth release of id %d outstanding, which stalls the slice's port stage", req.id);
+  if (on_request) on_request(req, offered);
 }
 
-void SlicePort::monitor_answer(int id, int tag, bool error, uint64_t cycle) {
-  (void)cycle;
+void SlicePort::monitor_answer(int id, int tag, bool error, uint64_t offered) {
   auto it = monitored_.find((uint64_t(id) << 8) | uint64_t(tag));
   if (it == monitored_.end()) {
     TB_ERROR("slice port: answer of id %d tag %d without a request", id, tag);
@@ -97,6 +96,11 @@ void SlicePort::monitor_answer(int id, int tag, bool error, uint64_t cycle) {
   if (req.id != config.own_id) pool_tags_.erase(req.tag);
   if (req.op == kReqRelease) --releases_[req.id];
   if (req.op == kReqDrop && req.id == config.own_id && !error) chunk_clean_[req.addr >> 6] = true;
+  AmoResponse rsp;
+  rsp.id = id;
+  rsp.tag = tag;
+  rsp.error = error;
+  if (on_answer) on_answer(req, rsp, offered);
   monitored_.erase(it);
 }
 
@@ -117,7 +121,7 @@ void SlicePort::accept(const AmoRequest& req, uint64_t cycle) {
   }
   if (req.op == kReqRelease && ++releases_[req.id] > 3)
     TB_ERROR("slice port: a fourth release of id %d outstanding, which stalls the slice's port stage", req.id);
-  if (on_request) on_request(req, cycle);
+  if (on_request) on_request(req, offer_start_);
 
   Entry entry;
   entry.req = req;

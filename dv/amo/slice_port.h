@@ -37,7 +37,8 @@ class SlicePort {
   SlicePort(Rng& rng, ByteStore& store) : rng_(rng), store_(store) {}
   SliceConfig config;
   std::function<int(uint64_t addr)> policy_of;  // region policy of the slice's table
-  std::function<void(const AmoRequest&, uint64_t)> on_request;  // every accepted request
+  // every accepted request, with the cycle it was first offered
+  std::function<void(const AmoRequest&, uint64_t)> on_request;
   // every answer taken by the unit, with the cycle it was first offered
   std::function<void(const AmoRequest&, const AmoResponse&, uint64_t)> on_answer;
 
@@ -50,8 +51,8 @@ class SlicePort {
   void reset();
 
   // In front of the real slice the same checks of the unit's requests run on the monitored port.
-  void monitor_request(const AmoRequest& req, uint64_t cycle);
-  void monitor_answer(int id, int tag, bool error, uint64_t cycle);
+  void monitor_request(const AmoRequest& req, uint64_t offered);
+  void monitor_answer(int id, int tag, bool error, uint64_t offered);
 
   uint8_t view(uint64_t addr) const;  // what a read of the slice returns now
   void hold(bool held) { held_ = held; }  // nothing takes effect while held
@@ -100,6 +101,7 @@ class SlicePort {
   void check_own(const AmoRequest& req);
   void step(uint64_t cycle);
   bool offered_ = false;
+  uint64_t offer_start_ = 0;
   uint64_t offer_cycle_ = 0;
   AmoRequest offer_;
   std::set<int> pool_tags_;

@@ -26,6 +26,7 @@ void SlicePort::observe(const Top& top, uint64_t cycle) {
                      req.mask != offer_.mask || req.id != offer_.id || req.tag != offer_.tag ||
                      std::memcmp(req.data, offer_.data, 64) != 0))
       TB_ERROR("slice port: request changed while it waited for i_dn_req_ready");
+    if (!offered_) offer_start_ = cycle;
     if (ready_) {
       accept(req, cycle);
       offered_ = false;
