@@ -27,7 +27,10 @@ AMO_TB_VFLAGS := --cc --exe --build -j $(JOBS) --output-groups 32 --top-module b
                  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
 AMO_TB_RUN     = $(AMO_TB_BIN) +seed=1 $(if $(INIT_SEED),+init_seed=$(INIT_SEED))
 
-.PHONY: amo-tb-build amo-tb-test amo-targets amo-target-pass amo-target-hot-reduce amo-target-hot-atomic \
+AMO_TB_SIM_BIN := $(AMO_TB_OUT)/sim/Vbzm_amo_top
+AMO_TB_COV_BIN := $(AMO_TB_OUT)/cov/Vbzm_amo_top
+
+.PHONY: amo-tb-build amo-tb-test amo-coverage amo-targets amo-target-pass amo-target-hot-reduce amo-target-hot-atomic \
         amo-target-f32 amo-target-far amo-target-latency
 
 amo-tb-build: $(AMO_TB_BIN)
@@ -37,9 +40,30 @@ $(AMO_TB_BIN): $(AMO_TB_SRCS) $(AMO_TB_HDRS) $(AMO_TB_RTL)
 	$(VERILATOR) $(AMO_TB_VFLAGS) --Mdir $(AMO_TB_OUT)/vl -F $(AMO_TB_SIM_F) $(abspath $(AMO_TB_SRCS)) \
 	  > $(AMO_TB_OUT)/vl/build.log 2>&1 || (tail -40 $(AMO_TB_OUT)/vl/build.log; exit 1)
 
-amo-tb-test: $(AMO_TB_BIN)
-	bash dv/tb/run_tests.sh --bin $(AMO_TB_BIN) --list $(AMO_TB_LIST) --known $(AMO_DIR)/known_issues.list \
-	  --logs $(AMO_TB_OUT)/logs --no-sim -j $(JOBS) $(if $(INIT_SEED),--init-seed $(INIT_SEED))
+$(AMO_TB_SIM_BIN): $(AMO_TB_SRCS) $(AMO_TB_HDRS) $(AMO_TB_RTL)
+	@mkdir -p $(AMO_TB_OUT)/sim
+	$(SIM_VERILATE) $(AMO_TB_VFLAGS) --Mdir $(AMO_TB_OUT)/sim -F $(AMO_TB_SIM_F) $(abspath $(AMO_TB_SRCS)) \
+	  > $(AMO_TB_OUT)/sim/build.log 2>&1 || (tail -40 $(AMO_TB_OUT)/sim/build.log; exit 1)
+
+$(AMO_TB_COV_BIN): $(AMO_TB_SRCS) $(AMO_TB_HDRS) $(AMO_TB_RTL)
+	@mkdir -p $(AMO_TB_OUT)/cov
+	$(VERILATOR) $(AMO_TB_VFLAGS) --coverage-line --coverage-user --Mdir $(AMO_TB_OUT)/cov $(TB_COV_VLT) \
+	  -F $(AMO_TB_SIM_F) $(abspath $(AMO_TB_SRCS)) > $(AMO_TB_OUT)/cov/build.log 2>&1 \
+	  || (tail -40 $(AMO_TB_OUT)/cov/build.log; exit 1)
+
+# The list flags the tests that also run on the simulator build.
+amo-tb-test: $(AMO_TB_BIN) $(AMO_TB_SIM_BIN)
+	bash dv/tb/run_tests.sh --bin $(AMO_TB_BIN) --sim-bin $(AMO_TB_SIM_BIN) --list $(AMO_TB_LIST) \
+	  --known $(AMO_DIR)/known_issues.list --logs $(AMO_TB_OUT)/logs -j $(JOBS) \
+	  $(if $(INIT_SEED),--init-seed $(INIT_SEED))
+
+# Line and branch coverage of the unit's RTL over its list, against the slice's limit of 90%.
+amo-coverage: $(AMO_TB_COV_BIN)
+	rm -rf $(AMO_TB_OUT)/cov-data
+	bash dv/tb/run_tests.sh --bin $(AMO_TB_COV_BIN) --list $(AMO_TB_LIST) --known $(AMO_DIR)/known_issues.list \
+	  --logs $(AMO_TB_OUT)/cov-logs --coverage $(AMO_TB_OUT)/cov-data --no-sim -j $(JOBS) \
+	  $(if $(INIT_SEED),--init-seed $(INIT_SEED))
+	bash dv/tb/coverage.sh $(AMO_TB_OUT)/cov-data $(BUILD)/amo/coverage $(TB_COV_MIN)
 
 # Each target prints its figure and fails below it.
 amo-targets: amo-target-pass amo-target-hot-reduce amo-target-hot-atomic amo-target-f32 amo-target-far \
