@@ -64,9 +64,26 @@ AMO_TEST(amo_review_a1_drop) {
 AMO_TEST(amo_review_a2) {
   setup(h);
   uint64_t word = kRegionBase[0] + 0x700;
+  h.slice.keep_events = true;
   for (int sem : {kSemRelease, kSemAcquire, kSemAcqRel}) {
+    size_t first = h.slice.events.size();
     auto rsp = add_one(h, 5, word, 1, 1, sem);
     if (rsp.error) TB_ERROR("atomic with semantics %d answered with error", sem);
+
+    // the fences of the atomic reach the slice under its requester's id and scope
+    bool release = false, acquire = false, acquire_answered = false;
+    for (size_t k = first; k < h.slice.events.size(); ++k) {
+      const auto& event = h.slice.events[k];
+      if (event.req.id != 5 || event.req.scope != 1) continue;
+      if (!event.answer && event.req.op == kReqRelease) release = true;
+      if (!event.answer && event.req.op == kReqAcquire) acquire = true;
+      if (event.answer && event.req.op == kReqAcquire) acquire_answered = true;
+    }
+    bool wants_release = sem == kSemRelease || sem == kSemAcqRel;
+    bool wants_acquire = sem == kSemAcquire || sem == kSemAcqRel;
+    if (release != wants_release) TB_ERROR("semantics %d: RELEASE of the requester %s", sem, release ? "sent" : "missing");
+    if (acquire != wants_acquire) TB_ERROR("semantics %d: ACQUIRE of the requester %s", sem, acquire ? "sent" : "missing");
+    if (wants_acquire && !acquire_answered) TB_ERROR("semantics %d: atomic answered before its ACQUIRE", sem);
   }
 
   // three plain releases held in the slice, then an atomic with release semantics

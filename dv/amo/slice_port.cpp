@@ -20,6 +20,7 @@ void SlicePort::reset() {
   pool_tags_.clear();
   releases_.clear();
   accept_cycle.clear();
+  events.clear();
   ready_ = rsp_valid_ = offered_ = false;
 }
 
@@ -83,6 +84,7 @@ void SlicePort::monitor_request(const AmoRequest& req, uint64_t offered) {
   }
   if (req.op == kReqRelease && ++releases_[req.id] > 3)
     TB_ERROR("slice port: a fourth release of id %d outstanding, which stalls the slice's port stage", req.id);
+  if (keep_events) events.push_back({req, false, false, offered});
   if (on_request) on_request(req, offered);
 }
 
@@ -100,6 +102,7 @@ void SlicePort::monitor_answer(int id, int tag, bool error, uint64_t offered) {
   rsp.id = id;
   rsp.tag = tag;
   rsp.error = error;
+  if (keep_events) events.push_back({req, true, error, offered});
   if (on_answer) on_answer(req, rsp, offered);
   monitored_.erase(it);
 }
@@ -121,6 +124,7 @@ void SlicePort::accept(const AmoRequest& req, uint64_t cycle) {
   }
   if (req.op == kReqRelease && ++releases_[req.id] > 3)
     TB_ERROR("slice port: a fourth release of id %d outstanding, which stalls the slice's port stage", req.id);
+  if (keep_events) events.push_back({req, false, false, cycle});
   if (on_request) on_request(req, offer_start_);
 
   Entry entry;
@@ -291,6 +295,7 @@ void SlicePort::step(uint64_t cycle) {
     rsp.error = it->error;
     if (it->req.op == kReqRead && !it->error) std::memcpy(rsp.data, it->req.data, 64);
     answers_.push_back({it->req, rsp});
+    if (keep_events) events.push_back({it->req, true, rsp.error, cycle});
     accept_cycle.erase((uint64_t(rsp.id) << 8) | uint64_t(rsp.tag));
     if (it->req.id != config.own_id) pool_tags_.erase(it->req.tag);
     if (it->req.op == kReqRelease) --releases_[it->req.id];

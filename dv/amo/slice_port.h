@@ -63,6 +63,16 @@ class SlicePort {
   // when a region leaves write-back.
   void clean_walk(const std::function<bool(uint64_t)>& leaves, uint64_t cycle);
 
+  // every request and answer at the port, in order, for directed checks
+  struct Event {
+    AmoRequest req;
+    bool answer = false;
+    bool error = false;
+    uint64_t cycle = 0;
+  };
+  std::vector<Event> events;
+  bool keep_events = false;
+
   // statistics
   uint64_t accepted = 0;
   uint64_t own_fetches = 0, own_writes = 0, own_drops = 0, own_releases = 0;
