@@ -71,11 +71,11 @@ AmoHarness::AmoHarness(const AmoOptions& opts, int argc, char** argv)
     queue.pop_front();
   };
   slice.on_answer = [this](const AmoRequest& req, const AmoResponse& rsp, uint64_t offered) {
-    (void)rsp;
     if (req.id == board.own_id) return;
     auto it = pass_tag_.find(key(req.id, req.tag));
     if (it == pass_tag_.end()) return;
     pass_offer_[key(req.id, it->second)] = offered;
+    if (!kWithSlice && req.op == kReqRead) pass_data_[key(req.id, it->second)] = rsp;
     pass_tag_.erase(it);
   };
 
@@ -244,6 +244,14 @@ void AmoHarness::observe() {
     ++responses;
     last_progress_ = cycle;
     bool known = board.pending(rsp.id, rsp.tag);
+    // the data of a passed read is the slice's
+    auto slice_answer = pass_data_.find(key(rsp.id, rsp.tag));
+    if (slice_answer != pass_data_.end()) {
+      if (rsp.error != slice_answer->second.error ||
+          (!rsp.error && std::memcmp(rsp.data, slice_answer->second.data, sizeof rsp.data) != 0))
+        TB_ERROR("read id %d tag %d: the answer differs from the slice's", rsp.id, rsp.tag);
+      pass_data_.erase(slice_answer);
+    }
     board.on_response(rsp, cycle);
     if (known) {
       tags_[rsp.id].reset(size_t(rsp.tag));
@@ -298,7 +306,7 @@ void AmoHarness::drive() {
 
 // Reset of the unit together with the slice and the interconnect. Requests in flight are lost,
 // so the scoreboard keeps both outcomes of each, and the slice loses its cache.
-bool AmoHarness::reset_unit(int reset_cycles) {
+bool AmoHarness::reset_unit(int reset_cycles, bool apb_at_start) {
   in_reset_ = true;
   top_->i_rst_n = 0;
   drive_request(current_, false);
@@ -317,6 +325,7 @@ bool AmoHarness::reset_unit(int reset_cycles) {
   pass_queue_.clear();
   pass_tag_.clear();
   pass_offer_.clear();
+  pass_data_.clear();
   for (auto& tags : tags_) tags.reset();
   req_valid_ = false;
   rsp_stall_ = false;
@@ -324,20 +333,30 @@ bool AmoHarness::reset_unit(int reset_cycles) {
   default_policy = 0;
   enabled = true;
 
-  // cycle 0 is the first with reset high; the request port takes a transfer from cycle 1
+  // cycle 0 is the first with reset high; the request port takes a transfer from cycle 1, and
+  // an APB access with its setup phase in cycle 0 ends in cycle 1
   top_->i_clk = 0;
   top_->i_rst_n = 1;
+  if (apb_at_start) drive_apb(false, true, false, false, BZM_AMO_ID_OFFSET, 0);
   top_->eval();
   in_reset_ = false;
   uint64_t released = cycle;
   tick();
   rsp_ready_ = true;
   top_->i_rsp_ready = 1;
+  if (apb_at_start) drive_apb(false, true, true, false, BZM_AMO_ID_OFFSET, 0);
   top_->i_clk = 0;
   top_->eval();
   if (!top_->o_req_ready) TB_ERROR("o_req_ready low in cycle %" PRIu64 " after reset", cycle - released);
   first_ready_cycle = cycle;
   last_progress_ = cycle;
+  if (apb_at_start) {
+    if (!top_->o_pready || top_->o_prdata != BZM_AMO_ID_VALUE || top_->o_pslverr)
+      TB_ERROR("APB read of ID with its setup in cycle 0: pready %d prdata %08x pslverr %d", int(top_->o_pready),
+               uint32_t(top_->o_prdata), int(top_->o_pslverr));
+    tick();
+    drive_apb(false, false, false, false, 0, 0);
+  }
   return !hung;
 }
 

@@ -60,7 +60,7 @@ class AmoHarness {
   // clock and reset
   void tick();
   void run(uint64_t cycles);
-  bool reset_unit(int reset_cycles = 4);
+  bool reset_unit(int reset_cycles = 4, bool apb_at_start = false);
   bool failed() const;
 
   // registers and the region mirror shared by the unit and the slice model
@@ -144,4 +144,5 @@ class AmoHarness {
   std::map<int, std::deque<Passed>> pass_queue_;
   std::map<int, int> pass_tag_;  // key(id, slice tag) to upstream tag
   std::map<int, uint64_t> pass_offer_;  // key(id, upstream tag) to the slice's offer cycle
+  std::map<int, AmoResponse> pass_data_;  // key(id, upstream tag) to the slice's answer of a read
 };

@@ -244,7 +244,8 @@ AMO_TEST(amo_registers) {
 
 // RESET UNDER TRAFFIC
 // Traffic of every kind is cut by a reset at a random cycle; a request offered before the reset
-// ends must be taken in the first cycle the port takes one.
+// ends must be taken in the first cycle the port takes one, and an APB read set up in cycle 0
+// ends in cycle 1.
 AMO_TEST(amo_reset_traffic) {
   setup(h);
   Mix mix;
@@ -261,8 +262,7 @@ AMO_TEST(amo_reset_traffic) {
     auto req = atomic(kReqAtomic, kAmoAdd, kTypeU32, mix.base, 0xF, mix.scope, 0, 1, h.alloc_tag(1));
     req.set_operand(0, 1);
     h.send(req);
-    h.reset_unit();
-    h.tick();
+    h.reset_unit(4, true);
     auto accepted = h.accept_cycle.find(AmoHarness::key(1, req.tag));
     if (accepted == h.accept_cycle.end() || accepted->second != h.first_ready_cycle)
       TB_ERROR("request offered in the first cycle after reset not taken in that cycle");
