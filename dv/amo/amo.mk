@@ -1,20 +1,23 @@
 AMO_DIR       := dv/amo
 AMO_OUT       := $(BUILD)/amo
-AMO_MODEL_SRCS := $(AMO_DIR)/amo_ops.cpp $(AMO_DIR)/amo_board.cpp dv/tb/common.cpp
+AMO_MODEL_SRCS := $(AMO_DIR)/amo_ops.cpp $(AMO_DIR)/amo_board.cpp $(AMO_DIR)/far_mem.cpp $(AMO_DIR)/slice_port.cpp \
+                  dv/tb/common.cpp
+AMO_SELFTESTS  := $(AMO_DIR)/model_selftest.cpp $(AMO_DIR)/port_selftest.cpp
 AMO_CXXFLAGS  := -O2 -std=c++17 -Wall -I$(AMO_DIR) -Idv/tb
 
 .PHONY: amo-model-test
 
-# Reference model and scoreboard alone, without the RTL
-$(AMO_OUT)/model_selftest: $(AMO_MODEL_SRCS) $(AMO_DIR)/model_selftest.cpp $(wildcard $(AMO_DIR)/*.h) dv/tb/common.h
+# Reference model, scoreboard, AXI memory and slice model alone, without the RTL
+$(AMO_OUT)/model_selftest $(AMO_OUT)/port_selftest: $(AMO_OUT)/%: $(AMO_DIR)/%.cpp $(AMO_MODEL_SRCS) $(wildcard $(AMO_DIR)/*.h) dv/tb/common.h
 	@mkdir -p $(AMO_OUT)
-	$(CXX) $(AMO_CXXFLAGS) $(AMO_MODEL_SRCS) $(AMO_DIR)/model_selftest.cpp -o $@
+	$(CXX) $(AMO_CXXFLAGS) $(AMO_MODEL_SRCS) $< -o $@
 
-amo-model-test: $(AMO_OUT)/model_selftest
+amo-model-test: $(AMO_OUT)/model_selftest $(AMO_OUT)/port_selftest
 	$(AMO_OUT)/model_selftest
+	$(AMO_OUT)/port_selftest
 
 # TESTBENCH OF THE UNIT ALONE
-AMO_TB_SRCS   := $(filter-out $(AMO_DIR)/model_selftest.cpp,$(wildcard $(AMO_DIR)/*.cpp)) dv/tb/common.cpp
+AMO_TB_SRCS   := $(filter-out $(AMO_SELFTESTS),$(wildcard $(AMO_DIR)/*.cpp)) dv/tb/common.cpp
 AMO_TB_HDRS   := $(wildcard $(AMO_DIR)/*.h) dv/tb/common.h include/bzm_amo_regs.h
 AMO_TB_OUT    := $(AMO_OUT)/tb
 AMO_TB_BIN    := $(AMO_TB_OUT)/vl/Vbzm_amo_top

@@ -1,12 +1,5 @@
 #include "far_mem.h"
 
-#include "amo_harness.h"
-#ifdef AMO_WITH_SLICE
-#include "Vbzm_amo_slice_tb.h"
-#else
-#include "Vbzm_amo_top.h"
-#endif
-
 // BACKING STORE
 namespace {
 
@@ -179,7 +172,3 @@ void FarMem::remote_step(uint64_t cycle) {
   store_.write(word.first, bytes, amo_apply(kAmoAdd, word.second, old, operand, 0));
   ++remote_adds;
 }
-
-template void FarMem::observe<AmoTop>(const AmoTop&, uint64_t);
-template void FarMem::drive<AmoTop>(AmoTop&, uint64_t);
-template void FarMem::drive_reset<AmoTop>(AmoTop&);
