@@ -74,9 +74,10 @@ AMO_TEST(amo_uc2_histogram) {
   mix.max_outstanding = 32;
   h.generator = [&h, mix](AmoRequest& req) {
     if (!random_atomic(h, mix, req)) return false;
-    if (req.op == kReqReduce) {
-      // one bin per chunk, ADD only, so the reductions commute
+    if (req.op == kReqReduce || req.op == kReqAtomic) {
+      // one bin per chunk, ADD reductions only, so they commute
       uint64_t bin_lane = 1;
+      req.op = kReqReduce;
       req.amo_op = kAmoAdd;
       req.amo_type = kTypeU32;
       req.mask = lane_mask(kTypeU32, int(bin_lane));

@@ -202,3 +202,32 @@ AMO_TEST(amo_review_a5) {
   h.wait_idle();
   h.check_words_final(0);
 }
+
+// ORDERING OF PLAIN REQUESTS AND THE BUFFER
+// A plain write to a buffered chunk frees its entry, so the next atomic fetches the chunk again
+// and sees the write; a plain read leaves the entry valid.
+AMO_TEST(amo_plain_meets_buffer) {
+  setup(h);
+  uint64_t chunk = kRegionBase[0] + 0xF00;
+  add_one(h, 1, chunk, 1, 0);
+  uint64_t fetches = h.slice.own_fetches;
+  if (fetches != 1) TB_ERROR("%" PRIu64 " fetches for the first atomic of a chunk", fetches);
+
+  AmoResponse read;
+  h.read_chunk(20, chunk, &read);
+  add_one(h, 1, chunk, 1, 0);
+  if (h.slice.own_fetches != fetches) TB_ERROR("a plain read freed the buffer entry");
+
+  AmoRequest write;
+  write.op = kReqWrite;
+  write.addr = chunk;
+  write.mask = 0xFull << 8;
+  std::memset(write.data, 0x5C, sizeof write.data);
+  write.id = 24;
+  one(h, write);
+  auto rsp = add_one(h, 1, chunk + 8, 1, 0);
+  if (h.slice.own_fetches != fetches + 1) TB_ERROR("the atomic after a plain write did not fetch the chunk again");
+  if (old_value(rsp, chunk + 8) != 0x5C5C5C5C) TB_ERROR("the atomic after a plain write returned %08x", old_value(rsp, chunk + 8));
+  h.wait_idle();
+  h.check_words_final(0);
+}
