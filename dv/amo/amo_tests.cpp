@@ -189,8 +189,11 @@ AMO_TEST(amo_registers) {
   expect_read(BZM_AMO_AGE_LIMIT_OFFSET, BZM_AMO_AGE_LIMIT_CYCLES_MASK, "AGE_LIMIT after writing ones");
   h.apb_write(BZM_AMO_IRQ_ENABLE_OFFSET, 0xFFFFFFFF);
   expect_read(BZM_AMO_IRQ_ENABLE_OFFSET, BZM_AMO_ERR_STATUS_ALL_MASK, "IRQ_ENABLE after writing ones");
+  // FLUSH_BUSY may be set for a while, since the write moves the default policy out of write-back
   h.apb_write(BZM_AMO_CTRL_OFFSET, 0xFFFFFFFF);
-  expect_read(BZM_AMO_CTRL_OFFSET, BZM_AMO_CTRL_ENABLE_MASK | BZM_AMO_CTRL_DEFAULT_POLICY_MASK, "CTRL after writing ones");
+  uint32_t ctrl = h.apb_read(BZM_AMO_CTRL_OFFSET) & ~BZM_AMO_CTRL_FLUSH_BUSY_MASK;
+  if (ctrl != (BZM_AMO_CTRL_ENABLE_MASK | BZM_AMO_CTRL_DEFAULT_POLICY_MASK))
+    TB_ERROR("CTRL after writing ones reads %08x", ctrl);
   h.apb_write(BZM_AMO_CTRL_OFFSET, BZM_AMO_CTRL_RESET);
 
   // unmapped offsets and read-only registers
