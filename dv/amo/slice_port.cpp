@@ -27,6 +27,10 @@ void SlicePort::reset() {
 uint8_t SlicePort::view(uint64_t addr) const {
   auto sector = cache_.find(addr & ~31ull);
   if (sector != cache_.end()) return sector->second.data[addr & 31];
+  return memory_view(addr);
+}
+
+uint8_t SlicePort::memory_view(uint64_t addr) const {
   for (auto it = writes_.rbegin(); it != writes_.rend(); ++it) {
     auto byte = it->bytes.find(addr);
     if (byte != it->bytes.end()) return byte->second;
@@ -153,7 +157,16 @@ void SlicePort::clean_walk(const std::function<bool(uint64_t)>& leaves, uint64_t
 
 // EFFECTS
 bool SlicePort::blocked(const Entry& entry) const {
-  if (entry.req.op == kReqAcquire || entry.req.op == kReqRelease) return false;
+  if (entry.req.op == kReqAcquire) return false;
+  // a release follows every earlier write and drop of its requester
+  if (entry.req.op == kReqRelease) {
+    for (auto& other : requests_) {
+      if (other.serial == entry.serial) return false;
+      if (!other.done && other.req.id == entry.req.id && (other.req.op == kReqWrite || other.req.op == kReqDrop))
+        return true;
+    }
+    return false;
+  }
   for (auto& other : requests_) {
     if (other.serial == entry.serial) return false;
     if (config.fixed && !other.done) return true;
@@ -193,7 +206,13 @@ void SlicePort::take_effect(Entry& entry, uint64_t cycle) {
         entry.error = true;
         break;
       }
-      for (int b = 0; b < 64; ++b) req.data[b] = view(base + uint64_t(b));
+      // an uncached read takes only dirty bytes from the cache
+      for (int b = 0; b < 64; ++b) {
+        uint64_t addr = base + uint64_t(b);
+        auto sector = cache_.find(addr & ~31ull);
+        bool dirty = sector != cache_.end() && ((sector->second.dirty >> (addr & 31)) & 1);
+        req.data[b] = (entry.policy == 3 && !dirty) ? memory_view(addr) : view(addr);
+      }
       if (entry.policy == 0 || entry.policy == 1)
         for (int s = 0; s < 2; ++s) {
           uint64_t sector = base + uint64_t(32 * s);

@@ -55,6 +55,7 @@ class SlicePort {
   void monitor_answer(int id, int tag, bool error, uint64_t offered);
 
   uint8_t view(uint64_t addr) const;  // what a read of the slice returns now
+  uint8_t memory_view(uint64_t addr) const;  // memory with the slice's writes still on their way
   void hold(bool held) { held_ = held; }  // nothing takes effect while held
   bool idle() const { return requests_.empty() && writes_.empty() && answers_.empty(); }
   bool drop_answered(uint64_t chunk) const;  // no own fetch or write since the chunk's last drop
