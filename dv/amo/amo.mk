@@ -5,7 +5,10 @@ AMO_MODEL_SRCS := $(AMO_DIR)/amo_ops.cpp $(AMO_DIR)/amo_board.cpp $(AMO_DIR)/far
 AMO_SELFTESTS  := $(AMO_DIR)/model_selftest.cpp $(AMO_DIR)/port_selftest.cpp
 AMO_CXXFLAGS  := -O2 -std=c++17 -Wall -I$(AMO_DIR) -Idv/tb
 
-.PHONY: amo-model-test
+.PHONY: amo-test amo-model-test
+
+# The unit's tests add to amo-test.
+amo-test: amo-model-test amo-tb-test amo-slice-test
 
 # Reference model, scoreboard, AXI memory and slice model alone, without the RTL
 $(AMO_OUT)/model_selftest $(AMO_OUT)/port_selftest: $(AMO_OUT)/%: $(AMO_DIR)/%.cpp $(AMO_MODEL_SRCS) $(wildcard $(AMO_DIR)/*.h) dv/tb/common.h

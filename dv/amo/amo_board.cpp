@@ -474,6 +474,7 @@ void AmoBoard::on_accept(const AmoRequest& req, uint64_t cycle) {
   p.req = req;
   p.accept = cycle;
   p.malformed = malformed_reason(req, own_id);
+  if (!p.malformed && !unit_enabled && (req.op == kReqAtomic || req.op == kReqReduce)) p.malformed = "the unit is disabled";
   p.serial = ++serial_;
   pending_[k] = p;
   if (p.malformed) return;

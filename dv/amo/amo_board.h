@@ -77,6 +77,7 @@ class WordOrder {
 class AmoBoard {
  public:
   int own_id = kAmoOwnIdDefault;
+  bool unit_enabled = true;  // CTRL.ENABLE; atomics are refused while it is 0
   // Value of a byte before the test touched it, read from the memory model.
   std::function<uint8_t(uint64_t)> initial_byte;
   // Value of a byte in memory; a word that the remote agent touches first starts from it.

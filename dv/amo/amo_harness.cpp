@@ -332,6 +332,7 @@ bool AmoHarness::reset_unit(int reset_cycles, bool apb_at_start) {
   for (auto& region : regions) region = AmoRegion();
   default_policy = 0;
   enabled = true;
+  board.unit_enabled = true;
 
   // cycle 0 is the first with reset high; the request port takes a transfer from cycle 1, and
   // an APB access with its setup phase in cycle 0 ends in cycle 1
@@ -415,6 +416,7 @@ void AmoHarness::program_region(int region, uint64_t base, uint64_t limit, int p
 void AmoHarness::set_control(bool enable, int policy) {
   apb_write(BZM_AMO_CTRL_OFFSET, uint32_t(enable) | uint32_t(policy) << BZM_AMO_CTRL_DEFAULT_POLICY_SHIFT);
   enabled = enable;
+  board.unit_enabled = enable;
   default_policy = policy;
 }
 
