@@ -172,8 +172,6 @@ void AmoHarness::run(uint64_t cycles) {
 
 void AmoHarness::observe() {
   if (in_reset_) {
-    // Flops leave their random start only at the first edge in reset, so the checks begin after it.
-    if (cycle == 0) return;
     if (top_->o_req_ready) TB_ERROR("o_req_ready high in reset");
     if (top_->o_rsp_valid) TB_ERROR("o_rsp_valid high in reset");
 #ifndef AMO_WITH_SLICE
@@ -305,7 +303,7 @@ void AmoHarness::drive() {
 }
 
 // Reset of the unit together with the slice and the interconnect. Requests in flight are lost,
-// so the scoreboard keeps both outcomes of each, and the slice loses its cache.
+// and the scoreboard starts again from memory.
 bool AmoHarness::reset_unit(int reset_cycles, bool apb_at_start) {
   in_reset_ = true;
   top_->i_rst_n = 0;
@@ -317,6 +315,13 @@ bool AmoHarness::reset_unit(int reset_cycles, bool apb_at_start) {
   slice.drive_reset(*top_);
 #endif
   top_->i_rsp_ready = 0;
+  // as at the slice, outputs may keep their value until the first edge in reset
+  top_->i_clk = 0;
+  top_->eval();
+  top_->i_clk = 1;
+  top_->eval();
+  context_->timeInc(1);
+  ++cycle;
   for (int i = 0; i < reset_cycles; ++i) tick();
   board.on_reset(cycle);
   far.reset();
