@@ -448,6 +448,10 @@ void AmoBoard::check_atomic(const Pending& p, const AmoResponse& rsp) {
     if (req.op == kReqAtomic) {
       uint64_t old = 0;
       std::memcpy(&old, rsp.data + lane * bytes, size_t(bytes));
+      size_t index = size_t(__builtin_popcountll(req.mask & ((1ull << (lane * bytes)) - 1))) / size_t(bytes);
+      if (index < p.expected_old.size() && old != p.expected_old[index])
+        TB_ERROR("%s.%s id %d tag %d lane %d: old value 0x%" PRIx64 ", 0x%" PRIx64 " in acceptance order",
+                 amo_op_name(req.amo_op), amo_type_name(req.amo_type), req.id, req.tag, lane, old, p.expected_old[index]);
       ok = word.answer_old(lane_kind(req, lane), old, why);
     } else {
       ok = word.answer(lane_kind(req, lane), why);
@@ -492,7 +496,14 @@ void AmoBoard::on_accept(const AmoRequest& req, uint64_t cycle) {
     for (int lane = 0; lane < req.lanes(); ++lane)
       if (req.lane_selected(lane)) {
         uint64_t addr = (req.addr & ~63ull) + uint64_t(lane * bytes);
-        word_for(addr, bytes).accept(lane_kind(req, lane));
+        WordOrder& word = word_for(addr, bytes);
+        word.accept(lane_kind(req, lane));
+        if (acceptance_order) {
+          if (!in_order_.count(addr)) in_order_[addr] = *word.values().begin();
+          uint64_t& value = in_order_[addr];
+          pending_[k].expected_old.push_back(value);
+          value = amo_apply(req.amo_op, req.amo_type, value, req.operand(lane), req.compare_value(lane));
+        }
         if (addr == trace_word)
           TB_INFO("word %" PRIx64 ": %s %s id %d tag %d accepted", addr, req_op_name(req.op), amo_op_name(req.amo_op),
                   req.id, req.tag);
@@ -587,6 +598,7 @@ void AmoBoard::on_reset(uint64_t cycle) {
   (void)cycle;
   pending_.clear();
   words_.clear();
+  in_order_.clear();
   bytes_.clear();
 }
 

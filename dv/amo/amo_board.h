@@ -87,6 +87,9 @@ class AmoBoard {
   bool all_errors_allowed = false;
   bool fence_errors_allowed = false;
   uint64_t trace_word = ~0ull;  // print every event of the word at this address
+  // Atomics of one chunk are performed in acceptance order when they are local, so the old values
+  // are known at acceptance. Tests of local atomics without plain writes to their words set this.
+  bool acceptance_order = false;
 
   void on_accept(const AmoRequest& req, uint64_t cycle);
   void on_response(const AmoResponse& rsp, uint64_t cycle);
@@ -122,6 +125,7 @@ class AmoBoard {
     uint64_t accept = 0;
     const char* malformed = nullptr;
     uint64_t serial = 0;
+    std::vector<uint64_t> expected_old;  // per lane, in acceptance order
   };
   struct Version {
     uint8_t value = 0;
@@ -144,5 +148,6 @@ class AmoBoard {
   std::unordered_map<int, Pending> pending_;
   uint64_t serial_ = 0;
   std::map<uint64_t, WordOrder> words_;
+  std::map<uint64_t, uint64_t> in_order_;  // word value after the atomics accepted so far
   std::unordered_map<uint64_t, std::vector<Version>> bytes_;
 };

@@ -9,6 +9,7 @@ namespace {
 // Runs random atomics of one placement cell and checks that they went where the table puts them.
 void placement_run(AmoHarness& h, int policy, int scope, uint64_t cycles) {
   setup(h);
+  h.board.acceptance_order = true;
   Mix mix;
   mix.base = kRegionBase[policy];
   mix.scope = scope;
@@ -34,6 +35,7 @@ AMO_TEST(amo_ops_far) { placement_run(h, kPolicyWriteThrough, 1, 20000); }
 
 AMO_TEST(amo_ops_lanes_hot) {
   setup(h);
+  h.board.acceptance_order = true;
   Mix mix;
   mix.chunks = 2;
   mix.max_outstanding = 3;
@@ -310,6 +312,7 @@ AMO_TEST(amo_target_hot_reduce) {
 
 void hot_atomic(AmoHarness& h, int type, uint64_t operand, int chunks, const char* name, double target) {
   setup(h);
+  h.board.acceptance_order = true;
   h.response_stall = 0;
   h.slice.config.req_ready = 1.0;
   int next_id = 0, next_chunk = 0;
@@ -334,6 +337,25 @@ void hot_atomic(AmoHarness& h, int type, uint64_t operand, int chunks, const cha
     }
     return false;
   };
+  // Atomics to one chunk are performed in acceptance order, so on one word each old value follows
+  // from the one accepted before it.
+  std::map<int, size_t> sequence;  // outstanding request to its place in acceptance order
+  std::vector<uint64_t> olds;
+  std::vector<bool> answered;
+  if (chunks == 1) {
+    h.accept_hook = [&](const AmoRequest& req, uint64_t) {
+      sequence[AmoHarness::key(req.id, req.tag)] = olds.size();
+      olds.push_back(0);
+      answered.push_back(false);
+    };
+    h.response_hook = [&](const AmoResponse& rsp, uint64_t) {
+      auto it = sequence.find(AmoHarness::key(rsp.id, rsp.tag));
+      if (it == sequence.end() || rsp.error) return;
+      std::memcpy(&olds[it->second], rsp.data + (word & 63), size_t(type_bytes(type)));
+      answered[it->second] = true;
+      sequence.erase(it);
+    };
+  }
   h.generate = true;
   h.run(2000);
   uint64_t start = h.cycle, accepted = h.accepted;
@@ -341,6 +363,13 @@ void hot_atomic(AmoHarness& h, int type, uint64_t operand, int chunks, const cha
   double rate = double(h.accepted - accepted) / double(h.cycle - start);
   h.wait_idle();
   h.check_words_final(0);
+  h.accept_hook = nullptr;
+  h.response_hook = nullptr;
+  size_t out_of_order = 0;
+  for (size_t k = 1; k < olds.size(); ++k)
+    if (answered[k] && answered[k - 1] && olds[k] != amo_apply(kAmoAdd, type, olds[k - 1], operand, 0)) ++out_of_order;
+  if (chunks == 1 && olds.size() < 1000) TB_ERROR("only %zu atomics on the hot word", olds.size());
+  if (out_of_order) TB_ERROR("%zu atomics on one word not performed in acceptance order", out_of_order);
   figure(name, rate, ">=", target, rate >= target);
 }
 

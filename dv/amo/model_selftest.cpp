@@ -202,6 +202,23 @@ void board_checks() {
     b.on_response(answer(y, 10), 5);
     b.on_response(answer(x, 10), 6);
   }), "two ADDs returning the same old value");
+  // with acceptance order, only the order of acceptance is allowed
+  expect(board_flags([](AmoBoard& b) {
+    b.acceptance_order = true;
+    auto x = atomic(1, 1, kReqAtomic, kAmoAdd, 1), y = atomic(2, 1, kReqAtomic, kAmoAdd, 5);
+    b.on_accept(x, 1);
+    b.on_accept(y, 2);
+    b.on_response(answer(y, 10), 5);
+    b.on_response(answer(x, 15), 6);
+  }), "acceptance order: the second atomic performed first");
+  expect(!board_flags([](AmoBoard& b) {
+    b.acceptance_order = true;
+    auto x = atomic(1, 1, kReqAtomic, kAmoAdd, 1), y = atomic(2, 1, kReqAtomic, kAmoAdd, 5);
+    b.on_accept(x, 1);
+    b.on_accept(y, 2);
+    b.on_response(answer(y, 11), 5);
+    b.on_response(answer(x, 10), 6);
+  }), "acceptance order kept, answers in either order");
   // an atomic answered before another was accepted comes first
   expect(board_flags([](AmoBoard& b) {
     auto x = atomic(1, 1, kReqAtomic, kAmoAdd, 1), y = atomic(2, 1, kReqAtomic, kAmoAdd, 5);
