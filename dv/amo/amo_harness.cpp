@@ -1,5 +1,6 @@
 #include "amo_harness.h"
 
+#include <algorithm>
 #include <cinttypes>
 #include <random>
 
@@ -51,24 +52,26 @@ AmoHarness::AmoHarness(const AmoOptions& opts, int argc, char** argv)
   };
   slice.on_request = [this](const AmoRequest& req, uint64_t when) {
     if (req.id == board.own_id) return;
+    // A held request can be passed after later ones of its requester, so the request is found by
+    // its contents; it keeps everything but its tag.
     auto& queue = pass_queue_[req.id];
-    if (queue.empty()) {
-      TB_ERROR("slice port: request of id %d that the unit did not accept", req.id);
+    auto same = [&](const Passed& passed) {
+      const AmoRequest& up = passed.req;
+      return up.op == req.op && up.scope == req.scope && (up.addr & ((1ull << 48) - 64)) == req.addr &&
+             up.mask == req.mask && (req.op != kReqWrite || std::memcmp(up.data, req.data, 64) == 0);
+    };
+    auto it = std::find_if(queue.begin(), queue.end(), same);
+    if (it == queue.end()) {
+      TB_ERROR("slice port: request of id %d op %d addr %" PRIx64 " mask %016" PRIx64
+               " matches no request the unit accepted from that id",
+               req.id, req.op, req.addr, req.mask);
       return;
     }
-    // a passed request keeps everything but its tag
-    const AmoRequest& up = queue.front().req;
-    bool same = up.op == req.op && up.scope == req.scope && (up.addr & ((1ull << 48) - 64)) == req.addr &&
-                up.mask == req.mask && (req.op != kReqWrite || std::memcmp(up.data, req.data, 64) == 0);
-    if (!same)
-      TB_ERROR("slice port: request of id %d (upstream tag %d) reaches the slice as op %d scope %d addr %" PRIx64
-               " mask %016" PRIx64 ", sent as op %d scope %d addr %" PRIx64 " mask %016" PRIx64,
-               req.id, up.tag, req.op, req.scope, req.addr, req.mask, up.op, up.scope, up.addr, up.mask);
-    pass_tag_[key(req.id, req.tag)] = up.tag;
-    uint64_t added = when - queue.front().accept;
+    pass_tag_[key(req.id, req.tag)] = it->req.tag;
+    uint64_t added = when - it->accept;
     pass_request_worst = std::max(pass_request_worst, added);
     ++pass_requests;
-    queue.pop_front();
+    queue.erase(it);
   };
   slice.on_answer = [this](const AmoRequest& req, const AmoResponse& rsp, uint64_t offered) {
     if (req.id == board.own_id) return;

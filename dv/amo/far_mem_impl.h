@@ -33,6 +33,27 @@ void FarMem::drive_reset(Top& top) {
 
 template <class Top>
 void FarMem::observe(const Top& top, uint64_t cycle) {
+  // A transaction that completes in this cycle no longer counts against a new AW of the cycle.
+  // RESPONSES
+  if (b_valid_ && top.o_bready) {
+    Txn* txn = find(b_serial_);
+    txn->b_sent = true;
+    b_valid_ = false;
+  }
+  if (r_valid_ && top.o_rready) {
+    Txn* txn = find(r_serial_);
+    txn->r_sent = true;
+    r_valid_ = false;
+  }
+  if (!top.o_rready) TB_ERROR("far: o_rready low outside reset");
+  txns_.erase(std::remove_if(txns_.begin(), txns_.end(),
+                             [&](const Txn& t) {
+                               bool done = t.performed && t.b_sent && (t.r_sent || !t.needs_r);
+                               if (done) --outstanding;
+                               return done;
+                             }),
+              txns_.end());
+
   // ADDRESS
   if (top.o_awvalid && aw_ready_) {
     Txn txn;
@@ -70,26 +91,6 @@ void FarMem::observe(const Top& top, uint64_t cycle) {
     w_waiting_.push_back(beat);
   }
   pair_w();
-
-  // RESPONSES
-  if (b_valid_ && top.o_bready) {
-    Txn* txn = find(b_serial_);
-    txn->b_sent = true;
-    b_valid_ = false;
-  }
-  if (r_valid_ && top.o_rready) {
-    Txn* txn = find(r_serial_);
-    txn->r_sent = true;
-    r_valid_ = false;
-  }
-  if (!top.o_rready) TB_ERROR("far: o_rready low outside reset");
-  txns_.erase(std::remove_if(txns_.begin(), txns_.end(),
-                             [&](const Txn& t) {
-                               bool done = t.performed && t.b_sent && (t.r_sent || !t.needs_r);
-                               if (done) --outstanding;
-                               return done;
-                             }),
-              txns_.end());
 
   outstanding_sum += uint64_t(outstanding);
   if (outstanding > 0) ++busy_cycles;
