@@ -453,6 +453,11 @@ void AmoBoard::check_atomic(const Pending& p, const AmoResponse& rsp) {
         TB_ERROR("%s.%s id %d tag %d lane %d: old value 0x%" PRIx64 ", 0x%" PRIx64 " in acceptance order",
                  amo_op_name(req.amo_op), amo_type_name(req.amo_type), req.id, req.tag, lane, old, p.expected_old[index]);
       ok = word.answer_old(lane_kind(req, lane), old, why);
+      uint64_t operand = req.operand(lane);
+      if (req.amo_op == kAmoCas) ++(old == req.compare_value(lane) ? cas_matched : cas_failed);
+      if (req.amo_op == kAmoInc && amo_apply(kAmoInc, req.amo_type, old, operand, 0) == 0) ++wraps;
+      if (req.amo_op == kAmoDec && amo_apply(kAmoDec, req.amo_type, old, operand, 0) == (operand & (bytes == 4 ? 0xFFFFFFFFull : ~0ull)))
+        ++wraps;
     } else {
       ok = word.answer(lane_kind(req, lane), why);
     }
@@ -461,6 +466,7 @@ void AmoBoard::check_atomic(const Pending& p, const AmoResponse& rsp) {
               amo_op_name(req.amo_op), req.id, req.tag, req.op == kReqAtomic ? lane_old(rsp, lane, bytes) : 0,
               word.states());
     ++lanes_checked;
+    ++lane_counts[req.amo_type][req.amo_op];
     peak_states = std::max(peak_states, word.peak_states);
     if (!ok)
       TB_ERROR("%s %s.%s id %d tag %d lane %d (word %" PRIx64 "): %s", req_op_name(req.op), amo_op_name(req.amo_op),

@@ -117,6 +117,9 @@ class AmoBoard {
   uint64_t errors_checked = 0;
   uint64_t plain_bytes_checked = 0;
   uint64_t finals_checked = 0;
+  uint64_t cas_matched = 0, cas_failed = 0;  // ATOMIC CAS lanes, by the old value returned
+  uint64_t wraps = 0;  // INC and DEC lanes that wrapped
+  uint64_t lane_counts[kAmoTypes][kAmoOps] = {};  // answered lanes by type and operation
   size_t peak_states = 0;
 
  private:

@@ -66,6 +66,8 @@ int main(int argc, char** argv) {
                 " cycles\n",
                 board.responses, board.atomics_checked, board.reductions_checked, board.lanes_checked,
                 board.errors_checked, board.plain_bytes_checked, board.finals_checked, board.peak_states, harness.cycle);
+    std::printf("atomic lanes: %" PRIu64 " CAS matched, %" PRIu64 " CAS failed, %" PRIu64 " INC or DEC wrapped\n",
+                board.cas_matched, board.cas_failed, board.wraps);
     if (board.responses == 0) TB_ERROR("the test checked no response");
     failed = harness.failed();
   }

@@ -69,7 +69,7 @@ static uint64_t small_operand(Rng& rng, int type) {
   switch (rng.range(0, 5)) {
     case 0: return type_bytes(type) == 4 ? 0xFFFFFFFFull : ~0ull;  // -1
     case 1: return uint64_t(rng.next());
-    default: return uint64_t(rng.range(0, 7));
+    default: return uint64_t(rng.range(0, 3));
   }
 }
 
@@ -119,7 +119,7 @@ bool random_atomic(AmoHarness& h, const Mix& mix, AmoRequest& req) {
     uint64_t operand = small_operand(h.rng, type);
     if (type == kTypeF32) operand = h.rng.chance(0.5) ? 0x3F800000u : 0xC0000000u;  // 1.0 or -2.0
     req.set_operand(lane, operand);
-    req.set_compare(lane, uint64_t(h.rng.range(0, 7)));
+    req.set_compare(lane, uint64_t(h.rng.range(0, 3)));
   }
   return true;
 }

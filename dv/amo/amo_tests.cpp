@@ -27,11 +27,29 @@ void placement_run(AmoHarness& h, int policy, int scope, uint64_t cycles) {
   if (!far && fetched == 0) TB_ERROR("local cell: no fetch");
 }
 
+// Every operation and type answered with some lanes, and CAS both matching and failing.
+void require_every_operation(AmoHarness& h) {
+  auto& board = h.board;
+  for (int type = 0; type < kAmoTypes; ++type)
+    for (int op = 0; op < kAmoOps; ++op)
+      if (amo_legal(op, type, false) && board.lane_counts[type][op] == 0)
+        TB_ERROR("no lane of %s.%s answered", amo_op_name(op), amo_type_name(type));
+  if (board.cas_matched == 0 || board.cas_failed == 0)
+    TB_ERROR("CAS lanes: %" PRIu64 " matched and %" PRIu64 " failed, both are needed", board.cas_matched, board.cas_failed);
+}
+
 }  // namespace
 
 // OPERATIONS AND TYPES AGAINST THE MODEL
-AMO_TEST(amo_ops_local) { placement_run(h, kPolicyWriteBack, 0, 20000); }
-AMO_TEST(amo_ops_far) { placement_run(h, kPolicyWriteThrough, 1, 20000); }
+AMO_TEST(amo_ops_local) {
+  placement_run(h, kPolicyWriteBack, 0, 20000);
+  require_every_operation(h);
+}
+
+AMO_TEST(amo_ops_far) {
+  placement_run(h, kPolicyWriteThrough, 1, 60000);
+  require_every_operation(h);
+}
 
 AMO_TEST(amo_ops_lanes_hot) {
   setup(h);
