@@ -119,10 +119,11 @@ Status
 
 The testbench has not yet run against the unit's RTL, so no figure has been
 measured. It was brought up against a stand-in unit kept outside the repository,
-which performs every atomic far and one request at a time. Against it, alone,
-``amo_ops_far``, the use cases and the tests of A1, A3 and A4 pass, and in front of
-a slice with DROP the use cases 1 to 3 and the tests of A3 and A4 pass. Its missing
-buffer, registers, semantics and parallelism fail the others. With
+which performs every atomic far and one request at a time. Against it, alone, the
+use cases and the tests of A1, A3 and A4 pass, and in front of a slice with DROP
+the use cases 1 to 3 and the tests of A3 and A4 pass. Its missing buffer,
+registers, semantics and parallelism fail the others (the operation tests fail
+only because it answers too few requests to reach every operation and type). With
 deliberate faults in copies of the stand-in (no drop before a far atomic, unsigned
 INC for signed types, the old value of the wrong byte lanes) the operation test
 failed in each case.
