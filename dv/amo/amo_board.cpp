@@ -298,20 +298,31 @@ WordOrder& AmoBoard::word_for(uint64_t addr, int bytes, bool from_memory) {
     if (word_of(addr + uint64_t(b)) != ~0ull)
       TB_ERROR("test setup: word %" PRIx64 " overlaps another atomic word", addr);
 
-  // The word starts from the bytes' settled values. A plain write still in flight would make
-  // the start uncertain, which the tests avoid.
+  // The word starts from the bytes' newest answered values. Plain writes of its bytes still in
+  // flight join its order as pending stores.
   uint64_t value = 0;
   for (int b = 0; b < bytes && from_memory && memory_byte; ++b)
     value |= uint64_t(memory_byte(addr + uint64_t(b))) << (8 * b);
+  std::map<uint64_t, WordOrder::Kind> in_flight;  // by acceptance cycle of the write
   for (int b = 0; b < bytes && !(from_memory && memory_byte); ++b) {
     auto& list = versions(addr + uint64_t(b));
-    for (auto& version : list)
-      if (version.ack == kNever)
-        TB_ERROR("test setup: first atomic on word %" PRIx64 " while a plain write of it is in flight", addr);
-    value |= uint64_t(list.back().value) << (8 * b);
+    const Version* newest = &list.front();
+    for (auto& version : list) {
+      if (version.ack == kNever) {
+        auto& kind = in_flight[version.accept];
+        kind.op = WordOrder::kStore;
+        kind.operand |= uint64_t(version.value) << (8 * b);
+        kind.compare |= 1ull << b;
+      } else if (version.ack >= newest->ack) {
+        newest = &version;
+      }
+    }
+    value |= uint64_t(newest->value) << (8 * b);
   }
   if (addr == trace_word) TB_INFO("word %" PRIx64 " starts at 0x%" PRIx64, addr, value);
-  return words_.emplace(addr, WordOrder(bytes, {value})).first->second;
+  WordOrder& word = words_.emplace(addr, WordOrder(bytes, {value})).first->second;
+  for (auto& entry : in_flight) word.accept(entry.second);
+  return word;
 }
 
 WordOrder::Kind AmoBoard::lane_kind(const AmoRequest& req, int lane) const {

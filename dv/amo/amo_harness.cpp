@@ -61,6 +61,8 @@ AmoHarness::AmoHarness(const AmoOptions& opts, int argc, char** argv)
              up.mask == req.mask && (req.op != kReqWrite || std::memcmp(up.data, req.data, 64) == 0);
     };
     auto it = std::find_if(queue.begin(), queue.end(), same);
+    // the release and acquire parts of atomics reach the slice under their requester's id
+    if (it == queue.end() && (req.op == kReqAcquire || req.op == kReqRelease)) return;
     if (it == queue.end()) {
       TB_ERROR("slice port: request of id %d op %d addr %" PRIx64 " mask %016" PRIx64
                " matches no request the unit accepted from that id",
@@ -350,6 +352,7 @@ bool AmoHarness::reset_unit(int reset_cycles, bool apb_at_start) {
   top_->eval();
   in_reset_ = false;
   uint64_t released = cycle;
+  far.rready_from = released + 1;
   tick();
   rsp_ready_ = true;
   top_->i_rsp_ready = 1;

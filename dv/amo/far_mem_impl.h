@@ -45,7 +45,7 @@ void FarMem::observe(const Top& top, uint64_t cycle) {
     txn->r_sent = true;
     r_valid_ = false;
   }
-  if (!top.o_rready) TB_ERROR("far: o_rready low outside reset");
+  if (!top.o_rready && cycle >= rready_from) TB_ERROR("far: o_rready low outside reset");
   txns_.erase(std::remove_if(txns_.begin(), txns_.end(),
                              [&](const Txn& t) {
                                bool done = t.performed && t.b_sent && (t.r_sent || !t.needs_r);
