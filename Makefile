@@ -36,6 +36,7 @@ elab:
 # TESTS
 include dv/unit/unit.mk
 -include dv/tb/tb.mk
+include dv/amo/amo.mk
 
 test: unit-test tb-test
 
