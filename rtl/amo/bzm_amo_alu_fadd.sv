@@ -114,63 +114,95 @@ module bzm_amo_alu_fadd
   end
 
   // SECOND STAGE
-  logic [27:0] sum;
-  logic [23:0] near_mant;
-  logic        near_guard, near_sticky, near_up;
+  localparam int unsigned RIGHT = 0;  // carry out of the sum
+  localparam int unsigned LEVEL = 1;
+  localparam int unsigned LEFT = 2;  // one place of cancellation
+
+  logic [27:0]       sum;
+  logic [2:0][23:0]  place_mant;
+  logic [2:0]        place_guard, place_sticky;
   // The leading one of a significand is implied in the packed sum.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [24:0] rounded;
-  logic signed [9:0] near_exp, far_exp, cancel_exp;
-  logic [ 4:0] lead;
-  logic [26:0] cancel_norm;
+  logic [2:0][24:0]  place_round;
+  logic [26:0]       cancel_norm;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        cancel;
+  logic [2:0][31:0]  place_sum;
+  logic [ 7:0]       exp_up, exp_up2, exp_down;
+  logic [ 4:0]       lead;
+  logic signed [9:0] cancel_exp;
+  logic              cancel;
 
   assign sum = 28'(add32({5'd0, stage_q.big, 3'd0},
-                     stage_q.subtract ? ~{5'd0, stage_q.lesser} : {5'd0, stage_q.lesser},
-                     stage_q.subtract));
+                         stage_q.subtract ? ~{5'd0, stage_q.lesser} : {5'd0, stage_q.lesser},
+                         stage_q.subtract));
 
-  // At most one place of normalization, then round to nearest even.
+  // Each placement is rounded to nearest even from the sum's bits at once, and the
+  // leading bits of the sum choose among them last.
+  assign place_mant[RIGHT]   = sum[27:4];
+  assign place_guard[RIGHT]  = sum[3];
+  assign place_sticky[RIGHT] = |sum[2:0];
+  assign place_mant[LEVEL]   = sum[26:3];
+  assign place_guard[LEVEL]  = sum[2];
+  assign place_sticky[LEVEL] = |sum[1:0];
+  assign place_mant[LEFT]    = sum[25:2];
+  assign place_guard[LEFT]   = sum[1];
+  assign place_sticky[LEFT]  = sum[0];
+
+  assign exp_up   = stage_q.exp + 8'd1;
+  assign exp_up2  = stage_q.exp + 8'd2;
+  assign exp_down = stage_q.exp - 8'd1;
+
   always_comb begin
-    if (sum[27]) begin
-      near_mant   = sum[27:4];
-      near_guard  = sum[3];
-      near_sticky = |sum[2:0];
-      near_exp    = $signed({2'b00, stage_q.exp}) + 10'sd1;
-    end else if (sum[26]) begin
-      near_mant   = sum[26:3];
-      near_guard  = sum[2];
-      near_sticky = |sum[1:0];
-      near_exp    = $signed({2'b00, stage_q.exp});
+    for (int k = 0; k < 3; k++) begin
+      place_round[k] = 25'(add32({8'd0, place_mant[k]}, 32'd0,
+                                 place_guard[k] && (place_sticky[k] || place_mant[k][0])));
+    end
+
+    // The larger input is normal, so only the right and level placements can overflow,
+    // and a left placement below the normal range is exact.
+    if (stage_q.exp == 8'd254 || (stage_q.exp == 8'd253 && place_round[RIGHT][24])) begin
+      place_sum[RIGHT] = {stage_q.sign, 8'hFF, 23'd0};
     end else begin
-      near_mant   = sum[25:2];
-      near_guard  = sum[1];
-      near_sticky = sum[0];
-      near_exp    = $signed({2'b00, stage_q.exp}) - 10'sd1;
+      place_sum[RIGHT] = {stage_q.sign, place_round[RIGHT][24] ? exp_up2 : exp_up, place_round[RIGHT][22:0]};
+    end
+    if (stage_q.exp == 8'd254 && place_round[LEVEL][24]) begin
+      place_sum[LEVEL] = {stage_q.sign, 8'hFF, 23'd0};
+    end else begin
+      place_sum[LEVEL] = {stage_q.sign, place_round[LEVEL][24] ? exp_up : stage_q.exp,
+                          place_round[LEVEL][22:0]};
+    end
+    if (stage_q.exp == 8'd1) begin
+      place_sum[LEFT] = {stage_q.sign, 31'd0};
+    end else begin
+      place_sum[LEFT] = {stage_q.sign, place_round[LEFT][24] ? stage_q.exp : exp_down,
+                         place_round[LEFT][22:0]};
     end
   end
-
-  assign near_up = near_guard && (near_sticky || near_mant[0]);
-  assign rounded = 25'(add32({8'd0, near_mant}, 32'd0, near_up));
-  assign far_exp = near_exp + 10'(rounded[24]);
 
   // A cancellation of two places or more leaves an exact sum, so it needs no rounding.
   assign cancel = sum[27:25] == 3'b000;
 
-  // leading zeros and normalization in five halving steps
+  // The count comes from a tree over the sum's bits, so the shift and the exponent
+  // do not wait for each other.
   always_comb begin
-    logic [31:0] bits;
-    bits = {sum[26:0], 5'd0};
-    for (int level = 4; level >= 0; level--) begin
-      lead[level] = (bits & ~(32'hFFFF_FFFF >> (1 << level))) == '0;
-      if (lead[level]) begin
-        bits = bits << (1 << level);
+    logic [31:0]      zero;
+    logic [31:0][4:0] count;
+    for (int i = 0; i < 32; i++) begin
+      zero[i]  = i < 27 ? !sum[26-i] : 1'b1;
+      count[i] = '0;
+    end
+    for (int level = 0; level < 5; level++) begin
+      for (int i = 0; i < (32 >> (level + 1)); i++) begin
+        count[i] = zero[2*i] ? 5'((1 << level) | count[2*i+1]) : count[2*i];
+        zero[i]  = zero[2*i] && zero[2*i+1];
       end
     end
-    cancel_norm = bits[31:5];
+    lead = count[0];
   end
 
-  assign cancel_exp  = $signed({2'b00, stage_q.exp}) - $signed({5'd0, lead});
+  assign cancel_norm = sum[26:0] << lead;
+
+  assign cancel_exp = $signed({2'b00, stage_q.exp}) - $signed({5'd0, lead});
 
   always_comb begin
     if (stage_q.special) begin
@@ -180,12 +212,12 @@ module bzm_amo_alu_fadd
     end else if (cancel) begin
       o_sum = cancel_exp <= 0 ? {stage_q.sign, 31'd0}
                               : {stage_q.sign, cancel_exp[7:0], cancel_norm[25:3]};
-    end else if (far_exp >= 10'sd255) begin
-      o_sum = {stage_q.sign, 8'hFF, 23'd0};
-    end else if (far_exp <= 0) begin
-      o_sum = {stage_q.sign, 31'd0};
+    end else if (sum[27]) begin
+      o_sum = place_sum[RIGHT];
+    end else if (sum[26]) begin
+      o_sum = place_sum[LEVEL];
     end else begin
-      o_sum = {stage_q.sign, far_exp[7:0], rounded[22:0]};
+      o_sum = place_sum[LEFT];
     end
   end
 
