@@ -362,7 +362,12 @@ tag[7:5]      request                 tag[4:0]
 1             write (WRITE)           buffer entry
 2             drop (DROP)             far slot
 3             own release (RELEASE)   0
+4             second write (WRITE)    buffer entry
+5             third write (WRITE)     buffer entry
 ============  ======================  ===========================================
+
+A write takes the lowest of codes 1, 4 and 5 that no unanswered write of its
+entry holds, so the unit's outstanding requests never share an id and a tag.
 
 Semantics
 ---------

@@ -187,6 +187,12 @@ module bzm_amo_down
   logic [FENCE_W-1:0] park_free;
   logic park_issue_valid;
   logic [FENCE_W-1:0] park_issue_r;
+  logic [BUF_WRITES-1:0] write_busy_r[BUF_ENTRIES];  // tags of unit writes in flight
+  logic [1:0] write_slot;
+  logic [1:0] write_slot_r;
+  own_kind_e write_kind;
+  logic [1:0] answer_write_slot;
+  logic answer_write;
   logic [FENCE_W-1:0] park_issue;
   logic park_out_valid;
   logic [FENCE_W-1:0] park_out;
@@ -312,6 +318,25 @@ module bzm_amo_down
     end
   end
 
+  // Each write of an entry in flight has its own tag, because the slice matches
+  // answers by id and tag. The buffer keeps at most three unanswered per entry.
+  always_comb begin
+    write_slot = 2'd0;
+    for (int w = BUF_WRITES - 1; w >= 0; w--) begin
+      if (!write_busy_r[i_write.entry][w]) begin
+        write_slot = 2'(w);
+      end
+    end
+    if (locked_r && sel_r == SRC_WRITE) begin
+      write_slot = write_slot_r;
+    end
+    case (write_slot)
+      2'd1:    write_kind = OWN_WRITE_SECOND;
+      2'd2:    write_kind = OWN_WRITE_THIRD;
+      default: write_kind = OWN_WRITE;
+    endcase
+  end
+
   // An offer stays the same until the slice takes it, so a bucket count that rises
   // behind an offered unit request does not take the offer back.
   always_comb begin
@@ -341,7 +366,7 @@ module bzm_amo_down
         offer.mask  = i_write.mask;
         offer.data  = i_write.data;
         offer.id    = OWN_ID;
-        offer.tag   = {3'(OWN_WRITE), i_write.entry};
+        offer.tag   = {3'(write_kind), i_write.entry};
       end
       SRC_FETCH: begin
         offer.op    = 3'(REQ_READ);
@@ -428,7 +453,11 @@ module bzm_amo_down
     answer_rsp.error = i_dn_rsp_error || answer_slot.force_error;
   end
 
-  assign o_write_done_valid = answer && answer_own && answer_kind == OWN_WRITE;
+  assign answer_write = answer && answer_own &&
+                        answer_kind inside {OWN_WRITE, OWN_WRITE_SECOND, OWN_WRITE_THIRD};
+  assign answer_write_slot = answer_kind == OWN_WRITE_SECOND ? 2'd1 :
+                             (answer_kind == OWN_WRITE_THIRD ? 2'd2 : 2'd0);
+  assign o_write_done_valid = answer_write;
   assign o_write_done.entry = BUF_W'(answer_index);
   assign o_write_done.error = i_dn_rsp_error;
   assign o_drop_done_valid = answer && answer_own && answer_kind == OWN_DROP;
@@ -610,15 +639,19 @@ module bzm_amo_down
   // CONTROL STATE
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pass_valid_r    <= '0;
-      pass_old_r      <= 1'b0;
-      pass_room_r     <= 1'b0;
-      fresh_r         <= '0;
-      freed_head_r    <= '0;
-      freed_tail_r    <= '0;
-      locked_r        <= 1'b0;
-      sel_r           <= SRC_NONE;
-      park_issue_r    <= '0;
+      pass_valid_r <= '0;
+      pass_old_r   <= 1'b0;
+      pass_room_r  <= 1'b0;
+      fresh_r      <= '0;
+      freed_head_r <= '0;
+      freed_tail_r <= '0;
+      locked_r     <= 1'b0;
+      sel_r        <= SRC_NONE;
+      park_issue_r <= '0;
+      write_slot_r <= '0;
+      for (int e = 0; e < BUF_ENTRIES; e++) begin
+        write_busy_r[e] <= '0;
+      end
       park_valid_r    <= '0;
       park_issued_r   <= '0;
       park_answered_r <= '0;
@@ -657,6 +690,13 @@ module bzm_amo_down
       locked_r <= o_dn_req_valid && !i_dn_req_ready;
       sel_r <= sel;
       park_issue_r <= park_issue;
+      write_slot_r <= write_slot;
+      if (take && sel == SRC_WRITE) begin
+        write_busy_r[i_write.entry][write_slot] <= 1'b1;
+      end
+      if (answer_write) begin
+        write_busy_r[BUF_W'(answer_index)][answer_write_slot] <= 1'b0;
+      end
 
       if (park_alloc) begin
         park_valid_r[park_free]    <= 1'b1;
@@ -804,7 +844,8 @@ module bzm_amo_down
   else $error("bzm_amo_down: slice answer for tag %0d, which is not outstanding", i_dn_rsp_tag);
   a_own_answer_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    answer && answer_own |-> answer_kind inside {OWN_FETCH, OWN_WRITE, OWN_DROP, OWN_RELEASE})
+    answer && answer_own |-> answer_kind inside {OWN_FETCH, OWN_WRITE, OWN_DROP, OWN_RELEASE,
+                                                  OWN_WRITE_SECOND, OWN_WRITE_THIRD})
   else $error("bzm_amo_down: answer under the unit's id with an unknown tag");
   a_pass_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_push |-> !pass_valid_r[pass_free])

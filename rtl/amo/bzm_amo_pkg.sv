@@ -21,6 +21,7 @@ package bzm_amo_pkg;
   localparam int unsigned BUF_W = 5;
   localparam int unsigned BUF_CNT_W = 6;
   localparam int unsigned BUF_WRITES_W = 2;  // unit writes in flight per entry, at most 3
+  localparam int unsigned BUF_WRITES = 3;
   localparam int unsigned HOLD_ENTRIES = 16;
   localparam int unsigned HOLD_W = 4;
   localparam int unsigned HOLD_CNT_W = 5;
@@ -131,7 +132,9 @@ package bzm_amo_pkg;
     OWN_FETCH   = 3'd0,  // low bits: buffer entry
     OWN_WRITE   = 3'd1,  // low bits: buffer entry
     OWN_DROP    = 3'd2,  // low bits: far slot
-    OWN_RELEASE = 3'd3
+    OWN_RELEASE = 3'd3,
+    OWN_WRITE_SECOND = 3'd4,  // a second write of the entry in flight
+    OWN_WRITE_THIRD  = 3'd5   // a third write of the entry in flight
   } own_kind_e;  // tag[7:5]
 
   typedef logic [CHUNK_W-1:0] chunk_t;
