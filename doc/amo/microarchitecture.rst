@@ -315,7 +315,7 @@ port                    dir        width  meaning
 bzm_amo_far
 ~~~~~~~~~~~
 
-The far engine holds 32 slots (chunk, state, outstanding count), 16 request
+The far engine holds 32 slots (chunk, state, outstanding count), 32 request
 entries that gather lane results, per-requester counts of far atomics queued or
 outstanding, and the AW/W issue and B/R return of up to 32 AXI atomics. A new
 chunk's slot runs the eviction and the drop before its first lane is issued.
