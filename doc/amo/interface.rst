@@ -309,7 +309,8 @@ slot of the chunk, ``AWADDR`` the address of the lane's first byte, and
 the 256-bit bus (address modulo 32), and ``WSTRB`` marks them. Lanes of one
 request are issued in ascending lane order. Transactions with one ``AWID`` must
 be performed by memory in the order of their AW, which is the order of the
-atomics of the chunk.
+atomics of the chunk, and their B and R responses come in that order, as AXI
+requires for one ID.
 
 ==========  ===========  ========================  =========  =========  ==========
 operation   type         AWATOP                    AWUSER     AWSIZE     W data
