@@ -44,8 +44,10 @@ The five paths are bits of one path: the second stage of the F32 adder of lane
 13 (normalize and round, a chain of full adders) into the forwarding select of
 the ALU's result register. The first stage's register drives 30 loads, and the
 round's carry and the select fan out to 25 to 30 loads at the end. ``u_far``
-fails on the W data register behind its lane encoding, and ``u_down`` on the
-output queue's data behind the response arbiter's grant. None of these has been
+fails on a path from its request entries' slot register (``req_slot_r``) through
+the choice of the next lane into the W data register, and ``u_down`` on a path
+from the slice's answer tag (port ``i_dn_rsp_tag``, with its 1 ns input budget)
+through the tag pool lookup into the output queue's data. None of these has been
 pipelined yet, so each stands as a miss with the figure above.
 
 Earlier runs
