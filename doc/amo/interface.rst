@@ -580,7 +580,8 @@ offset             name                    access  fields (reset value)
 0x010              IRQ_ENABLE              RW      bits as ERR_STATUS (reset 0)
 0x018              CNT_CTRL                WO      write 1 to [0] clears every counter; reads 0
 0x020              CNT_LOCAL               RO      local atomics performed
-0x024              CNT_FAR                 RO      far atomics issued
+0x024              CNT_FAR                 RO      AXI atomics issued (one per lane of a far
+                                                   atomic)
 0x028              CNT_REDUCE              RO      REDUCE requests accepted and not refused
 0x02C              CNT_BUF_HIT             RO      local atomics that found their chunk valid
                                                    when they first left the request stage

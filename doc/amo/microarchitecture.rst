@@ -346,7 +346,7 @@ port                    dir        width  meaning
 ``o_w*``, ``i_wready``  --         --     AXI W
 ``i_b*``, ``o_bready``  --         --     AXI B
 ``i_r*``, ``o_rready``  --         --     AXI R
-``o_evt_far``           out        1      a far atomic issued its first lane
+``o_evt_far``           out        1      an AXI atomic issued (one per lane)
 ``o_evt_pending``       out        6      AXI atomics outstanding this cycle
 ``o_evt_far_error``     out        1      an AXI atomic ended with SLVERR or DECERR
 ``o_evt_drop_error``    out        1      a drop answered with error

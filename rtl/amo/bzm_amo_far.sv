@@ -758,7 +758,7 @@ module bzm_amo_far
   assign o_bready         = axi_ready_r;
   assign o_rready         = axi_ready_r;
 
-  assign o_evt_far        = issue && !req_started_r[pick_entry];
+  assign o_evt_far        = issue;
   assign o_evt_pending    = outstanding_r;
   assign o_evt_far_error  = retire && txn_error_r[retire_txn];
   assign o_evt_drop_error = i_drop_done_valid && i_drop_done.error;

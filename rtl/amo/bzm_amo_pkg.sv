@@ -281,7 +281,7 @@ package bzm_amo_pkg;
   // REGISTERS AND EVENTS
   typedef struct packed {
     logic local_atomic;  // an ATOMIC or REDUCE performed in the buffer
-    logic far_atomic;  // an ATOMIC or REDUCE sent to the AXI master
+    logic far_atomic;  // an AXI atomic issued, one per lane
     logic reduce;  // a REDUCE accepted
     logic buf_hit;  // a local atomic found its chunk valid in the buffer
     logic buf_miss;  // a local atomic allocated an entry
