@@ -120,7 +120,6 @@ module bzm_amo_far
   lanes_t      [ FAR_REQS-1:0]                  req_result_r;
   logic        [ FAR_REQS-1:0][     LANES-1:0]  req_to_issue_r;
   logic        [ FAR_REQS-1:0][     LANES-1:0]  req_pending_r;
-  logic        [ FAR_REQS-1:0]                  req_started_r;
   logic        [ FAR_REQS-1:0]                  req_error_r;
 
   // AXI TRANSACTIONS IN FLIGHT
@@ -575,14 +574,12 @@ module bzm_amo_far
     end
   end
 
-  // Started, error and result bits are written by take, issue, retire and R in one place.
+  // Error and result bits are written by take, retire and R in one place.
   always_ff @(posedge i_clk) begin
     if (take) begin
-      req_started_r[free_entry] <= 1'b0;
       req_error_r[free_entry]   <= 1'b0;
       req_result_r[free_entry]  <= '0;
     end
-    if (issue) req_started_r[pick_entry] <= 1'b1;
     if (retire && txn_error_r[retire_txn]) req_error_r[txn_entry_r[retire_txn]] <= 1'b1;
     for (int e = 0; e < FAR_REQS; e++) begin
       if (req_failed[e]) req_error_r[e] <= 1'b1;
