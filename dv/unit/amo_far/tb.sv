@@ -282,6 +282,7 @@ module tb;
   int unsigned error_txns = 0;
   int unsigned drop_errors = 0;
   int unsigned evt_far_count = 0;
+  int unsigned aw_handshakes = 0;
   int unsigned evt_far_error_count = 0;
   int unsigned evt_drop_error_count = 0;
   bit source_on = 0;
@@ -557,6 +558,7 @@ module tb;
       // AW and W
       if (awvalid && awready) begin
         aw_t aw;
+        aw_handshakes++;
         if (!slot_dropped[awid]) fail($sformatf("AW on ID %0d before its drop was answered", awid));
         if (chunk_of(awaddr) != slot_chunk[awid]) fail($sformatf("AW of chunk %h on the ID of chunk %h", chunk_of(awaddr), slot_chunk[awid]));
         if (awlen != 0 || awburst != AXI_BURST_INCR || awcache != AXI_CACHE || awprot != AXI_PROT) fail("AW attributes");
@@ -793,8 +795,9 @@ module tb;
     $display("error answers %0d, AXI errors %0d, drop errors %0d", error_answers, error_txns, drop_errors);
     if (answered_count != taken_count) fail("not every request answered once");
     if (error_txns == 0 || drop_errors == 0) fail("no AXI error or no drop error was met");
-    if (evt_far_count != taken_count - drop_failed_requests)
-      fail($sformatf("%0d far atomic events, expected %0d", evt_far_count, taken_count - drop_failed_requests));
+    // one event per AXI atomic
+    if (evt_far_count != aw_handshakes)
+      fail($sformatf("%0d far atomic events, expected %0d", evt_far_count, aw_handshakes));
     if (evt_far_error_count != error_txns)
       fail($sformatf("%0d far error events, expected %0d", evt_far_error_count, error_txns));
     if (evt_drop_error_count != drop_errors)
