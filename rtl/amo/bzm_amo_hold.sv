@@ -90,6 +90,7 @@ module bzm_amo_hold
   logic retry_r;  // the RAM output holds a woken entry for I2
   logic [HOLD_W-1:0] retry_slot_r;
   logic [HOLD_ENTRIES-1:0] first;
+  logic [HOLD_ENTRIES-1:0] retrying;
   logic [HOLD_ENTRIES-1:0] eligible;
   logic [HOLD_ENTRIES-1:0] oldest;
   logic pick_valid;
@@ -138,10 +139,17 @@ module bzm_amo_hold
   logic stalled_head;
 
   // ELIGIBLE ENTRIES
+  // The next request of a line can be picked while the one ahead of it is retried, as
+  // if that one leaves, so a line drains one request per cycle. When it stays, the
+  // request picked behind it is held again in I2 without effect.
   always_comb begin
+    retrying = '0;
+    if (retry_r) begin
+      retrying[retry_slot_r] = 1'b1;
+    end
     for (int i = 0; i < HOLD_ENTRIES; i++) begin
       first[i] = (before_r[i] & valid_r) == '0;
-      eligible[i] = valid_r[i] && first[i] && !(retry_r && retry_slot_r == HOLD_W'(i)) &&
+      eligible[i] = valid_r[i] && (before_r[i] & valid_r & ~retrying) == '0 && !retrying[i] &&
                     (failed_r[i] || woken_r[i] || kind_r[i] == WAIT_LINE ||
                      (kind_r[i] == WAIT_BUCKET &&
                       !i_bucket_block[index_r[i][BUCKET_W-1:0]]) ||
@@ -234,6 +242,8 @@ module bzm_amo_hold
 
     if (candidate_fence) begin
       go = GO_PASS;
+    end else if (retry_r && !first[retry_slot_r]) begin
+      go_kind = WAIT_LINE;
     end else if (candidate_failed) begin
       go = GO_ERROR;
     end else if (line_held) begin
@@ -383,7 +393,7 @@ module bzm_amo_hold
           (go_kind == WAIT_BUF && i_buf_wake[go_index[BUF_W-1:0]]) ||
           (go_kind == WAIT_FAR && i_far_wake[go_index[FAR_SLOT_W-1:0]]);
       failed_nxt[insert ? free_slot : retry_slot_r] =
-          go_fetch_wait && i_buf_fail[go_index[BUF_W-1:0]];
+          (go_fetch_wait && i_buf_fail[go_index[BUF_W-1:0]]) || (update && failed_r[retry_slot_r]);
     end
     if (leave) begin
       valid_nxt[retry_slot_r]  = 1'b0;
@@ -459,8 +469,8 @@ module bzm_amo_hold
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retry_r |-> valid_r[retry_slot_r])
   else $error("bzm_amo_hold: retry of an empty slot");
   a_retry_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) retry_r |-> first[retry_slot_r])
-  else $error("bzm_amo_hold: retry of an entry behind an older one of its line");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) leave |-> first[retry_slot_r])
+  else $error("bzm_amo_hold: an entry left behind an older one of its line");
   a_line_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fire && !retry_r && go != GO_HOLD && !candidate_fence |-> !(|line_eq))
