@@ -149,7 +149,10 @@ bzm_amo_hold
 Stage I2 and the hold queue. The queue holds 16 ``amo_req_t`` in a RAM behind
 the RAM wrapper and, in flops, each one's line, age order and reason (buffer
 entry, far slot, bucket, free entry, line order). A held request is woken by the
-event of its reason and retried in I2, oldest first per line. A local atomic that
+event of its reason and retried in I2, oldest first per line. The next request of
+a line can be picked while the one ahead of it is retried, so a line with a
+backlog drains one request per cycle; when the one ahead stays, the one behind is
+held again without effect. A local atomic that
 misses asks the buffer for ``i_alloc_entry`` in I2 and waits for its fetch in the
 queue. When a fetch fails, the atomics waiting on it are answered with error
 from here.
