@@ -495,7 +495,7 @@ module bzm_amo_down
   // Sources: refused requests, failed fetches, local results, far results and
   // answered acquire parts. A result with an acquire part goes to a parked entry
   // instead of the output queue.
-  assign out_blocked = answer || !out_room_r;
+  assign out_blocked = (answer && !answer_own) || !out_room_r;
   assign want[0] = i_err_valid && !out_blocked;
   assign want[1] = i_hold_rsp_valid && !out_blocked;
   assign want[2] = i_alu_rsp_valid && (i_alu_rsp.acquire ? park_free_valid : !out_blocked);
