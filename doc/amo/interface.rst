@@ -628,5 +628,5 @@ local atomic on a buffered chunk                   response at most 6 cycles aft
 
 A request added 2 cycles reaches the slice port in the second cycle after its
 acceptance, and a response added 1 cycle is offered upstream in the cycle after
-the slice offered it, when no other response of the unit waits. No figure has
-been measured yet.
+the slice offered it, when no other response of the unit waits. Each figure is
+measured by its ``make amo-target-*`` target of the testbench.
