@@ -45,6 +45,10 @@ AmoHarness::AmoHarness(const AmoOptions& opts, int argc, char** argv)
     board.on_remote(addr, kAmoAdd, type, operand, when);
   };
   far.on_perform = [this](const FarRecord& record) {
+    if ((record.addr & ~7ull) == (board.trace_word & ~7ull))
+      TB_INFO("far: id %d addr %" PRIx64 " atop %02x user %02x operand 0x%" PRIx64 " old 0x%" PRIx64 " new 0x%" PRIx64
+              " resp %d", record.id, record.addr, record.atop, record.user, record.operand, record.old, record.value,
+              record.resp);
     // no die copy may be older than memory when a far atomic is performed
     if (!slice.drop_answered(record.addr >> 6))
       TB_ERROR("far atomic on %" PRIx64 " without an answered drop of its chunk since the unit's last fetch or write",

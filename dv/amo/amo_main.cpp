@@ -57,7 +57,10 @@ int main(int argc, char** argv) {
   bool failed;
   {
     AmoHarness harness(options, argc, argv);
-    if (plusarg(argc, argv, "trace_word", value)) harness.board.trace_word = std::strtoull(value.c_str(), nullptr, 0);
+    if (plusarg(argc, argv, "trace_word", value)) {
+      harness.board.trace_word = std::strtoull(value.c_str(), nullptr, 0);
+      harness.far.trace_addr = harness.board.trace_word;
+    }
     it->second(harness);
     if (!harness.hung) harness.board.end_of_test_checks();
     auto& board = harness.board;

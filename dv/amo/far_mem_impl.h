@@ -38,11 +38,16 @@ void FarMem::observe(const Top& top, uint64_t cycle) {
   if (b_valid_ && top.o_bready) {
     Txn* txn = find(b_serial_);
     txn->b_sent = true;
+    if ((txn->addr & ~7ull) == (trace_addr & ~7ull))
+      TB_INFO("far: B of id %d addr %" PRIx64 " resp %d, R %s", txn->id, txn->addr, txn->resp,
+              txn->needs_r ? (txn->r_sent ? "before" : "after") : "none");
     b_valid_ = false;
   }
   if (r_valid_ && top.o_rready) {
     Txn* txn = find(r_serial_);
     txn->r_sent = true;
+    if ((txn->addr & ~7ull) == (trace_addr & ~7ull))
+      TB_INFO("far: R of id %d addr %" PRIx64 " old 0x%" PRIx64 " resp %d", txn->id, txn->addr, txn->old, txn->resp);
     r_valid_ = false;
   }
   if (!top.o_rready && cycle >= rready_from) TB_ERROR("far: o_rready low outside reset");

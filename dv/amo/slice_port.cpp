@@ -77,8 +77,9 @@ void SlicePort::check_own(const AmoRequest& req) {
 void SlicePort::monitor_request(const AmoRequest& req, uint64_t offered) {
   ++accepted;
   uint64_t key = (uint64_t(req.id) << 8) | uint64_t(req.tag);
-  if (monitored_.count(key)) TB_ERROR("slice port: id %d tag %d sent while outstanding", req.id, req.tag);
-  monitored_[key] = req;
+  bool own_write = req.id == config.own_id && req.op == kReqWrite;
+  if (monitored_.count(key) && !own_write) TB_ERROR("slice port: id %d tag %d sent while outstanding", req.id, req.tag);
+  monitored_.insert({key, req});
   if (req.id == config.own_id) {
     check_own(req);
     if (req.op == kReqRead || req.op == kReqWrite) chunk_clean_[req.addr >> 6] = false;
@@ -93,7 +94,8 @@ void SlicePort::monitor_request(const AmoRequest& req, uint64_t offered) {
 }
 
 void SlicePort::monitor_answer(int id, int tag, bool error, uint64_t offered) {
-  auto it = monitored_.find((uint64_t(id) << 8) | uint64_t(tag));
+  auto it = monitored_.lower_bound((uint64_t(id) << 8) | uint64_t(tag));
+  if (it != monitored_.end() && it->first != ((uint64_t(id) << 8) | uint64_t(tag))) it = monitored_.end();
   if (it == monitored_.end()) {
     TB_ERROR("slice port: answer of id %d tag %d without a request", id, tag);
     return;
@@ -113,8 +115,10 @@ void SlicePort::monitor_answer(int id, int tag, bool error, uint64_t offered) {
 
 void SlicePort::accept(const AmoRequest& req, uint64_t cycle) {
   ++accepted;
+  // An entry of the buffer can have three writes in flight, all with its tag.
   uint64_t key = (uint64_t(req.id) << 8) | uint64_t(req.tag);
-  if (accept_cycle.count(key)) TB_ERROR("slice port: id %d tag %d sent while outstanding", req.id, req.tag);
+  bool own_write = req.id == config.own_id && req.op == kReqWrite;
+  if (accept_cycle.count(key) && !own_write) TB_ERROR("slice port: id %d tag %d sent while outstanding", req.id, req.tag);
   accept_cycle[key] = cycle;
   if (req.op > kReqDrop) TB_ERROR("slice port: op %d sent to the slice", req.op);
   if (req.addr & 63) TB_ERROR("slice port: address %" PRIx64 " not chunk aligned", req.addr);

@@ -117,7 +117,7 @@ class SlicePort {
   AmoRequest offer_;
   std::set<int> pool_tags_;
   std::map<int, int> releases_;  // outstanding per id
-  std::map<uint64_t, AmoRequest> monitored_;  // by id and tag
+  std::multimap<uint64_t, AmoRequest> monitored_;  // by id and tag, oldest first
 
   Rng& rng_;
   ByteStore& store_;
