@@ -121,15 +121,16 @@ The testbench has run once against the unit's RTL, on an integration of the
 units made before they were merged: 20 of the 34 runs of the list passed, and the
 failures are listed with their reasons in ``dv/amo/known_issues.list``. No figure
 of the Targets table is recorded yet, since that build is not the merged design.
-Before that the testbench was brought up against a stand-in unit kept outside the repository,
-which performs every atomic far and one request at a time. Against it, alone, the
-use cases and the tests of A1, A3 and A4 pass, and in front of a slice with DROP
-the use cases 1 to 3 and the tests of A3 and A4 pass. Its missing buffer,
-registers, semantics and parallelism fail the others (the operation tests fail
-only because it answers too few requests to reach every operation and type). With
-deliberate faults in copies of the stand-in (no drop before a far atomic, unsigned
-INC for signed types, the old value of the wrong byte lanes) the operation test
-failed in each case.
+
+Before that, the testbench was brought up against a stand-in unit kept outside
+the repository, which performs every atomic far and one request at a time.
+Against it, alone, the use cases and the tests of A1, A3 and A4 pass, and in
+front of a slice with DROP the use cases 1 to 3 and the tests of A3 and A4 pass.
+Its missing buffer, registers, semantics and parallelism fail the others (the
+operation tests fail only because it answers too few requests to reach every
+operation and type). With deliberate faults in copies of the stand-in (no drop
+before a far atomic, unsigned INC for signed types, the old value of the wrong
+byte lanes) the operation test failed in each case.
 
 Limits of the testbench:
 
