@@ -118,8 +118,9 @@ Status
 ------
 
 The testbench has run once against the unit's RTL, on an integration of the
-units made before they were merged: 20 of the 34 runs of the list passed, and the
-failures are listed with their reasons in ``dv/amo/known_issues.list``. No figure
+units made before they were merged: 20 of the 34 runs of the unit's list passed,
+and 7 of the 13 runs in front of the slice with DROP. The failures are listed with
+their reasons in ``dv/amo/known_issues.list``. No figure
 of the Targets table is recorded yet, since that build is not the merged design.
 
 Before that, the testbench was brought up against a stand-in unit kept outside
