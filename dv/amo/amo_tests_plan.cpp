@@ -169,25 +169,35 @@ AMO_TEST(amo_far_limit) {
   h.check_words_final(0);
 }
 
-// Every buffer entry pinned by a fetch the slice does not answer, and more chunks waiting.
+// Every buffer entry pinned by a write the slice does not answer, and more chunks waiting. The
+// 32 chunks are made dirty, the slice stops answering, and the age limit writes every entry.
 AMO_TEST(amo_buffer_pinned) {
   setup(h);
+  h.apb_write(BZM_AMO_AGE_LIMIT_OFFSET, 4);
+  auto chunk = [](int k) { return kRegionBase[0] + 0x4000 + uint64_t(k) * 64; };
+  for (int k = 0; k < 32; ++k) add_one(h, k, chunk(k), 1, 0);
   h.slice.hold(true);
+  for (int k = 0; k < 32; ++k) add_one(h, k, chunk(k) + 4, 1, 0);
+  h.run(200);
+  uint64_t fetches = h.slice.own_fetches;
+  if (fetches != 32) TB_ERROR("%" PRIu64 " fetches for 32 chunks", fetches);
+
   std::vector<std::pair<int, int>> sent;
-  for (int k = 0; k < 40; ++k) {
-    int id = k % kRequesterIds;
-    auto req = atomic(kReqAtomic, kAmoAdd, kTypeU32, kRegionBase[0] + 0x4000 + uint64_t(k) * 64, 0xF, 0, 0, id,
-                      h.alloc_tag(id));
+  for (int k = 32; k < 40; ++k) {
+    auto req = atomic(kReqAtomic, kAmoAdd, kTypeU32, chunk(k), 0xF, 0, 0, k, h.alloc_tag(k));
     req.set_operand(0, 1);
     h.send(req);
-    sent.push_back({id, req.tag});
+    sent.push_back({k, req.tag});
   }
   h.run(2000);
-  if (h.slice.own_fetches != 32)
-    TB_ERROR("%" PRIu64 " fetches while every fetch waits, expected one per entry of the buffer of 32", h.slice.own_fetches);
+  if (h.slice.own_fetches != fetches)
+    TB_ERROR("%" PRIu64 " fetches while every entry has a write unanswered", h.slice.own_fetches - fetches);
+  for (auto& s : sent)
+    if (h.answers.count(AmoHarness::key(s.first, s.second))) TB_ERROR("an atomic on a new chunk answered while every entry is pinned");
   h.slice.hold(false);
   for (auto& s : sent) h.wait_response(s.first, s.second);
   h.wait_idle();
+  if (h.slice.own_fetches != fetches + 8) TB_ERROR("%" PRIu64 " fetches for the 8 new chunks", h.slice.own_fetches - fetches);
   h.check_words_final(0);
 }
 

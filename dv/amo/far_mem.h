@@ -68,7 +68,8 @@ struct FarConfig {
 
 // AXI MEMORY WITH ATOMIC TRANSACTIONS
 // AW and W are paired in order. A pair is performed after a random latency, in AW order per ID,
-// and in any order across IDs. Its B and R then come back in either order.
+// and in any order across IDs. Its B and R then come back in either order, with the responses of
+// one ID in AW order.
 class FarMem {
  public:
   FarMem(Rng& rng, ByteStore& store) : rng_(rng), store_(store) {}

@@ -124,11 +124,15 @@ void FarMem::drive(Top& top, uint64_t cycle) {
   top.i_awready = aw_ready_;
   top.i_wready = w_ready_;
 
-  // B
+  // B and R: any ID, but each ID's responses in the order of its AWs
   if (!b_valid_) {
     std::vector<Txn*> ready;
-    for (auto& txn : txns_)
-      if (txn.performed && !txn.b_sent && cycle >= txn.b_at) ready.push_back(&txn);
+    std::set<int> waiting;  // IDs with an older transaction still owing its B
+    for (auto& txn : txns_) {
+      if (txn.b_sent) continue;
+      if (txn.performed && cycle >= txn.b_at && !waiting.count(txn.id)) ready.push_back(&txn);
+      waiting.insert(txn.id);
+    }
     if (!ready.empty()) {
       Txn* txn = ready[rng_.next() % ready.size()];
       b_serial_ = txn->serial;
@@ -142,8 +146,13 @@ void FarMem::drive(Top& top, uint64_t cycle) {
   // R
   if (!r_valid_) {
     std::vector<Txn*> ready;
-    for (auto& txn : txns_)
-      if (txn.performed && txn.needs_r && !txn.r_sent && cycle >= txn.r_at) ready.push_back(&txn);
+    std::set<int> waiting;  // IDs with an older transaction still owing its R
+    for (auto& txn : txns_) {
+      bool owes_r = (txn.atop & 0x30) != kAtopStore && !txn.r_sent;
+      if (!owes_r) continue;
+      if (txn.performed && cycle >= txn.r_at && !waiting.count(txn.id)) ready.push_back(&txn);
+      waiting.insert(txn.id);
+    }
     if (!ready.empty()) {
       Txn* txn = ready[rng_.next() % ready.size()];
       r_serial_ = txn->serial;

@@ -58,7 +58,7 @@ void SlicePort::check_own(const AmoRequest& req) {
       ++own_fetches;
       break;
     case kReqWrite:
-      if (kind != 1 || req.scope != 0 || req.mask == 0) TB_ERROR("slice port: own write with tag %02x scope %d mask %016" PRIx64, req.tag, req.scope, req.mask);
+      if ((kind != 1 && kind != 4 && kind != 5) || req.scope != 0 || req.mask == 0) TB_ERROR("slice port: own write with tag %02x scope %d mask %016" PRIx64, req.tag, req.scope, req.mask);
       ++own_writes;
       break;
     case kReqDrop:
@@ -77,8 +77,7 @@ void SlicePort::check_own(const AmoRequest& req) {
 void SlicePort::monitor_request(const AmoRequest& req, uint64_t offered) {
   ++accepted;
   uint64_t key = (uint64_t(req.id) << 8) | uint64_t(req.tag);
-  bool own_write = req.id == config.own_id && req.op == kReqWrite;
-  if (monitored_.count(key) && !own_write) TB_ERROR("slice port: id %d tag %d sent while outstanding", req.id, req.tag);
+  if (monitored_.count(key)) TB_ERROR("slice port: id %d tag %d sent while outstanding", req.id, req.tag);
   monitored_.insert({key, req});
   if (req.id == config.own_id) {
     check_own(req);
@@ -115,10 +114,8 @@ void SlicePort::monitor_answer(int id, int tag, bool error, uint64_t offered) {
 
 void SlicePort::accept(const AmoRequest& req, uint64_t cycle) {
   ++accepted;
-  // An entry of the buffer can have three writes in flight, all with its tag.
   uint64_t key = (uint64_t(req.id) << 8) | uint64_t(req.tag);
-  bool own_write = req.id == config.own_id && req.op == kReqWrite;
-  if (accept_cycle.count(key) && !own_write) TB_ERROR("slice port: id %d tag %d sent while outstanding", req.id, req.tag);
+  if (accept_cycle.count(key)) TB_ERROR("slice port: id %d tag %d sent while outstanding", req.id, req.tag);
   accept_cycle[key] = cycle;
   if (req.op > kReqDrop) TB_ERROR("slice port: op %d sent to the slice", req.op);
   if (req.addr & 63) TB_ERROR("slice port: address %" PRIx64 " not chunk aligned", req.addr);
