@@ -435,6 +435,8 @@ AMO_TEST(amo_target_local_latency) {
   h.response_stall = 0;
   h.apb_write(BZM_AMO_AGE_LIMIT_OFFSET, 16);
   uint64_t worst = 0, samples = 0;
+  uint64_t spread[16] = {};
+  std::vector<std::pair<uint64_t, int>> slow;  // acceptance cycle and op of the first slow atomics
   uint64_t chunk = kRegionBase[0] + 0x4000;
   add_one(h, 1, chunk, 1, 0);  // fetch
   for (int n = 0; n < 400 && !h.hung; ++n) {
@@ -447,10 +449,16 @@ AMO_TEST(amo_target_local_latency) {
     h.wait_response(id, req.tag);
     uint64_t latency = h.answer_cycle[AmoHarness::key(id, req.tag)] - h.accept_cycle[AmoHarness::key(id, req.tag)];
     worst = std::max(worst, latency);
+    ++spread[std::min<uint64_t>(latency, 15)];
+    if (latency > 6 && slow.size() < 4) slow.push_back({h.accept_cycle[AmoHarness::key(id, req.tag)], req.op});
     ++samples;
     h.run(uint64_t(h.rng.range(0, 12)));
   }
-  std::printf("local latency: %" PRIu64 " samples, %" PRIu64 " unit writes of the chunk\n", samples, h.slice.own_writes);
+  std::printf("local latency: %" PRIu64 " samples, %" PRIu64 " unit writes of the chunk; cycles:", samples, h.slice.own_writes);
+  for (int k = 0; k < 16; ++k)
+    if (spread[k]) std::printf(" %d x%" PRIu64, k, spread[k]);
+  std::printf("\n");
+  for (auto& entry : slow) std::printf("slow: %s accepted in cycle %" PRIu64 "\n", req_op_name(entry.second), entry.first);
   if (h.slice.own_writes == 0) TB_ERROR("the age limit caused no write of the chunk");
   h.wait_idle();
   h.check_words_final(0);
