@@ -117,11 +117,14 @@ mean latency.
 Status
 ------
 
-The testbench has run once against the unit's RTL, on an integration of the
-units made before they were merged: 20 of the 34 runs of the unit's list passed,
-and 7 of the 13 runs in front of the slice with DROP. The failures are listed with
-their reasons in ``dv/amo/known_issues.list``. No figure
-of the Targets table is recorded yet, since that build is not the merged design.
+The tests have run on the unit as integrated on its own branch, before the merge
+into the main line. Alone, 28 of the 34 runs of the list pass. The six failures
+are five targets (hot atomics on one word, F32 ADD on 16 chunks, the mean of far
+atomics outstanding, and the latency of a local atomic in two tests) and the
+count of CNT_FAR, each listed with its figure in ``dv/amo/known_issues.list``. In
+front of the slice with DROP, all 13 runs of its list pass. The figures are not
+recorded here, since that build is not the merged design; the make targets above
+give them.
 
 Before that, the testbench was brought up against a stand-in unit kept outside
 the repository, which performs every atomic far and one request at a time.
