@@ -118,10 +118,11 @@ Status
 ------
 
 The tests have run on the unit as integrated on its own branch, before the merge
-into the main line. Alone, 28 of the 34 runs of the list pass. The six failures
-are five targets (hot atomics on one word, F32 ADD on 16 chunks, the mean of far
-atomics outstanding, and the latency of a local atomic in two tests) and the
-count of CNT_FAR, each listed with its figure in ``dv/amo/known_issues.list``. In
+into the main line. Alone, 28 of the 34 runs of the list pass. Five of the six
+failures are runs below a target (hot atomics on one word, F32 ADD on 16 chunks,
+the mean of far atomics outstanding, and the latency of a local atomic, which two
+tests measure), and the sixth is the count of CNT_FAR. Each is listed with its
+figure in ``dv/amo/known_issues.list``. In
 front of the slice with DROP, all 13 runs of its list pass. The figures are not
 recorded here, since that build is not the merged design; the make targets above
 give them.
