@@ -118,7 +118,7 @@ Status
 ------
 
 The tests have run on the unit as integrated on its own branch, before the merge
-into the main line. Alone, 28 of the 34 runs of the list pass. Five of the six
+into the main line. Alone, 28 of the 34 runs of the list then pass. Five of the six
 failures are runs below a target (hot atomics on one word, F32 ADD on 16 chunks,
 the mean of far atomics outstanding, and the latency of a local atomic, which two
 tests measure), and the sixth is the count of CNT_FAR. Each is listed with its
