@@ -108,24 +108,21 @@ far atomics outstanding                            ``amo-target-far``
 local atomic latency                               ``amo-target-latency``
 =================================================  ===========================
 
-We read three of the targets as follows. The hot reductions use 63 requesters,
+We read two of the targets as follows. The hot reductions use 63 requesters,
 since id 63 is the unit's own. The far target needs a peak of 32 AXI atomics
-outstanding and a mean of at least 0.95 times 32 over 40,000 cycles. CNT_FAR is
-taken to count AXI transactions, because CNT_FAR_PENDING over CNT_FAR is their
-mean latency.
+outstanding and a mean of at least 0.95 times 32 over 40,000 cycles.
 
 Status
 ------
 
 The tests have run on the unit as integrated on its own branch, before the merge
-into the main line. Alone, 28 of the 34 runs of the list then pass. Five of the six
-failures are runs below a target (hot atomics on one word, F32 ADD on 16 chunks,
-the mean of far atomics outstanding, and the latency of a local atomic, which two
-tests measure), and the sixth is the count of CNT_FAR. Each is listed with its
-figure in ``dv/amo/known_issues.list``. In
-front of the slice with DROP, all 13 runs of its list pass. The figures are not
-recorded here, since that build is not the merged design; the make targets above
-give them.
+into the main line. Alone, 33 of the 38 runs of the list pass. The five failures
+are runs below a target: hot atomics on one word, F32 ADD on 16 chunks, the mean
+of far atomics outstanding, and the latency of a local atomic, which two tests
+measure. Each is listed with its figure in ``dv/amo/known_issues.list``. In front
+of the slice with DROP, all 13 runs of its list pass. The figures are not recorded
+here, since that build is not the merged design; the make targets above give
+them.
 
 Before that, the testbench was brought up against a stand-in unit kept outside
 the repository, which performs every atomic far and one request at a time.
