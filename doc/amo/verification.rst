@@ -108,25 +108,31 @@ far atomics outstanding                            ``amo-target-far``
 local atomic latency                               ``amo-target-latency``
 =================================================  ===========================
 
-We read three of the targets as follows. The hot reductions use 63 requesters,
+We read two of the targets as follows. The hot reductions use 63 requesters,
 since id 63 is the unit's own. The far target needs a peak of 32 AXI atomics
-outstanding and a mean of at least 0.95 times 32 over 40,000 cycles. CNT_FAR is
-taken to count AXI transactions, because CNT_FAR_PENDING over CNT_FAR is their
-mean latency.
+outstanding and a mean of at least 0.95 times 32 over 40,000 cycles.
 
 Status
 ------
 
-The testbench has not yet run against the unit's RTL, so no figure has been
-measured. It was brought up against a stand-in unit kept outside the repository,
-which performs every atomic far and one request at a time. Against it, alone, the
-use cases and the tests of A1, A3 and A4 pass, and in front of a slice with DROP
-the use cases 1 to 3 and the tests of A3 and A4 pass. Its missing buffer,
-registers, semantics and parallelism fail the others (the operation tests fail
-only because it answers too few requests to reach every operation and type). With
-deliberate faults in copies of the stand-in (no drop before a far atomic, unsigned
-INC for signed types, the old value of the wrong byte lanes) the operation test
-failed in each case.
+The tests have run on the unit as integrated on its own branch, before the merge
+into the main line. Alone, 33 of the 38 runs of the list pass. The five failures
+are runs below a target: hot atomics on one word, F32 ADD on 16 chunks, the mean
+of far atomics outstanding, and the latency of a local atomic, which two tests
+measure. Each is listed with its figure in ``dv/amo/known_issues.list``. In front
+of the slice with DROP, all 13 runs of its list pass. The figures are not recorded
+here, since that build is not the merged design; the make targets above give
+them.
+
+Before that, the testbench was brought up against a stand-in unit kept outside
+the repository, which performs every atomic far and one request at a time.
+Against it, alone, the use cases and the tests of A1, A3 and A4 pass, and in
+front of a slice with DROP the use cases 1 to 3 and the tests of A3 and A4 pass.
+Its missing buffer, registers, semantics and parallelism fail the others (the
+operation tests fail only because it answers too few requests to reach every
+operation and type). With deliberate faults in copies of the stand-in (no drop
+before a far atomic, unsigned INC for signed types, the old value of the wrong
+byte lanes) the operation test failed in each case.
 
 Limits of the testbench:
 

@@ -68,13 +68,15 @@ struct FarConfig {
 
 // AXI MEMORY WITH ATOMIC TRANSACTIONS
 // AW and W are paired in order. A pair is performed after a random latency, in AW order per ID,
-// and in any order across IDs. Its B and R then come back in either order.
+// and in any order across IDs. Its B and R then come back in either order, with the responses of
+// one ID in AW order.
 class FarMem {
  public:
   FarMem(Rng& rng, ByteStore& store) : rng_(rng), store_(store) {}
   FarConfig config;
   std::function<void(const FarRecord&)> on_perform;
-  uint64_t rready_from = 0;  // cycle 1 after the last reset, from which o_rready must be high
+  uint64_t rready_from = 0;
+  uint64_t trace_addr = ~0ull;  // print the B and R of transactions to this 8-byte word  // cycle 1 after the last reset, from which o_rready must be high
   std::function<void(uint64_t addr, int type, uint64_t operand, uint64_t cycle)> on_remote;
 
   template <class Top>

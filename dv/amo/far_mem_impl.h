@@ -38,11 +38,16 @@ void FarMem::observe(const Top& top, uint64_t cycle) {
   if (b_valid_ && top.o_bready) {
     Txn* txn = find(b_serial_);
     txn->b_sent = true;
+    if ((txn->addr & ~7ull) == (trace_addr & ~7ull))
+      TB_INFO("far: B of id %d addr %" PRIx64 " resp %d, R %s", txn->id, txn->addr, txn->resp,
+              txn->needs_r ? (txn->r_sent ? "before" : "after") : "none");
     b_valid_ = false;
   }
   if (r_valid_ && top.o_rready) {
     Txn* txn = find(r_serial_);
     txn->r_sent = true;
+    if ((txn->addr & ~7ull) == (trace_addr & ~7ull))
+      TB_INFO("far: R of id %d addr %" PRIx64 " old 0x%" PRIx64 " resp %d", txn->id, txn->addr, txn->old, txn->resp);
     r_valid_ = false;
   }
   if (!top.o_rready && cycle >= rready_from) TB_ERROR("far: o_rready low outside reset");
@@ -119,11 +124,15 @@ void FarMem::drive(Top& top, uint64_t cycle) {
   top.i_awready = aw_ready_;
   top.i_wready = w_ready_;
 
-  // B
+  // B and R: any ID, but each ID's responses in the order of its AWs
   if (!b_valid_) {
     std::vector<Txn*> ready;
-    for (auto& txn : txns_)
-      if (txn.performed && !txn.b_sent && cycle >= txn.b_at) ready.push_back(&txn);
+    std::set<int> waiting;  // IDs with an older transaction still owing its B
+    for (auto& txn : txns_) {
+      if (txn.b_sent) continue;
+      if (txn.performed && cycle >= txn.b_at && !waiting.count(txn.id)) ready.push_back(&txn);
+      waiting.insert(txn.id);
+    }
     if (!ready.empty()) {
       Txn* txn = ready[rng_.next() % ready.size()];
       b_serial_ = txn->serial;
@@ -137,8 +146,13 @@ void FarMem::drive(Top& top, uint64_t cycle) {
   // R
   if (!r_valid_) {
     std::vector<Txn*> ready;
-    for (auto& txn : txns_)
-      if (txn.performed && txn.needs_r && !txn.r_sent && cycle >= txn.r_at) ready.push_back(&txn);
+    std::set<int> waiting;  // IDs with an older transaction still owing its R
+    for (auto& txn : txns_) {
+      bool owes_r = (txn.atop & 0x30) != kAtopStore && !txn.r_sent;
+      if (!owes_r) continue;
+      if (txn.performed && cycle >= txn.r_at && !waiting.count(txn.id)) ready.push_back(&txn);
+      waiting.insert(txn.id);
+    }
     if (!ready.empty()) {
       Txn* txn = ready[rng_.next() % ready.size()];
       r_serial_ = txn->serial;

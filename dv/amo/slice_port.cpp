@@ -58,7 +58,7 @@ void SlicePort::check_own(const AmoRequest& req) {
       ++own_fetches;
       break;
     case kReqWrite:
-      if (kind != 1 || req.scope != 0 || req.mask == 0) TB_ERROR("slice port: own write with tag %02x scope %d mask %016" PRIx64, req.tag, req.scope, req.mask);
+      if ((kind != 1 && kind != 4 && kind != 5) || req.scope != 0 || req.mask == 0) TB_ERROR("slice port: own write with tag %02x scope %d mask %016" PRIx64, req.tag, req.scope, req.mask);
       ++own_writes;
       break;
     case kReqDrop:
@@ -78,7 +78,7 @@ void SlicePort::monitor_request(const AmoRequest& req, uint64_t offered) {
   ++accepted;
   uint64_t key = (uint64_t(req.id) << 8) | uint64_t(req.tag);
   if (monitored_.count(key)) TB_ERROR("slice port: id %d tag %d sent while outstanding", req.id, req.tag);
-  monitored_[key] = req;
+  monitored_.insert({key, req});
   if (req.id == config.own_id) {
     check_own(req);
     if (req.op == kReqRead || req.op == kReqWrite) chunk_clean_[req.addr >> 6] = false;
@@ -93,7 +93,8 @@ void SlicePort::monitor_request(const AmoRequest& req, uint64_t offered) {
 }
 
 void SlicePort::monitor_answer(int id, int tag, bool error, uint64_t offered) {
-  auto it = monitored_.find((uint64_t(id) << 8) | uint64_t(tag));
+  auto it = monitored_.lower_bound((uint64_t(id) << 8) | uint64_t(tag));
+  if (it != monitored_.end() && it->first != ((uint64_t(id) << 8) | uint64_t(tag))) it = monitored_.end();
   if (it == monitored_.end()) {
     TB_ERROR("slice port: answer of id %d tag %d without a request", id, tag);
     return;
