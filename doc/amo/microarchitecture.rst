@@ -52,9 +52,24 @@ pass-through all-hit traffic               0.95/cycle    I2 and the pass queue t
                                                          cycle; ready stays high
 =========================================  ============  ====================================
 
-These budgets are the design's. The targets are measured at the top level,
-which needs every block. So far ``make amo-unit-front`` has run the request
-stage, the hold stage and ``bzm_amo_down`` together with a slice model that
+These budgets are the design's. ``make amo-targets`` measured the integrated
+unit, alone with the testbench's slice and memory models, on seed 1:
+
+====================================  =========================  ===================  ====================
+figure                                make target                measured             target
+====================================  =========================  ===================  ====================
+pass-through rate                     ``amo-target-pass``        1.000                at least 0.95
+cycles added to a request / response  ``amo-target-pass``        2 / 1                at most 2 / 1
+hot reductions                        ``amo-target-hot-reduce``  0.985                at least 0.95
+hot atomics on one word               ``amo-target-hot-atomic``  0.998                at least 0.95
+F32 ADD on one word / 16 chunks       ``amo-target-f32``         0.500 / 0.970        at least 0.45 / 0.95
+far atomics outstanding               ``amo-target-far``         peak 32, mean 29.96  32 sustained
+local atomic latency                  ``amo-target-latency``     6 cycles             at most 6
+====================================  =========================  ===================  ====================
+
+The far mean misses the 0.95 x 32 that the test takes as sustained and is listed
+as a known issue. Before the unit was whole, ``make amo-unit-front`` ran the
+request stage, the hold stage and ``bzm_amo_down`` with a slice model that
 answers in two cycles: 1,999 of 2,000 cycles accepted a passed request, each
 reached the slice port 2 cycles after acceptance, and every answer was offered
 upstream in the cycle after the slice gave it.
