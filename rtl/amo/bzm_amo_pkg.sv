@@ -29,8 +29,8 @@ package bzm_amo_pkg;
   localparam int unsigned FAR_CNT_W = 6;
   localparam int unsigned FAR_SLOTS = 32;  // chunks in far hold, one AXI ID each
   localparam int unsigned FAR_SLOT_W = 5;
-  localparam int unsigned FAR_REQS = 32;  // far requests gathering lane results
-  localparam int unsigned FAR_REQ_W = 5;
+  localparam int unsigned FAR_REQS = 40;  // far requests gathering lane results
+  localparam int unsigned FAR_REQ_W = 6;
   localparam int unsigned FENCE_ENTRIES = 8;  // acquire parts parked in the router
   localparam int unsigned FENCE_W = 3;
   localparam int unsigned PASS_SLOTS = 256;  // downstream tags of requester-id requests
