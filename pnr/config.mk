@@ -15,11 +15,8 @@ export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-# Each macro gets its halo in full on every side, with cells kept out of it. Halos
-# shared between neighbours let the placer leave 2 um channels at the pin edges of
-# the tag slices, too narrow for the router to reach the pins.
-export RTLMP_ARGS = -halo_width $(word 1,$(MACRO_PLACE_HALO)) -halo_height $(word 2,$(MACRO_PLACE_HALO)) \
-  -use_full_halo -keep_halos -target_util $(PLACE_DENSITY)
+# Macros are placed in back-to-back columns with their pin edges facing open core.
+export MACRO_PLACEMENT_TCL = $(PNR_SETTINGS)/macro_place.tcl
 
 # CORNERS
 export CORNER       = WC
@@ -28,8 +25,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION = 35
-export PLACE_DENSITY    = 0.60
+export DIE_AREA         = 0 0 500 500
+export CORE_AREA        = 10 10 490 490
+export PLACE_DENSITY    = 0.50
 
 # RESET TIMING
 # The reset is untimed from the floorplan until the clock tree step, because it
