@@ -1430,17 +1430,34 @@ timing checks off, so the runs check function, not timing.
   outputs (``o_req_ready``, ``o_rsp_valid``, ``o_pready``, ``o_pslverr``,
   ``o_irq``, ``o_awvalid``, ``o_wvalid``, ``o_wlast``, ``o_bready``,
   ``o_arvalid`` and ``o_rready``) must be known from the first edge in reset and
-  in each of the 400 cycles after it, with no ready or valid high in reset. The
-  same run checks the reset rules of the interface specification (section
-  "Reset"): ``o_req_ready`` first high in cycle 257, an ACQUIRE offered from
-  cycle 0 accepted then and answered within 8 cycles, and ID read in cycles 0
-  and 1.
+  in every cycle after it, with no ready or valid high in reset. The same run
+  checks the reset rules of the interface specification (section "Reset"):
+  ``o_req_ready`` first high in cycle 257, an ACQUIRE offered from cycle 0
+  accepted then and answered within 8 cycles, and ID read in cycles 0 and 1.
 
-Data outputs (read data, addresses, write data) are not checked for unknown
-values, since they are defined only with their valid. The run from unknown values
-drives no AXI traffic, so the fill and write-back paths are exercised only by the
-C++ test. Planting a missing reset on the port stage's ready flag in a copy of the
-RTL made the second check report unknown control outputs from the first cycle.
+After the acquire the run drives AXI traffic through a memory model of its own,
+whose bytes read as a function of their address until they are written:
+
+* CTRL.DEFAULT_POLICY is set to write-through, and four DIE reads of whole chunks
+  miss in four lines. Their read bursts are answered 24 cycles after AR, the
+  youngest due burst first, so ids return out of order. Every AR and AW must be
+  an INCR burst of 32-byte beats within one line with the AxCACHE, AxPROT and
+  AxUSER values of the interface specification, and no read id may be reused in
+  flight.
+* A write-through write of 32 bytes must strobe exactly those bytes with their
+  data, and a RELEASE from its requester must be answered after the B response
+  of that write.
+* The written chunk is read back and must hold the written bytes over the
+  memory's own, and the first chunk is read again, which must hit with no read
+  burst and return the same data.
+
+Every response must carry the expected op, id and tag with no error, and read
+data is compared in four states, so an unknown bit fails. Address and data
+outputs are checked only with their valid. In a copy of the testbench whose
+memory model flipped one bit of every R beat of three lines, the run failed on
+all four reads of those lines, the hit among them (run on the RTL). The run is short (419 cycles
+after reset) and drives no error responses, backpressure or merges, which the
+C++ test does.
 
 =====================================  ====================  ==============
 run                                    result                wall clock
@@ -1455,5 +1472,8 @@ run from unknown values                PASS                  4 s and 5 s
 The times were measured in two runs on the shared 8-core machine with a load
 average near 30, on a netlist of 330,949 cells. The second run synthesized the
 netlist first and gave the same figures as the run recorded in the synthesis
-notes. The netlist testbench also passed ``rand_mixed`` (seed 1, 41,782 cycles,
+notes. Those runs predate the AXI traffic of the run from unknown values. With
+it, on a netlist of 341,178 cells, ``make gates`` passed with the netlist
+testbench built in 88 s, ``smoke`` in 1 s and the run from unknown values in
+3 s. The netlist testbench also passed ``rand_mixed`` (seed 1, 41,782 cycles,
 7,732 responses checked) in 273 s, run by hand and not part of ``make gates``.

@@ -94,7 +94,7 @@ figures of the load tests move a little from run to run (`doc/verification.rst`,
 | worst setup slack at 2.5 ns, slow corner, full size | at least 0 | -214.4 ps in the netlist view, 49 failing endpoints in three units (missed, see known issues); the layout estimate meets the clock with 13 ps to spare | `make synth` |
 | layout at reduced size, 2.5 ns, slow and fast corners | no DRC violation, every net routed, no negative slack | missed: on this release detailed routing stops with 546 violations and unrouted nets, so no slack is reported. Earlier trees of the same flow routed every net: 64 violations before this release's RTL changes, 123 on the tree before the write-target hold (worst slack +562.3 ps setup and +16.2 ps hold over both corners, from estimated parasitics); see known issues | `make pnr` |
 | routed netlist equal to its RTL | proved | proved on both earlier layouts; not reached on this release, whose routing stops | `make pnr` |
-| synthesized full slice: one top-level test, and control outputs known after reset from X | pass | pass (netlist of 341,178 cells; ready first high in cycle 257, an acquire answered 5 cycles after acceptance) | `make gates` |
+| synthesized full slice: one top-level test, and a run from X with control outputs known after reset and AXI traffic | pass | pass (netlist of 341,178 cells; ready first high in cycle 257, an acquire answered 5 cycles after acceptance; from X, 5 read and 1 write bursts, every response checked) | `make gates` |
 
 `make uc1` also reads the bandwidth of use case 1 from the CNT_RD_BYTES counter
 over the same cycles and fails if it differs from the testbench's count of R
@@ -140,4 +140,4 @@ notes), `syn/` (constraints), `pnr/` (layout settings and checks), `tools/`
 | Tag writes of T2 and a fill to one way slice in different sets | T2 pauses one cycle instead of queueing and forwarding the later write |
 | Writes wait longer than needed on superseded entries | a write to a sector that a superseded entry fetches waits for that fill, and a write-target wait lasts until the entry is freed |
 | A write answered with an error can still take effect | with SLVERR on the fill of the entry that took a write target first, the write is answered with the error while a superseding entry carries its bytes into the line, where later reads find them |
-| The gate-level runs check function only | both runs are zero-delay with timing checks off, and the run from unknown values drives no AXI traffic |
+| The gate-level runs check function only | both runs are zero-delay with timing checks off, and the run from unknown values drives a short AXI sequence with no error responses or backpressure |
