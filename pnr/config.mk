@@ -10,7 +10,15 @@ export SDC_FILE = $(PNR_SETTINGS)/../syn/bzm_top.sdc
 
 # MACROS
 PNR_MACROS = fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
-export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+
+# The tag slices are read with M4 blocked over their whole width, as the data
+# macros are. Their platform abstract leaves M4 open for 0.1 um beside the pins,
+# with supply pins 0.048 um from the edge, and the router put vias and area patches
+# into that strip that break the spacing to the supply pins. The copy is made in the
+# work folder by pnr/block_macro.py.
+PNR_BLOCKED_MACROS = fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(filter-out $(PNR_BLOCKED_MACROS),$(PNR_MACROS)),$(PLATFORM_DIR)/lef/$(macro).lef) \
+  $(foreach macro,$(PNR_BLOCKED_MACROS),$(WORK_HOME)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2

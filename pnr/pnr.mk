@@ -16,6 +16,9 @@ PNR_CORES    ?= 3
 PNR_BUDGET_S ?= 3600
 FLOW_HOME    ?= /opt/orfs/flow
 
+# Macros whose abstract the layout reads with a wider blockage (see pnr/config.mk)
+PNR_BLOCKED_MACROS := $(shell sed -n 's/^PNR_BLOCKED_MACROS *= *//p' pnr/config.mk)
+
 PNR_ROOT     = $(abspath $(PNR_DIR))
 PNR_FILELIST = $(PNR_ROOT)/rtl/bzm.f
 PNR_WORK     = $(PNR_ROOT)/flow
@@ -51,7 +54,9 @@ pnr-synth: pnr-rtl
 pnr-flow:
 	@test -n "$(shell command -v $(PNR))" || { echo "pnr: the router '$(PNR)' is not installed"; exit 1; }
 	@rm -rf $(PNR_WORK) $(PNR_ROOT)/flow.done
-	@mkdir -p $(PNR_RESULTS)
+	@mkdir -p $(PNR_RESULTS) $(PNR_WORK)/lef
+	for macro in $(PNR_BLOCKED_MACROS); do \
+	  python3 pnr/block_macro.py $(ASAP7_DIR)/lef/$$macro.lef $(PNR_WORK)/lef/$$macro.lef M4 || exit 1; done
 	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
 	cp $(SYNTH_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
 	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish \
