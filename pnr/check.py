@@ -62,13 +62,23 @@ if not (root / "flow.done").exists():
     misses.append("the flow did not finish (see flow.log)")
 
 # ROUTER DRC
-# The router writes one 'violation type' record per violation left after its last pass.
+# The router writes one 'violation type' record per violation left after its last
+# check, and its log ends with the count of that check. An empty report counts only
+# where the log agrees.
 drc = None
 text = read(reports / "5_route_drc.rpt")
-if text is not None:
-    drc = len(re.findall(r"^\s*violation type", text, re.MULTILINE))
-    if drc:
-        misses.append(f"{drc} DRC violations after routing")
+log = read(root / "flow" / "logs" / "asap7" / "bzm_top" / "base" / "5_2_route.log")
+if text is not None and log is not None:
+    records = len(re.findall(r"^\s*violation type", text, re.MULTILINE))
+    counts = re.findall(r"Number of violations = (\d+)", log)
+    if not counts:
+        misses.append("5_2_route.log has no violation count")
+    else:
+        drc = int(counts[-1])
+        if records != min(drc, 20000):
+            misses.append(f"5_route_drc.rpt has {records} violations, the route log {drc}")
+        if drc:
+            misses.append(f"{drc} DRC violations after routing")
 
 # EQUIVALENCE
 equivalence = None
