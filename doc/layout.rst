@@ -2,7 +2,7 @@ Layout
 ======
 
 The slice is laid out whole, at reduced sizes, for ASAP7 with the OpenROAD flow
-scripts. The full slice (327,333 cells and 64 data macros in ``make synth``) is far
+scripts. The full slice (341,178 cells and 64 data macros in ``make synth``) is far
 past the 40,000 cells up to which a block is laid out as it ships, so ``make pnr``
 lays out the same top level with a smaller package. Every unit and every
 connection between units is placed and routed, and the RTL is the shipped RTL.
@@ -56,17 +56,56 @@ Why it stands for the full slice
 * The data array stays on fakeram7_256x256 and the tag array on
   fakeregfile_128x64, and the fill buffer, write-target masks, write data buffer
   and write buffer data stay on fakeregfile tiles, so the layout places and routes
-  the macro kinds of the full slice under the platform's macro settings. Three
+  the macro kinds of the full slice, with the platform's pins and timing. Three
   arrays that are tiles at full size fall under 4,096 bits and become flops: the
   target table, its list of free slots and the replay queue payload.
 
-The reduced slice is not under 40,000 cells (149,476 after synthesis, 32,576 of
-them registers, against 327,333 and 65,744 at full size). The data path keeps
+The reduced slice is not under 40,000 cells (158,394 after synthesis, 34,562 of
+them registers, against 341,178 and 68,341 at full size). The data path keeps
 its full width, and its registers alone (the way outputs of the four banks, the
 bank write stages, the response queue and the fill and write buffer staging)
-come to nearly 12,000 of the 32,576 registers. A smaller layout would have to narrow the line
+come to nearly 12,000 of the registers. A smaller layout would have to narrow the line
 format, which would change the macros and the AXI port, so these sizes are the
 smallest that keep every structure of the slice.
+
+Floorplan
+---------
+
+The die is 500 um square with a 10 um margin around the core. Every macro has
+its signal pins on one long edge, on M4, and blocks M1 to M4 over its area, so
+wires can cross a macro on M5 to M7 only. The macros are placed by
+``pnr/macro_place.tcl`` rather than by the macro placer:
+
+* The 16 data macros stand in two spines of two columns each. The columns of a
+  spine are placed back to back, and the left one keeps the platform
+  orientation (pins on its left edge) while the right one is mirrored, so both pin
+  edges face open core. Banks 0 and 1 form the left spine and banks 2 and 3 the
+  right one, with the two tag slices of each way on top of its bank's column.
+* The fill buffer tiles, the write-target mask tiles, the write data buffer and
+  the write buffer data stand in one column at each edge of the core, with their
+  pins facing inwards.
+* The free core width is split into channels of 16, 82, 132, 82 and 16 um from
+  left to right. Pin edges face each other only across the 82 um channels, and
+  the middle of the core holds no macro, so the wires that cross the slice there
+  keep every layer.
+* Each macro is snapped so that its pins lie on the M4 tracks. A check of the
+  floorplan found every one of the 16,724 macro signal pins on a track.
+
+The tag slices (fakeregfile_128x64) are read from a copy of their abstract with
+the M4 blockage widened to the whole macro, as the data macros have it
+(``pnr/block_macro.py``, run by ``make pnr``). The platform's abstract leaves M4
+open for 0.1 um between the pins and the blockage, with the M4 supply pins
+starting 0.048 um from the edge. The router dropped vias onto the pins there and
+grew their M4 to minimum area into that strip, within the spacing of the supply
+pins, and could not clear them. Blocking the strip makes it reach each pin along
+M4 from outside the macro, as it does for the data macros. The change removes
+routing room only, and the macro's pins and timing are those of the platform.
+
+The cells fill 13% of the free rows. The global placement density is 0.50, and
+the global route ends with 788 of its gcells over capacity, 761 of them on M6.
+All but three of the 781 places in its congestion report lie within 6 um of a
+pin edge of the data spines, where the horizontal wires that cross a spine
+gather. Detailed routing clears them.
 
 Flow
 ----
@@ -76,12 +115,13 @@ Flow
 #. Reduce the package and lint the reduced design.
 #. Synthesize at the slow corner, with the inner stages kept for the
    equivalence check.
-#. Run the flow from the netlist to the final layout, with the settings of
-   ``pnr/config.mk`` and the constraints of ``syn/bzm_top.sdc``.
+#. Write the widened abstract of the tag slices and run the flow from the
+   netlist to the final layout, with the settings of ``pnr/config.mk`` and the
+   constraints of ``syn/bzm_top.sdc``.
 #. Report cells, area, worst setup and hold slack per corner and unrouted nets
-   from the final database (``pnr/signoff.tcl``). Timing uses the extracted
-   parasitics, or placement estimates, marked as such, where extraction refuses
-   the layout.
+   from the final database (``pnr/signoff.tcl``). Timing uses the parasitics
+   extracted by the flow's final report, or placement estimates, marked as such,
+   where extraction refuses the layout.
 #. Prove the routed netlist equal to the reduced RTL.
 #. Check every figure (``pnr/check.py``), which fails on any miss and on any
    missing report, section or figure.
@@ -89,104 +129,105 @@ Flow
 Steps 4 and 5 also run when the flow stops short, so that the check can report
 what is there. The check was tried on an empty folder and on a sign-off report
 with its routing section removed, and failed on both, naming each missing figure.
+It takes the violation count from the router's log and fails where the DRC report
+holds another count, which it did on an earlier route log with an emptied report.
 
 The flow runs at the slow (WC) and fast (BC) corners of the platform, and the
 macros' Liberty files, which have one corner, are read at both. The reset reaches
 every register of the netlist unbuffered, so it is left untimed from the
-floorplan until the clock tree step (``pnr/reset_untimed.tcl`` and ``pnr/reset_timed.tcl``), and is timed
-in full from there on. Hold is repaired by the flow's own timing repair after
-the clock tree and after global routing.
+floorplan until the clock tree step (``pnr/reset_untimed.tcl`` and
+``pnr/reset_timed.tcl``), and is timed in full from there on. Hold is repaired by
+the flow's own timing repair after the clock tree and after global routing.
+
+The inputs have a minimum delay of 30% of the period (``syn/bzm_top.sdc``). The
+ports are timed against the ideal clock and the registers behind them against
+the propagated one, so an input minimum delay of zero cannot hold once the clock
+tree puts its insertion delay in front of the registers. An early layout with
+zero missed hold at 14,990 endpoints by up to 634 ps, and the hold repair gave
+up after 38,091 buffers.
 
 Results
 -------
 
-Figures of ``make pnr`` at 2.5 ns, read by ``pnr/check.py``:
+Figures of ``make pnr`` at 2.5 ns, read by ``pnr/check.py``, for the RTL at
+commit a96a220:
 
 =================================  ==============  ==================================
 figure                             target          measured
 =================================  ==============  ==================================
-standard cells                                     166,164 (149,476 after synthesis)
+standard cells                                     184,098 (158,394 after synthesis)
 macros                                             62
-standard cell area                                 22,580.6 um2
+standard cell area                                 24,657.2 um2
 macro area                                         53,191.5 um2
-die                                                462.17 x 462.17 um
-worst setup slack, slow corner     at least 0      +116.0 ps (estimated)
-worst hold slack, slow corner      at least 0      +63.0 ps (estimated)
-worst setup slack, fast corner     at least 0      +314.9 ps (estimated)
-worst hold slack, fast corner      at least 0      +3.9 ps (estimated)
-router DRC violations              0               64
-unrouted nets                      0               0 of 174,689
+die                                                500 x 500 um
+parasitics of the slacks           extracted       extracted
+worst setup slack, slow corner     at least 0      +324.4 ps
+worst hold slack, slow corner      at least 0      +60.8 ps
+worst setup slack, fast corner     at least 0      +756.2 ps
+worst hold slack, fast corner      at least 0      +16.0 ps
+router DRC violations              0               0
+unrouted nets                      0               0 of 192,799
 routed netlist equal to the RTL    proved          proved
 =================================  ==============  ==================================
 
-The table is the run on the tree before the request port stage, the bounded
-clean walk and the superseding changes. ``make pnr`` was run twice more with
-the same settings as those changes landed:
+The clock tree step reported an insertion delay of 467 to 484 ps with 17 ps of
+skew at the slow corner. The hold repair found no violation after the clock tree
+and added 3,707 buffers after global routing. An earlier run of the same steps
+from the same netlist gave the same figures.
 
-=========================================  =================  ============================
-tree                                       router violations  other figures
-=========================================  =================  ============================
-with the port stage, walk bound and        123                every net routed; worst
-superseding, before the write-target hold                     slack +562.3 ps setup and
-                                                              +16.2 ps hold over both
-                                                              corners (estimated);
-                                                              routed netlist proved equal
-this release (with the write-target hold)  546                detailed routing ends with
-                                                              unrouted nets, so the flow
-                                                              stops and no slack or
-                                                              equivalence result is made
-=========================================  =================  ============================
+The equivalence checker proves the routed netlist equal to the reduced RTL with
+the 62 macros compared at their pins, registers matched freely and the RTL's
+open values (x defaults, full and parallel cases) taken as don't cares.
 
-The violations of every run lie in the channels beside the macro pins, and the
-router reports for the last run that its count stopped falling there. No third
-floorplan was tried.
+Earlier layouts
+---------------
 
-The layout misses on DRC. The violations lie in the channels beside the pin edges
-of the tag slices (fakeregfile_128x64), where the 2 um halos of the platform
-settings leave the router too little room. Two layouts were tried:
+The layouts before this floorplan left the macros to the macro placer, with 2 um
+halos. The best of them, on an earlier tree, routed every net with 64 violations
+beside the pin edges of the tag slices, a later tree left 123, and the tree of
+the table above stopped with 546 violations and unrouted nets beside the macro
+pins. None of them gave a slack from extracted parasitics. With explicit
+placement, on the tree of the table above:
 
-* Halos shared between neighbouring macros put the tag slices 2.1 um apart, and
-  1,526 violations were left, nearly all at one such channel.
-* Full halos on every side, with cells kept out of them (the settings in
-  ``pnr/config.mk``), widened the channels to at least 4 um and left 64.
+====================================  =============  ==================  ==============
+floorplan                             gcells over    router violations   where
+                                      capacity
+====================================  =============  ==================  ==============
+data spines at the sides, tile        6,728          1,646 after four    the tag slices
+columns and tag slices in two spines  (6,224 on M6)  iterations, run     in the middle
+in the middle                                        stopped             spine
+tile columns at the core edges, tag   728            1,385 at the end    the tag slice
+slices on the data spines                            (8 iterations, no   pins (541 of
+                                                     longer falling)     the last 592)
+the same, tag slices with M4 blocked  788            0                   none
+====================================  =============  ==================  ==============
 
-Because the routed layout still holds shorts, extraction refuses it and the final
-report of the flow stops. The slacks above are therefore timed on the routed
-database with parasitics estimated from placement, and the check counts that as a
-miss too. After global routing, where the flow times the design over both corners
-itself, the worst setup slack was +112.3 ps and the hold repair ended at
-+5.8 ps.
-
-The first layout showed that an input minimum delay of zero cannot hold. The
-clock tree puts 330 to 670 ps of insertion delay at the slow corner in front of
-the registers, while the ports are timed against the ideal clock, so 14,990
-endpoints missed hold by up to 634 ps and the hold repair gave up after 38,091
-buffers. The inputs now have a minimum delay of 30% of the period, as explained in
-the constraints, and the hold repair of the later layouts needed 57 buffers after
-the clock tree and 1,572 after global routing.
+The first floorplan put two narrow columns of tiles across the middle of the
+core, where most wires cross the slice, and M6 was the only horizontal layer over
+them. Moving the tiles to the core edges took nine tenths of the overflow away,
+and the violations that were left lay at the pins of the tag slices, as before.
+The router reported those places as pins hemmed in by obstructions or supply
+wires, and the wires there were vias on the pins with M4 patches grown into the
+open strip of the macro, which the widened blockage removed.
 
 Run time
 --------
 
-``make pnr`` runs outside the per-landing CI. With the default ``PNR_CORES=3``,
-on a machine whose eight cores other jobs were sharing, one run took 29 minutes
-from start to the check:
+``make pnr`` runs outside the per-landing CI. With ``PNR_CORES=4``, on a machine
+whose eight cores other jobs were sharing, one run took 10 minutes from start to
+the check, and the flow alone 6.7 minutes in at most 3.9 GB of memory:
 
 =======================================  ==========
 step                                     minutes
 =======================================  ==========
-package reduction, lint and synthesis    3.2
-floorplan and macro placement            2.6
-global placement and resizing            3.3
-detailed placement                       1.0
-clock tree and its timing repair         2.8
-global route and its timing repair       2.2
-detailed route                           5.0
-fill and final report                    1.4
-sign-off report                          1.3
-equivalence of the routed netlist        4.6
+package reduction, lint and synthesis    0.5
+floorplan and macro placement            0.1
+global placement and resizing            1.1
+detailed placement                       0.2
+clock tree and its timing repair         0.6
+global route and its timing repair       1.2
+detailed route                           2.2
+fill and final report                    0.9
+sign-off report                          0.1
+equivalence of the routed netlist        1.1
 =======================================  ==========
-
-The flow alone (from the floorplan to the final report) took 20 minutes and at
-most 3.3 GB of memory. Two runs on the same tree gave the same figures, and
-the check failed both on the misses above.

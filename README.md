@@ -92,8 +92,8 @@ figures of the load tests move a little from run to run (`doc/verification.rst`,
 | formal proofs at reduced size | every proof passes | 9 proofs pass: 7 unbounded, 2 bounded at depths 10 and 18 | `make formal` |
 | mutants killed | 30, at most 2 waived | 28 of 30 killed, 2 waived | `make mutants` |
 | worst setup slack at 2.5 ns, slow corner, full size | at least 0 | -214.4 ps in the netlist view, 49 failing endpoints in three units (missed, see known issues); the layout estimate meets the clock with 13 ps to spare | `make synth` |
-| layout at reduced size, 2.5 ns, slow and fast corners | no DRC violation, every net routed, no negative slack | missed: on this release detailed routing stops with 546 violations and unrouted nets, so no slack is reported. Earlier trees of the same flow routed every net: 64 violations before this release's RTL changes, 123 on the tree before the write-target hold (worst slack +562.3 ps setup and +16.2 ps hold over both corners, from estimated parasitics); see known issues | `make pnr` |
-| routed netlist equal to its RTL | proved | proved on both earlier layouts; not reached on this release, whose routing stops | `make pnr` |
+| layout at reduced size, 2.5 ns, slow and fast corners | no DRC violation, every net routed, no negative slack | met: 0 violations, 0 of 192,799 nets unrouted; worst slack from extracted parasitics +324.4 ps setup and +60.8 ps hold at the slow corner, +756.2 ps and +16.0 ps at the fast corner (184,098 cells and 62 macros on a 500 um die) | `make pnr` |
+| routed netlist equal to its RTL | proved | proved | `make pnr` |
 | synthesized full slice: one top-level test, and a run from X with control outputs known after reset and AXI traffic | pass | pass (netlist of 341,178 cells; ready first high in cycle 257, an acquire answered 5 cycles after acceptance; from X, 5 read and 1 write bursts, every response checked) | `make gates` |
 
 `make uc1` also reads the bandwidth of use case 1 from the CNT_RD_BYTES counter
@@ -131,9 +131,7 @@ notes), `syn/` (constraints), `pnr/` (layout settings and checks), `tools/`
 |---|---|
 | Use case 4 misses 10% when every group is backlogged | Under the second load the port accepts as many reads from every group, and the even groups merge 10 to 14% of theirs into pending entries, so they allocate about 134 a window against 151 for the odd groups. An admission that holds at most 33 misses cannot move that gap; two changes of the credit backlog were measured and made it worse (`doc/verification.rst`, "Every group backlogged"). |
 | The netlist view of `make synth` misses 2.5 ns | worst -214.4 ps on the AR address of `bzm_axi` (the presented read's line through the write buffer and failed-write checks into the AR load enable, over high fan-out nets), -30.8 ps in `bzm_scope` and -13.6 ps in `bzm_mshr`, 49 failing endpoints; the layout estimate of the same run meets the clock. Two RTL changes of the AR issue were measured and failed more endpoints, so they were not kept (`doc/timing.rst`). |
-| The layout has router DRC violations | two layouts of the same flow were tried: halos shared between neighbouring tag macros left 1,526 violations, full halos on every side left 64 with every net routed. On this release the same settings leave 546 violations and unrouted nets in the channels beside the macro pins, and the flow stops after detailed routing (`doc/layout.rst`). |
-| The layout's slacks come from estimated parasitics | extraction refuses a layout with shorts, so the flow's final report stops and the slacks of `make pnr` are timed with parasitics estimated from placement; on this release routing stops first and no slack is reported |
-| The reduced layout is not under 40,000 cells | the full-width data path keeps about 12,000 registers, so the smallest sizes that keep every structure give about 150,000 cells (`doc/layout.rst`) |
+| The reduced layout is not under 40,000 cells | the full-width data path keeps about 12,000 registers, so the smallest sizes that keep every structure give about 158,000 cells after synthesis (`doc/layout.rst`) |
 | Two mutants are waived, not killed | M23 and M24 change reset values that no test tells apart; an equivalence check of each unit alone finds differences only under traffic that the slice never gives it during reset (`dv/mutants/waivers.tsv`) |
 | Part of the fence engine's proof is bounded | the release half and the answer bound of the fence engine are checked to depths 10 and 18 at reduced size with no failure; the other proofs are unbounded |
 | The replay queue's service bound assumes no re-armed older entry | a replayed request that fails T2 again keeps its age, so older entries that keep failing with their wake condition true could hold a younger one back; no bound is proved for that case and no test has shown it |
