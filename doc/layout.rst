@@ -95,11 +95,13 @@ The tag slices (fakeregfile_128x64) are read from a copy of their abstract with
 the M4 blockage widened to the whole macro, as the data macros have it
 (``pnr/block_macro.py``, run by ``make pnr``). The platform's abstract leaves M4
 open for 0.1 um between the pins and the blockage, with the M4 supply pins
-starting 0.048 um from the edge. The router dropped vias onto the pins there and
-grew their M4 to minimum area into that strip, within the spacing of the supply
-pins, and could not clear them. Blocking the strip makes it reach each pin along
-M4 from outside the macro, as it does for the data macros. The change removes
-routing room only, and the macro's pins and timing are those of the platform.
+starting 0.048 um from the edge. The violations left at the tag slices lay in
+that strip, at the pins next to a supply pin, and the router named them pins
+hemmed in by obstructions or supply wires. The one such pin whose wiring we read
+had a via dropped onto it and an M4 patch reaching 0.07 um into the strip.
+Blocking the strip makes the router reach each pin along M4 from outside the
+macro, as it does for the data macros. The change removes routing room only, and
+the macro's pins and timing are those of the platform.
 
 The cells fill 13% of the free rows. The global placement density is 0.50, and
 the global route ends with 788 of its gcells over capacity, 761 of them on M6.
@@ -206,9 +208,8 @@ The first floorplan put two narrow columns of tiles across the middle of the
 core, where most wires cross the slice, and M6 was the only horizontal layer over
 them. Moving the tiles to the core edges took nine tenths of the overflow away,
 and the violations that were left lay at the pins of the tag slices, as before.
-The router reported those places as pins hemmed in by obstructions or supply
-wires, and the wires there were vias on the pins with M4 patches grown into the
-open strip of the macro, which the widened blockage removed.
+With the strip blocked (see Floorplan) the router cleared every violation by its
+sixth iteration (16,707 after the first routing, 96 after the fifth).
 
 Run time
 --------
