@@ -291,6 +291,27 @@ lower, and the level is set so that the shares add up to the window's
 allocations. Use case 4 accepts a window when every group's allocations lie
 within 10% of its share, rounded up to a whole allocation.
 
+Replay service
+~~~~~~~~~~~~~~
+
+A request that cannot proceed at T2 waits in the replay queue (32 places) until
+its wake condition holds, and then replays through S0 to T2. The queue keeps
+its requests in one service order. A request joins it at the back when it is
+queued, and again each time T2 sends it back to wait, also when its wake
+condition already holds. A queued request is ready when its wake condition
+holds and no request queued before it holds it back by the rules of Where
+requests meet (a request of its line from its group, a write to its line from
+any group, or an earlier release of its requester). The ready request
+nearest the front of the service order is offered to S0.
+
+A request that stays ready is taken by S0 within 33 cycles (RQ_ENTRIES + 1) in
+which S0 takes a replay, counted from the first cycle it is ready, whatever
+the other queued requests and T2 do. Each cycle in which S0 is open to a replay
+counts, and a set visit, a walk visit or a fence taken from the port ahead of
+replays does not. The bound holds also when requests ahead of it are sent back
+by T2 with their wake condition true as often as the pipeline allows, because a
+request sent back goes behind it and can pass it at most once during its wait.
+
 Leaving write-back
 ~~~~~~~~~~~~~~~~~~
 
