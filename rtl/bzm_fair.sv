@@ -592,12 +592,18 @@ module bzm_fair
       end
       grant_group_r <= grant_group_nxt;
 
-      // back from T2
+      // Back from T2. A re-armed slot becomes the youngest in age, so an older slot
+      // that keeps failing T2 passes a waiting slot at most once. Line order is kept
+      // by ahead_r, which does not change.
       if (rearm) begin
         flight_r[update_r.slot] <= 1'b0;
         wake_r[update_r.slot]   <= update_r.wake.kind;
         named_r[update_r.slot]  <= update_r.wake.entry;
         fired_r[update_r.slot]  <= update_fired;
+        older_r[update_r.slot]  <= valid_r & ~(RQ_ENTRIES'(1) << update_r.slot);
+        for (int i = 0; i < RQ_ENTRIES; i++) begin
+          older_r[i][update_r.slot] <= 1'b0;
+        end
       end
       if (release_slot) begin
         valid_r[update_r.slot]  <= 1'b0;
@@ -842,13 +848,11 @@ module bzm_fair
 
   // SERVICE BOUND
   // A slot that can be offered is taken within REPLAY_BOUND cycles with i_replay_ready
-  // high. An older slot re-armed during the wait keeps its age and can be offered again
-  // ahead of it, so such a wait is not bounded and is left out.
+  // high, whatever the other slots and T2 do.
   localparam int unsigned REPLAY_BOUND = RQ_ENTRIES + 1;
   localparam int unsigned REPLAY_WAIT_W = $clog2(REPLAY_BOUND + 2);
 
   logic [RQ_ENTRIES-1:0]    can_offer;
-  logic [RQ_ENTRIES-1:0]    passed_r;  // an older slot was re-armed during the wait
   logic [REPLAY_WAIT_W-1:0] offer_wait_r[RQ_ENTRIES];
 
   assign can_offer = valid_r & ~flight_r & wake_ok & ~blocked;
@@ -857,14 +861,8 @@ module bzm_fair
     for (int i = 0; i < RQ_ENTRIES; i++) begin
       if (!i_rst_n || !can_offer[i]) begin
         offer_wait_r[i] <= '0;
-        passed_r[i]     <= 1'b0;
-      end else begin
-        if (i_replay_ready && 32'(offer_wait_r[i]) <= REPLAY_BOUND) begin
-          offer_wait_r[i] <= offer_wait_r[i] + 1'b1;
-        end
-        if (rearm && older_r[i][update_r.slot]) begin
-          passed_r[i] <= 1'b1;
-        end
+      end else if (i_replay_ready && 32'(offer_wait_r[i]) <= REPLAY_BOUND) begin
+        offer_wait_r[i] <= offer_wait_r[i] + 1'b1;
       end
     end
   end
@@ -872,8 +870,22 @@ module bzm_fair
   for (genvar i = 0; i < RQ_ENTRIES; i++) begin : g_service_bound
     a_replay_service :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !passed_r[i] |-> 32'(offer_wait_r[i]) <= REPLAY_BOUND)
+        32'(offer_wait_r[i]) <= REPLAY_BOUND)
     else $error("bzm_fair: slot %0d ready for %0d replay cycles", i, offer_wait_r[i]);
+
+    // Every pair of valid slots is ordered one way in age.
+    logic [RQ_ENTRIES-1:0] older_valid;
+    logic [RQ_ENTRIES-1:0] younger_valid;
+    for (genvar j = 0; j < RQ_ENTRIES; j++) begin : g_pair
+      assign older_valid[j]   = valid_r[j] && older_r[i][j];
+      assign younger_valid[j] = valid_r[j] && older_r[j][i];
+    end
+
+    a_age_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid_r[i] |-> !older_r[i][i] && (older_valid & younger_valid) == '0
+        && (older_valid | younger_valid) == (valid_r & ~(RQ_ENTRIES'(1) << i)))
+    else $error("bzm_fair: slot %0d has no strict age order", i);
   end
 `endif
 

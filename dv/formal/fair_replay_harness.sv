@@ -94,15 +94,13 @@ module fair_replay_harness
   // WATCHED SLOT
   // Any one slot, chosen at the start. It waits while it could be offered: valid,
   // not in flight, its wake condition true and no older slot ahead of it in line
-  // order. Only cycles in which S0 takes a replay are counted. An older slot that T2
-  // re-arms during the wait keeps its age and can be offered ahead of it again, so
-  // such a wait is left out.
+  // order. Only cycles in which S0 takes a replay are counted.
   localparam int unsigned WAIT_BOUND = RQ_ENTRIES + 1;
   localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 2);
 
   logic [RQ_W-1:0]   watch_r;
   logic              waiting;
-  logic              passed_r;
+  logic              passed_r;  // an older slot was re-armed during the wait
   logic [WAIT_W-1:0] wait_r;
 
   always_ff @(posedge i_clk) begin
@@ -128,18 +126,26 @@ module fair_replay_harness
 
   always_comb begin
     if (rst_n_r) begin
-      p_replay_served : assert (passed_r || 32'(wait_r) <= WAIT_BOUND);
+      p_replay_served : assert (32'(wait_r) <= WAIT_BOUND);
     end
   end
 
   // REACHABILITY
-  // The watched slot waiting its longest behind older slots, and the queue full. The
-  // run that checks them expects the assertion below to fail, since a bounded model
-  // check reaches them far faster than a cover search in this unit.
+  // The watched slot waiting its longest behind older slots with the queue full, and
+  // waiting its longest after an older slot was re-armed in its wait. Each run that
+  // checks one expects its assertion to fail, since a bounded model check reaches them
+  // far faster than a cover search in this unit.
 `ifdef FAIR_REACH
   always_comb begin
     if (rst_n_r) begin
-      r_longest_wait : assert (!(32'(wait_r) == WAIT_BOUND && !passed_r && free == '0));
+      r_longest_wait : assert (!(32'(wait_r) == WAIT_BOUND && free == '0));
+    end
+  end
+`endif
+`ifdef FAIR_REACH_REARM
+  always_comb begin
+    if (rst_n_r) begin
+      r_rearmed_wait : assert (!(32'(wait_r) == WAIT_BOUND && passed_r));
     end
   end
 `endif
