@@ -2,9 +2,9 @@ UNIT_SEEDS  ?= 1 2 3
 UNIT_OUT    := $(BUILD)/unit
 VL_BINARY   := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal
 
-.PHONY: unit-test unit-ram unit-csr unit-mshr unit-scope unit-plru
+.PHONY: unit-test unit-ram unit-csr unit-mshr unit-scope unit-plru unit-fair
 
-unit-test: unit-ram unit-csr unit-mshr unit-scope unit-plru
+unit-test: unit-ram unit-csr unit-mshr unit-scope unit-plru unit-fair
 
 # Verilator build, then the simulator, on each seed
 define unit_sv_rules
@@ -26,6 +26,7 @@ $(eval $(call unit_sv_rules,ram))
 $(eval $(call unit_sv_rules,mshr))
 $(eval $(call unit_sv_rules,scope))
 $(eval $(call unit_sv_rules,plru))
+$(eval $(call unit_sv_rules,fair))
 
 # C++ harness, so the register header and the RTL are checked together
 unit-csr:
