@@ -392,13 +392,24 @@ Fence engine (bzm_scope)
 Replay queue and admission (bzm_fair)
 -------------------------------------
 
-* 32 slots, each holding a request, its wake condition and its age. A replay
-  keeps its slot while it passes S0 to T2; ``rq_update`` then frees the slot or
-  re-arms it with a new wake condition in the same age position. New requests
-  that must wait are pushed by ``rq_update`` with ``replay`` clear.
-* A slot may replay when its wake condition holds and no older slot of the same
-  line is of its group or is a write. The oldest such slot is offered on
-  ``o_replay``.
+* 32 slots, each holding a request, its wake condition, its line-order
+  predecessors (``ahead_r``) and its age (``older_r``). A replay keeps its slot
+  while it passes S0 to T2; ``rq_update`` then frees the slot or re-arms it with
+  a new wake condition. New requests that must wait are pushed by ``rq_update``
+  with ``replay`` clear.
+* ``ahead_r`` is set once at the push, from the queued slots of the same line
+  that are of the request's group or are writes, and from its requester's queued
+  release. A slot may replay when its wake condition holds and no slot in its
+  ``ahead_r`` is still valid.
+* Age gives the service order. A pushed slot and a re-armed slot both become the
+  youngest, so a slot that keeps failing T2 with its wake condition true passes
+  a waiting slot at most once. Line order does not depend on age, because
+  ``ahead_r`` is not changed by a re-arm. The oldest slot that may replay is
+  offered on ``o_replay``, and the admission arbiter grants the oldest waiter of
+  the chosen group.
+* A slot that may replay is taken within RQ_ENTRIES + 1 cycles with
+  ``i_replay_ready`` high (33 at full size). In the worst case no offer is
+  registered when it becomes ready, and every other slot is older and ready.
 * ``rq_update`` is registered and applied to the slots one cycle later, so no
   slot state waits on the T2 decision. ``o_free`` counts the registered update,
   so it still shows a T2 push or release from the next cycle on.

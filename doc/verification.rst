@@ -9,7 +9,7 @@ error injection and simulated remote writers, and a scoreboard that checks every
 response against the visibility rule. Every run starts from a random initial
 state, holds reset, and checks the concurrent assertions of the RTL. Unit
 testbenches exist for the RAM wrappers, the register block, the MSHR file, the
-fence engine and the replacement logic (``dv/unit``).
+fence engine, the replay queue and the replacement logic (``dv/unit``).
 
 Test plan
 ---------
@@ -538,6 +538,35 @@ the set, each of which writes one line back. The line seen on AW must be one
 that the same model allows. The state left by the tag walk is unknown to the
 test, so all 2^15 start states are carried and those that disagree with an
 eviction are dropped. The run fails when none is left.
+
+Replay service
+~~~~~~~~~~~~~~
+
+The replay queue has its own testbench (``dv/unit/fair``, ``make unit-fair``),
+written from the interface specification's section "Replay service". It plays
+T2 two cycles after each take by S0, as the pipeline does, and keeps a model of
+the queue in push order with each request's wake condition. A request is ready
+in the model when it is queued, not in flight, its wake level is true and no
+earlier queued request holds it back. The checks are:
+
+* every request that stays ready is taken within 33 cycles in which S0 takes a
+  replay (RQ_ENTRIES + 1, the specification's bound);
+* no other slot is taken twice during one such wait;
+* an offer names a queued request that is not in flight, with its own payload,
+  in the slot it was first offered from, and never one held back by line order;
+* the queue drains to 32 free slots once every level is true.
+
+Three directed storms fill the queue with 31 requests and a watched one, all
+waiting on a wake level that is false, and then raise every level at once. T2
+completes only the watched request and re-arms each other one on
+``WAKE_ORDER``, whose level is always true, as soon as it returns, which is as
+often as the pipeline allows. The storms run with S0 always open, open in half
+the cycles, and with the watched request held back by an earlier request of its
+line and group that T2 completes. In the first the watched request is taken
+after exactly 33 replay cycles, which is the bound. A random phase of 40,000
+cycles follows, over four lines, reads, writes and releases, every wake level
+toggling and a reset in the middle. The old queue order, in which a re-armed
+slot kept its age, fails all three storms (the watched request is never taken).
 
 Reset
 ~~~~~
@@ -1206,8 +1235,8 @@ Properties
      - unbounded, proved
    * - ``fair_replay``
      - A replay-queue slot that can be offered is taken within
-       RQ_ENTRIES + 1 cycles with ``i_replay_ready`` high, unless an older slot
-       is re-armed during its wait.
+       RQ_ENTRIES + 1 cycles with ``i_replay_ready`` high, whatever the other
+       slots and T2 do.
      - ``bzm_fair``
      - 4 queue slots, 16 groups
      - abc pdr
@@ -1321,14 +1350,12 @@ leave while it does not. They are the fairness assumptions of the proofs.
   (depth 18), and the bound at full size is checked by ``a_slot_answer_bound`` in
   simulation only.
 * Replay queue. A slot that can be offered (valid, not in flight, its wake
-  condition true, no older slot of its line and group ahead) is taken by S0
-  within RQ_ENTRIES + 1 cycles with ``i_replay_ready`` high: 5 in the proof,
-  where 4 fails, and 33 at full size. The bound assumes that no older slot is
-  re-armed by T2 during the wait. A re-armed slot keeps its age, and since a
-  replay passes S0 to T2 and back in five cycles, five or more older slots that T2
-  keeps re-arming with their wake condition true could hold a younger slot back
-  without a bound. The queue's order gives no bound in that case, and neither
-  the proof nor ``a_replay_service`` covers it.
+  condition true, no slot of its ``ahead_r`` valid) is taken by S0 within
+  RQ_ENTRIES + 1 cycles with ``i_replay_ready`` high: 5 in the proof, where 4
+  fails, and 33 at full size. T2 may re-arm any slot in flight at any time,
+  with any wake condition, so the proof covers older slots that keep failing
+  T2 with their wake condition true. It holds because a re-armed slot becomes
+  the youngest.
 
 Reachability
 ~~~~~~~~~~~~
@@ -1346,9 +1373,10 @@ interest reachable within the depths used:
 * ``wb_order``: a read parked behind a write of its line and sent once the
   buffer emptied, and a read forwarded from an eviction with the buffer full.
 * ``fair_replay``: the watched slot at its longest wait of 5 with the queue
-  full, reached at step 11 by a bounded run (depth 14) that must fail an
-  assertion against it, because the cover search took minutes per step in this
-  unit.
+  full, reached at step 11 by a bounded run (depth 14), and at its longest wait
+  after an older slot was re-armed during it, by a second bounded run (depth
+  16). Each must fail an assertion against its case, because the cover search
+  took minutes per step in this unit.
 
 Limits
 ~~~~~~
@@ -1387,6 +1415,7 @@ proof               planted fault                                            out
 ``wb_order``        a new read ignores the write buffer's block              ``p_fill_after_write`` fails at
                                                                              step 3, exit 2
 ``fair_replay``     the youngest ready slot is offered first                 ``p_replay_served`` fails, exit 2
+``fair_replay``     a re-armed slot keeps its age                            ``p_replay_served`` fails, exit 2
 ==================  =======================================================  ===============================
 
 Run times
