@@ -218,8 +218,9 @@ module bzm_scope_check
   end
 
 `ifdef FORMAL
-  // The proof checks the early and the late properties in separate runs, to
-  // different depths (SCOPE_CHECK_EARLY or SCOPE_CHECK_LATE).
+  // Each group of properties and its invariants is selected by its own define
+  // (SCOPE_CHECK_ACQUIRE, SCOPE_CHECK_EARLY, SCOPE_CHECK_LATE). The late group
+  // leans on the invariants of the other two, so the proof defines all three.
   always_comb begin
     if (i_rst_n) begin
 `ifdef SCOPE_CHECK_EARLY

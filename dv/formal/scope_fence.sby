@@ -1,29 +1,18 @@
 [tasks]
-acquire
-early
-late
+prove
 reach
 
 [options]
-acquire: mode prove
-acquire: depth 4
-early: mode bmc
-early: depth 10
-late: mode bmc
-late: depth 18
+prove: mode prove
+prove: depth 4
 reach: mode cover
-reach: depth 10
+reach: depth 14
 
 [engines]
-acquire: smtbmc yices
-early: abc bmc3
-late: abc bmc3
-reach: smtbmc yices
+smtbmc yices
 
 [script]
-acquire: read_slang --no-implicit-memories -DSYNTHESIS -DFORMAL -DSCOPE_CHECK_ACQUIRE bzm_pkg.sv bzm_scope.sv scope_check.sv scope_bind.sv scope_fence_harness.sv --top scope_fence_harness
-early: read_slang --no-implicit-memories -DSYNTHESIS -DFORMAL -DSCOPE_CHECK_EARLY bzm_pkg.sv bzm_scope.sv scope_check.sv scope_bind.sv scope_fence_harness.sv --top scope_fence_harness
-late: read_slang --no-implicit-memories -DSYNTHESIS -DFORMAL -DSCOPE_CHECK_LATE bzm_pkg.sv bzm_scope.sv scope_check.sv scope_bind.sv scope_fence_harness.sv --top scope_fence_harness
+prove: read_slang --no-implicit-memories -DSYNTHESIS -DFORMAL -DSCOPE_CHECK_ACQUIRE -DSCOPE_CHECK_EARLY -DSCOPE_CHECK_LATE bzm_pkg.sv bzm_scope.sv scope_check.sv scope_bind.sv scope_fence_harness.sv --top scope_fence_harness
 reach: read_slang --no-implicit-memories -DSYNTHESIS -DFORMAL bzm_pkg.sv bzm_scope.sv scope_check.sv scope_bind.sv scope_fence_harness.sv --top scope_fence_harness
 prep -top scope_fence_harness
 

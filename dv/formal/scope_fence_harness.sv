@@ -266,6 +266,118 @@ module scope_fence_harness
   end
 `endif
 
+  // RELEASE INVARIANTS
+  // The engine's write counts, release colours and releases in flight agree with the
+  // harness and the reference, so the release half is proved by induction as well.
+`ifdef SCOPE_CHECK_EARLY
+  logic [SMALL_REQUESTERS-1:0] counts_match;
+  logic [SMALL_REQUESTERS-1:0] releases_match;
+  logic [FENCES-1:0]           release_slots_agree;
+  logic [2:0]                  held[SMALL_REQUESTERS];
+  logic                        events_in_range;
+  logic                        accept_colour_ok;
+  logic                        queue_ends_ok;
+
+  always_comb begin
+    for (int r = 0; r < SMALL_REQUESTERS; r++) begin
+      counts_match[r] = 1'b1;
+      for (int c = 0; c < COLOURS; c++) begin
+        counts_match[r] &= u_scope.wcount_nxt[r][c] == u_scope.u_check.writes_r[r][c]
+                        && 3'(u_scope.u_check.writes_r[r][c]) == writes_r[r][c];
+      end
+      held[r] = '0;
+      for (int s = 0; s < FENCES; s++) begin
+        held[r] = held[r] + 3'(u_scope.slot_r[s].state != 2'd0 && !u_scope.slot_r[s].acquire
+                               && 32'(u_scope.slot_r[s].id) == r);
+      end
+      for (int k = 0; k < 4; k++) begin
+        held[r] = held[r] + 3'(32'(k) < 32'(u_scope.ack_count_r)
+                               && u_scope.ack_q_r[u_scope.ack_head_r+2'(k)].op == RSP_RELEASE_ACK
+                               && 32'(u_scope.ack_q_r[u_scope.ack_head_r+2'(k)].id) == r);
+      end
+      releases_match[r] = held[r] == 3'(u_scope.rel_pending_r[r])
+                       && u_scope.rel_out_r[r] == queued_r[r] + REL_CNT_W'(u_scope.rel_pending_r[r])
+                       && 32'(queued_r[r]) + 32'(u_scope.rel_pending_r[r]) < COLOURS;
+    end
+    for (int s = 0; s < FENCES; s++) begin
+      release_slots_agree[s] = 1'b1;
+      if (u_scope.slot_r[s].state != 2'd0 && !u_scope.slot_r[s].acquire) begin
+        release_slots_agree[s] = 32'(u_scope.slot_r[s].id) < SMALL_REQUESTERS
+            && u_scope.u_check.counted_r[s]
+            && 32'(u_scope.u_check.id_r[s]) == 32'(u_scope.slot_r[s].id)
+            && u_scope.u_check.colour_r[s] == u_scope.slot_r[s].colour
+            && u_scope.slot_r[s].colour == colour_t'(u_scope.colour_r[u_scope.slot_r[s].id]
+                                                     - COLOUR_W'(queued_r[u_scope.slot_r[s].id])
+                                                     - 1'b1)
+            && (u_scope.slot_r[s].state != 2'd2
+                || u_scope.u_check.writes_r[u_scope.slot_r[s].id][u_scope.slot_r[s].colour] == '0);
+      end
+    end
+    events_in_range = (!u_scope.accept_r.valid || 32'(u_scope.accept_r.id) < SMALL_REQUESTERS)
+                   && (!u_scope.done_t2_r.valid || 32'(u_scope.done_t2_r.id) < SMALL_REQUESTERS)
+                   && (!u_scope.done_b_r.valid || 32'(u_scope.done_b_r.id) < SMALL_REQUESTERS);
+    accept_colour_ok = !u_scope.accept_r.valid
+                    || u_scope.accept_r.colour == u_scope.colour_r[u_scope.accept_r.id];
+    queue_ends_ok = u_scope.ack_tail_r == u_scope.ack_head_r + 2'(u_scope.ack_count_r)
+                 && u_scope.ack_count_r <= 3'd4;
+  end
+
+  always_comb begin
+    if (rst_n_r) begin
+      i_counts_match : assert (counts_match == '1);
+      i_releases_match : assert (releases_match == '1);
+      i_release_slots_agree : assert (release_slots_agree == '1);
+      i_events_in_range : assert (events_in_range);
+      i_accept_colour : assert (accept_colour_ok);
+      i_queue_ends : assert (queue_ends_ok);
+    end
+  end
+`endif
+
+  // ANSWER BOUND INVARIANTS
+  // A done slot s waits for the slots ahead of it in the rotation from rr_ptr_r,
+  // each of which can be followed by one T2 acknowledgment. The ready cycles it
+  // has waited plus two for every slot ahead, and one while the queue may go first,
+  // stay within 2 x FENCES. A held offer is counted as the send it will make.
+`ifdef SCOPE_CHECK_LATE
+  localparam int unsigned SLOT_LIMIT = 2 * FENCES;
+
+  logic [FENCES-1:0] slot_waits_ok;
+  logic              head_wait_ok;
+
+  always_comb begin
+    for (int s = 0; s < FENCES; s++) begin
+      int unsigned wait_cycles;
+      int unsigned ahead;
+      int unsigned ahead_of_lock;
+      wait_cycles   = 32'(u_scope.u_check.wait_r[s]);
+      ahead         = 32'(FENCE_W'(FENCE_W'(s) - u_scope.rr_ptr_r));
+      ahead_of_lock = 32'(FENCE_W'(FENCE_W'(s) - u_scope.lock_slot_r - 1'b1));
+      if (!u_scope.u_check.complete[s] || u_scope.slot_r[s].state != 2'd2) begin
+        slot_waits_ok[s] = wait_cycles == 0;
+      end else if (!u_scope.lock_r) begin
+        slot_waits_ok[s] = wait_cycles + 2 * ahead + 32'(!u_scope.prefer_slot_r) <= SLOT_LIMIT;
+      end else if (u_scope.lock_queue_r) begin
+        slot_waits_ok[s] = wait_cycles + 2 * ahead + 1 <= SLOT_LIMIT;
+      end else if (u_scope.lock_slot_r != FENCE_W'(s)) begin
+        slot_waits_ok[s] = wait_cycles + 2 * ahead_of_lock + 2 <= SLOT_LIMIT;
+      end else begin
+        slot_waits_ok[s] = wait_cycles <= SLOT_LIMIT;
+      end
+    end
+    head_wait_ok = u_scope.u_check.head_wait_r <= 1
+        && (u_scope.u_check.head_wait_r == '0
+            || (u_scope.lock_r ? u_scope.lock_queue_r : !u_scope.prefer_slot_r));
+  end
+
+  always_comb begin
+    if (rst_n_r) begin
+      i_slot_waits : assert (slot_waits_ok == '1);
+      i_head_wait : assert (head_wait_ok);
+    end
+  end
+`endif
+
   // REACHABILITY
   // Acknowledgments that waited for a fill or a write, so the bounded runs are
   // known to reach them.
@@ -291,6 +403,7 @@ module scope_fence_harness
       c_release_waited : cover (waiting_release_r && rsp_valid && i_rsp_ready
                                 && rsp.op == RSP_RELEASE_ACK);
       c_slots_full : cover (!u_scope.any_free && u_scope.ack_count_r == 3'd4);
+      c_slot_longest_wait : cover (32'(u_scope.u_check.wait_r[0]) == 2 * FENCES);
     end
   end
 
