@@ -301,8 +301,11 @@ queued, and again each time T2 sends it back to wait, also when its wake
 condition already holds. A queued request is ready when its wake condition
 holds and no request queued before it holds it back by the rules of Where
 requests meet (a request of its line from its group, a write to its line from
-any group, or an earlier release of its requester). The ready request
-nearest the front of the service order is offered to S0.
+any group, or an earlier release of its requester). These rules follow the
+order in which the requests were queued, which the service order never changes,
+so a request sent back by T2 still holds back every request it held back
+before. The ready request nearest the front of the service order is offered to
+S0.
 
 A request that stays ready is taken by S0 within 33 cycles (RQ_ENTRIES + 1) in
 which S0 takes a replay, counted from the first cycle it is ready, whatever
@@ -311,6 +314,9 @@ counts, and a set visit, a walk visit or a fence taken from the port ahead of
 replays does not. The bound holds also when requests ahead of it are sent back
 by T2 with their wake condition true as often as the pipeline allows, because a
 request sent back goes behind it and can pass it at most once during its wait.
+The bound does not cover the time a request is held back. That time ends when
+the earlier request of its line leaves the queue, which depends on that request
+passing T2.
 
 Leaving write-back
 ~~~~~~~~~~~~~~~~~~
