@@ -93,6 +93,9 @@ module tb;
   int     p_level;
   bit     storm;  // T2 re-arms every replay that is not listed to finish
   bit     finish[int];  // serials that T2 completes during a storm
+  int     rearms_left[int];  // re-arms before T2 completes a listed serial
+  int     first_take[int];  // cycle of each serial's first take
+  int     left_at[int];  // cycle each serial leaves the queue
   int     watched;
   bit     watched_served;
   int     watched_wait;
@@ -204,6 +207,7 @@ module tb;
   task automatic model_reset();
     queue.delete();
     finish.delete();
+    rearms_left.delete();
     for (int s = 0; s < T2_DELAY; s++) pipe[s] = -1;
     storm = 1'b0;
   endtask
@@ -235,7 +239,13 @@ module tb;
     update = '0;
     if (pipe[T2_DELAY-1] >= 0) begin
       index = find(pipe[T2_DELAY-1]);
-      done = storm ? finish.exists(queue[index].serial) : $urandom_range(99) < p_done;
+      if (storm) begin
+        int serial = queue[index].serial;
+        done = finish.exists(serial) && !(rearms_left.exists(serial) && rearms_left[serial] > 0);
+        if (rearms_left.exists(serial) && rearms_left[serial] > 0) rearms_left[serial]--;
+      end else begin
+        done = $urandom_range(99) < p_done;
+      end
       update.valid   = 1'b1;
       update.replay  = 1'b1;
       update.slot    = RQ_W'(queue[index].slot);
@@ -243,6 +253,7 @@ module tb;
       update.req     = queue[index].req;
       if (done) begin
         queue[index].left = cycle_count + 2;
+        left_at[queue[index].serial] = cycle_count + 2;
       end else begin
         queue[index].kind = storm ? WAKE_ORDER : random_kind(queue[index].req);
         queue[index].back = cycle_count + 2;
@@ -326,6 +337,7 @@ module tb;
         watched_wait   = queue[taken].wait_cycles;
       end
       served++;
+      if (!first_take.exists(queue[taken].serial)) first_take[queue[taken].serial] = cycle_count;
       pipe[0]                  = queue[taken].serial;
       queue[taken].slot        = int'(replay.slot);
       queue[taken].flight      = 1'b1;
@@ -413,6 +425,49 @@ module tb;
     drain(name);
   endtask
 
+  // An earlier request whose wake level is true when it fails T2 again, and a
+  // later one that it holds back: a write and a read of one line and group, or
+  // two releases of one requester. T2 sends the earlier one back REARMS times,
+  // and the later one must not be taken until the earlier one has left.
+  task automatic case_order_kept(input string name, input logic [2:0] first_op,
+                                 input logic [2:0] second_op);
+    localparam int unsigned REARMS = 6;
+    int first;
+    int second;
+    int limit;
+    idle_inputs();
+    set_levels(1'b1);
+    first = next_serial;
+    run_cycle(1'b1, first_op, 7, 6'd9, WAKE_ORDER);
+    second = next_serial;
+    run_cycle(1'b1, second_op, 7, 6'd9, WAKE_ORDER);
+    finish[first]       = 1'b1;
+    finish[second]      = 1'b1;
+    rearms_left[first]  = REARMS;
+    storm = 1'b1;
+    limit = 40 * REARMS;
+    while (limit > 0 && !left_at.exists(second)) begin
+      set_levels(1'b1);
+      replay_ready = 1'b1;
+      idle_cycle();
+      limit--;
+    end
+    if (left_at.exists(second) && !left_at.exists(first)) begin
+      fail($sformatf("%s: later request completed while the earlier one was queued", name));
+    end else if (!left_at.exists(second)) begin
+      fail($sformatf("%s: later request never completed", name));
+    end else if (first_take[second] < left_at[first]) begin
+      fail($sformatf("%s: later request taken at %0d, before the earlier one left at %0d", name,
+                     first_take[second], left_at[first]));
+    end else begin
+      $display("%s: earlier request sent back %0d times, later one taken %0d cycles after it left",
+               name, REARMS, first_take[second] - left_at[first]);
+    end
+    finish.delete();
+    rearms_left.delete();
+    drain(name);
+  endtask
+
   task automatic random_phase(input int cycles);
     for (int n = 0; n < cycles; n++) begin
       int line;
@@ -458,6 +513,8 @@ module tb;
     case_storm("storm, S0 always open", 100, 1'b0);
     case_storm("storm, S0 open half the time", 50, 1'b0);
     case_storm("storm behind an earlier request of the line", 100, 1'b1);
+    case_order_kept("write then read of one line and group", OP_WRITE, OP_READ);
+    case_order_kept("two releases of one requester", OP_RELEASE, OP_RELEASE);
 
     // random traffic with one reset in the middle, and a push in its first cycle
     reset_at = random_cycles / 2;
