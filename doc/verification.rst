@@ -565,8 +565,23 @@ the cycles, and with the watched request held back by an earlier request of its
 line and group that T2 completes. In the first the watched request is taken
 after exactly 33 replay cycles, which is the bound. A random phase of 40,000
 cycles follows, over four lines, reads, writes and releases, every wake level
-toggling and a reset in the middle. The old queue order, in which a re-armed
-slot kept its age, fails all three storms (the watched request is never taken).
+toggling and a reset in the middle.
+
+Two directed cases check that the service order leaves the order rules alone. A
+write and then a read of one line and group, and two releases of one
+requester, are queued. T2 sends the earlier request back six times with its
+level true, and the later one must not be taken before the earlier one has left
+the queue. Both planted faults below were applied to a copy of the tree and run
+with ``make unit-fair``:
+
+======================================================  ==========================================
+planted fault                                           outcome
+======================================================  ==========================================
+a re-armed slot keeps its age                           all three storms fail, the watched request
+                                                        is never taken
+line order read from the age (a slot is held back only  both order cases fail, and the random phase
+by older slots of its ``ahead_r``)                      offers held-back requests
+======================================================  ==========================================
 
 Reset
 ~~~~~
