@@ -1218,28 +1218,16 @@ Properties
      - 4 entries, 4 target slots, 4 lines
      - k-induction (smtbmc, k = 6)
      - unbounded, proved
-   * - ``scope_fence``, acquire
+   * - ``scope_fence``
      - No acquire is acknowledged, from a slot or at T2, while an entry it
-       counted is unfilled.
+       counted is unfilled, and no release while a write it counted is
+       outstanding. A fence slot whose wait is over is answered within
+       2 × FENCES + 2 cycles with ``i_rsp_ready`` high, and the head of the T2
+       acknowledgment queue within 2.
      - ``bzm_scope``
      - 2 fence slots, 2 requesters, 3 entries
-     - k-induction (smtbmc, k = 4)
+     - k-induction (smtbmc, k = 8)
      - unbounded, proved
-   * - ``scope_fence``, early
-     - As above, and no release is acknowledged while a write it counted is
-       outstanding.
-     - ``bzm_scope``
-     - as above
-     - abc bmc3
-     - bounded, depth 10, no failure
-   * - ``scope_fence``, late
-     - A fence slot whose wait is over is answered within 2 × FENCES + 2
-       cycles with ``i_rsp_ready`` high, and the head of the T2 acknowledgment
-       queue within 2.
-     - ``bzm_scope``
-     - as above
-     - abc bmc3
-     - bounded, depth 18, no failure
    * - ``wb_order``
      - No fill overtakes the write-back of its line: a read loaded into the AR
        register never finds a write of its line that was live when it was
@@ -1291,11 +1279,26 @@ each asserted and so proved with them:
   queue. The pick made a cycle ahead is one-hot and names a parked, released
   entry with that entry's error. A line has at most one unfilled, allocating
   entry that is not superseded, and T2's writer for its line is that entry.
-* ``scope_fence``, acquire: every busy fence slot agrees with the reference
+* ``scope_fence``, acquires: every busy fence slot agrees with the reference
   check in state and kind, a waiting acquire slot's count equals the reference
   count of its unfilled entries, the counts of unfilled entries by scope agree
   with the entries, an entry carries a slot's wait bit only while that slot waits
   for it, and a locked response names a queued acknowledgment or a done slot.
+* ``scope_fence``, releases: each write count of the engine, with its registered
+  events, equals the reference count, and the reference count equals the
+  harness's. The registered write events name modelled requesters, and a
+  registered accept carries its requester's current colour. A requester has a
+  release in a slot or in the T2 queue exactly when its pending bit is set, its
+  outstanding releases are those still before T2 plus that one, and a release in
+  a slot waits on the colour its requester had before the releases still before
+  T2 were accepted. A done release slot has no counted write left, and the T2
+  queue's tail is its head plus its count.
+* ``scope_fence``, answer bound: a slot that is not done has waited no ready
+  cycle. For a done slot, the ready cycles it has waited, plus two for every
+  slot ahead of it in the rotation and one while the T2 queue may be sent first,
+  are at most 2 × FENCES. A held offer counts as the send it will make. The head
+  of the T2 queue has waited at most one ready cycle, and after one it is sent
+  next.
 
 Each property also runs as a concurrent assertion in the top-level regression,
 under Verilator and under the simulator:
@@ -1361,9 +1364,9 @@ leave while it does not. They are the fairness assumptions of the proofs.
   response stage takes a fence acknowledgment in every cycle the response port
   is ready or empty, and holds it one cycle, so at the ports an acquire or
   release whose wait is over is answered within 36 cycles with ``i_rsp_ready``
-  high. The proof is bounded
-  (depth 18), and the bound at full size is checked by ``a_slot_answer_bound`` in
-  simulation only.
+  high. The proof is unbounded at its reduced size, and its invariants hold a
+  done slot to 2 × FENCES ready cycles before its send. The bound at full size
+  is checked by ``a_slot_answer_bound`` in simulation.
 * Replay queue. A slot that can be offered (valid, not in flight, its wake
   condition true, no slot of its ``ahead_r`` valid) is taken by S0 within
   RQ_ENTRIES + 1 cycles with ``i_replay_ready`` high: 5 in the proof, where 4
@@ -1382,16 +1385,17 @@ interest reachable within the depths used:
   and then the watched target answered, at step 7 of 12. ``mshr_open``: two
   open entries of one line at different scopes (step 4) and a supersede
   (step 3).
-* ``scope_fence``: both fence slots busy with the T2 queue full (step 7 of 10),
+* ``scope_fence``: both fence slots busy with the T2 queue full (step 7 of 14),
   an acquire and a release that waited in a slot and were then answered
-  (steps 3 and 5).
+  (steps 3 and 5), and a done slot at its longest wait of 2 × FENCES ready
+  cycles (step 9).
 * ``wb_order``: a read parked behind a write of its line and sent once the
   buffer emptied, and a read forwarded from an eviction with the buffer full.
 * ``fair_replay``: the watched slot at its longest wait of 5 with the queue
   full, reached at step 11 by a bounded run (depth 14), and at its longest wait
-  after an older slot was re-armed during it, by a second bounded run (depth
-  16). Each must fail an assertion against its case, because the cover search
-  took minutes per step in this unit.
+  after an older slot was re-armed during it, also at step 11 by a second
+  bounded run (depth 16). Each must fail an assertion against its case, because
+  the cover search took minutes per step in this unit.
 
 Limits
 ~~~~~~
@@ -1399,9 +1403,16 @@ Limits
 * ``mshr_walk`` needed its list invariants. Without them abc pdr left it open
   after 15 minutes, and a bounded check took over a minute for step 14 and six
   for step 15.
-* The release part of ``scope_fence`` and the answer bound are bounded (depths
-  10 and 18). Induction for them needs invariants that tie the write counts and
-  release colours of the engine to the reference, which were not written.
+* ``scope_fence`` needed its release and answer-bound invariants. Without them
+  abc pdr left the answer bound open after 600 s, and induction failed at every
+  depth.
+* The ``scope_fence`` invariants read the engine's write counts, registered
+  write events, release colours, T2 queue pointers and response rotation by
+  name, so a change of those registers must be carried into the harness.
+* The replay bound counts only the cycles in which a slot may replay. A slot
+  held back by an earlier slot of its line waits until that slot leaves the
+  queue, and no bound is proved for that wait, because it depends on T2 taking
+  the earlier request.
 * The proofs hold at the reduced sizes. The bounds at full size are derived from
   the same argument and checked in simulation, not proved.
 
@@ -1411,9 +1422,10 @@ Checking the check
 A proof target passes only when sby exits 0 and every task in its ``.sby``
 file logs a pass (a run that expects a failure passes when it fails). A failed
 or undecided task, a missing log line and the wall-clock limit
-(``FORMAL_TIMEOUT``, 900 s per proof) fail ``make formal``. We planted one fault
-for each new proof in a copy of the tree under ``build/`` and ran the proof's
-make target there:
+(``FORMAL_TIMEOUT``, 900 s per proof) fail ``make formal``. We planted faults
+in a copy of the tree and ran the proof's make target there, or for the last
+four ``scope_fence`` rows its prove task alone. These are deliberate test bugs
+and none of them is in the tree:
 
 ==================  =======================================================  ===============================
 proof               planted fault                                            outcome
@@ -1427,6 +1439,14 @@ proof               planted fault                                            out
                                                                              ``p_walk_kept`` at step 6
 ``scope_fence``     an acquire with one counted entry left is acknowledged   fails at step 2, exit 2
                     at T2
+``scope_fence``     a release slot is done with one counted write left       ``p_slot_not_early`` fails at
+                                                                             step 5, exit 2
+``scope_fence``     a release is acknowledged at T2 with one counted write   ``p_queue_not_early`` fails at
+                    left                                                     step 3, exit 2
+``scope_fence``     the T2 queue is always sent ahead of done slots          ``i_slot_waits`` fails at step 7,
+                                                                             exit 2
+``scope_fence``     the response rotation no longer advances                 ``i_slot_waits`` fails at step 6,
+                                                                             exit 2
 ``wb_order``        a new read ignores the write buffer's block              ``p_fill_after_write`` fails at
                                                                              step 3, exit 2
 ``fair_replay``     the youngest ready slot is offered first                 ``p_replay_served`` fails, exit 2
@@ -1436,26 +1456,25 @@ proof               planted fault                                            out
 Run times
 ~~~~~~~~~
 
-``make formal JOBS=2`` took 204 s of wall clock on the shared 8-core machine, with
-its load average near 25 from other jobs. The tasks of one proof run in parallel,
-two at a time. The times of the tasks in that run were:
+``make formal JOBS=2`` took 54 s of wall clock on the shared 8-core machine, with
+its load average between 7 and 11 from other jobs. The tasks of one proof run in
+parallel, two at a time. The times of the tasks in that run were:
 
-==================================  ==========
-task                                wall clock
-==================================  ==========
-``mshr_fifo``                       2 s
-``mshr_slots``                      24 s
-``mshr_open``, prove and reach      11 s, 18 s
-``mshr_walk``, prove and reach      21 s, 5 s
-``scope_fence``, acquire and reach  6 s, 10 s
-``scope_fence``, early and late     88 s, 80 s
-``wb_order``, prove and reach       2 s, 2 s
-``fair_replay``, prove and reach    48 s, 24 s
-==================================  ==========
+==========================================  ==========
+task                                        wall clock
+==========================================  ==========
+``mshr_fifo``                               1 s
+``mshr_slots``                              15 s
+``mshr_open``, prove and reach              5 s, 7 s
+``mshr_walk``, prove and reach              12 s, 2 s
+``scope_fence``, prove and reach            4 s, 1 s
+``wb_order``, prove and reach               under 1 s each
+``fair_replay``, prove and the two reaches  10 s, 5 s, 10 s
+==========================================  ==========
 
-The ``mshr_walk`` times are from a separate run after its list invariants were
-added, when it became an unbounded proof. An earlier run of the proofs took 349 s with the load between 19 and 27, so
-the figures vary by a factor of about two with the load.
+An earlier run of the proofs, with the two fence checks still bounded, took
+204 s with the load near 25 and 349 s with the load between 19 and 27, so the
+figures vary by a factor of about two with the load.
 
 Gate-level checks
 -----------------
