@@ -842,20 +842,36 @@ backlogged, because the load exists to judge all 16.
 seed  worst deviation  windows judged  backlogged groups   group windows outside
       (of the share)                   per window          the allowance
 ====  ===============  ==============  ==================  ======================
-1     12.5%            8 of 8          16                  4 of 128
-2     12.9%            8 of 8          16                  5 of 128
-3     12.2%            8 of 8          16                  3 of 128
-4     13.6%            8 of 8          16                  6 of 128
-5     10.4%            8 of 8          16                  0 of 128
+1     11.7%            8 of 8          16                  2 of 128
+2     11.9%            8 of 8          16                  4 of 128
+3     12.7%            8 of 8          16                  2 of 128
+4     13.1%            8 of 8          16                  4 of 128
+5     15.5%            8 of 8          15 or 16            3 of 128
 ====  ===============  ==============  ==================  ======================
 
-The target is missed on seeds 1 to 4. Every group window outside its allowance
-belongs to an even group that allocated less than its share, by 15.1 to 19.4
-allocations where 15 are allowed. On every seed the even groups average 134 to
-135 allocations a window and the odd groups 151 to 152. On seed 5 the worst
-window is inside the allowance only because the allowance is rounded up. The
-load gives 0.60 reads accepted per cycle, about 123 AXI reads in flight and
-about 192 reads waiting for an entry on average.
+The target is missed on every seed. On every seed the even groups average 134
+to 136 allocations a window and the odd groups 151 to 153. On seed 5 one group
+is not backlogged in two of the eight windows, which the load also counts as a
+failure. The load gives 0.60 reads accepted per cycle, about 123 AXI reads in
+flight and about 192 reads waiting for an entry on average.
+
+The figures above are for the replay queue in which a re-armed slot becomes the
+youngest. The same ten seeds run with the earlier order, in which a re-armed
+slot kept its age, and with the new one, from the same tree, gave these worst
+deviations (``uc4_fairness_all_groups``, seeds 1 to 10, 60,000 cycles each):
+
+=========================  ==========================================================  =====================
+order                      worst deviation by seed                                     group windows outside
+=========================  ==========================================================  =====================
+re-armed slot keeps age    12.5, 12.0, 12.7, 13.1, 12.3, 12.6, 13.5, 11.9, 14.4, 11.3  37 of 1,280
+re-armed slot youngest     11.7, 11.9, 12.7, 13.1, 15.5, 14.4, 13.5, 11.9, 11.0, 11.3  34 of 1,280
+=========================  ==========================================================  =====================
+
+Six seeds give the same figure to within 0.5 points, and the spread is of the
+same size either way. A window with a group that is not backlogged occurred on
+one seed with the earlier order and on three with the new one. The earlier table
+of this section, measured before later changes of the slice, gave 10.4% to
+13.6%.
 
 We traced the shortfall on seeds 1 and 4 with counters at the request port and
 in the admission unit, in a build that is not part of the tree:

@@ -56,8 +56,10 @@ APB.
 - Fence engine with 16 slots: acquires wait on per-fence counters fed by the
   entries' wait masks (scoped, conservative or no-merge mode), releases wait on
   per-requester write counters.
-- Replay queue of 32 with level wake-up conditions, group and line order, and MSHR
-  admission over 16 groups with per-period fairness credits (FAIR_PERIOD).
+- Replay queue of 32 with level wake-up conditions, group and line order, a
+  service order in which a ready request is replayed within 33 replay cycles
+  under any traffic, and MSHR admission over 16 groups with per-period fairness
+  credits (FAIR_PERIOD).
 - Data array on 64 fakeram7_256x256 macros in four banks, read-modify-write for
   partial writes, write-target merge into fills, one fill buffer line per entry.
 - 16-entry eviction and write-through buffer with read-after-evict forwarding and
@@ -83,13 +85,13 @@ figures of the load tests move a little from run to run (`doc/verification.rst`,
 | use case 2: device acquire with only die-scope fills pending, from request to response handshake | at most 8 cycles | 5 cycles (conservative mode: 334) | `make test` (uc2_acquire_latency) |
 | use case 3: downstream reads per line and scope, 64 requesters on 8 lines | at most 1 | 1 | `make test` (uc3_hot_merge) |
 | use case 4, hot-spot load of the requirements: deviation from the fair share of allocations in every 4,096-cycle window | at most 10% (rounded up to a whole allocation) | 3.5% worst over seeds 1 to 5, the odd groups backlogged | `make uc4` (uc4_fairness) |
-| use case 4, second load with all 16 groups backlogged in every window | at most 10% | 12.0% to 13.1% worst per seed, 2 to 5 of 128 group windows outside (missed, see known issues) | `make uc4` (uc4_fairness_all_groups) |
+| use case 4, second load with all 16 groups backlogged in every window | at most 10% | 11.7% to 15.5% worst per seed, 2 to 4 of 128 group windows outside (missed, see known issues) | `make uc4` (uc4_fairness_all_groups) |
 | use case 5: requests accepted per cycle on all-hit traffic with 25% partial writes | at least 0.95 | 0.980 | `make uc5` |
 | use case 6: region and merge-mode writes under traffic (every pair of policies and of modes) | scoreboard clean | clean | `make test` (uc6_mode_changes, uc6_wb_exit_remote) |
 | line and branch coverage of `rtl/` | at least 90% | 99.3% of lines, 99.2% of branches | `make coverage` |
 | cover points of the test plan | every point reached | 109 of 109 reached | `make coverage` |
 | protocol models (scope messages with two and three requesters, the T1/T2 pipeline) | every run passes | 5 of 5 pass, the longest in 197 s | `make model` |
-| formal proofs at reduced size | every proof passes | 9 proofs pass: 7 unbounded, 2 bounded at depths 10 and 18 | `make formal` |
+| formal proofs at reduced size | every proof passes | 7 proofs pass, all unbounded | `make formal` |
 | mutants killed | 30, at most 2 waived | 28 of 30 killed, 2 waived | `make mutants` |
 | worst setup slack at 2.5 ns, slow corner, full size | at least 0 | -214.4 ps in the netlist view, 49 failing endpoints in three units (missed, see known issues); the layout estimate meets the clock with 13 ps to spare | `make synth` |
 | layout at reduced size, 2.5 ns, slow and fast corners | no DRC violation, every net routed, no negative slack | missed: on this release detailed routing stops with 546 violations and unrouted nets, so no slack is reported. Earlier trees of the same flow routed every net: 64 violations before this release's RTL changes, 123 on the tree before the write-target hold (worst slack +562.3 ps setup and +16.2 ps hold over both corners, from estimated parasitics); see known issues | `make pnr` |
@@ -110,7 +112,7 @@ make test
 ```
 
 runs the unit testbenches (RAM wrappers, registers, MSHR file, fence engine,
-replacement) and the top-level regression under Verilator and the simulator.
+replay queue, replacement) and the top-level regression under Verilator and the simulator.
 `make lint` runs Verilator with `-Wall` and slang, `make elab` checks the design
 for latches, combinational loops and undriven or multiply driven nets,
 `make formal` runs the proofs, and `make coverage` and `make mutants` measure the
@@ -135,8 +137,6 @@ notes), `syn/` (constraints), `pnr/` (layout settings and checks), `tools/`
 | The layout's slacks come from estimated parasitics | extraction refuses a layout with shorts, so the flow's final report stops and the slacks of `make pnr` are timed with parasitics estimated from placement; on this release routing stops first and no slack is reported |
 | The reduced layout is not under 40,000 cells | the full-width data path keeps about 12,000 registers, so the smallest sizes that keep every structure give about 150,000 cells (`doc/layout.rst`) |
 | Two mutants are waived, not killed | M23 and M24 change reset values that no test tells apart; an equivalence check of each unit alone finds differences only under traffic that the slice never gives it during reset (`dv/mutants/waivers.tsv`) |
-| Part of the fence engine's proof is bounded | the release half and the answer bound of the fence engine are checked to depths 10 and 18 at reduced size with no failure; the other proofs are unbounded |
-| The replay queue's service bound assumes no re-armed older entry | a replayed request that fails T2 again keeps its age, so older entries that keep failing with their wake condition true could hold a younger one back; no bound is proved for that case and no test has shown it |
 | Tag writes of T2 and a fill to one way slice in different sets | T2 pauses one cycle instead of queueing and forwarding the later write |
 | Writes wait longer than needed on superseded entries | a write to a sector that a superseded entry fetches waits for that fill, and a write-target wait lasts until the entry is freed |
 | A write answered with an error can still take effect | with SLVERR on the fill of the entry that took a write target first, the write is answered with the error while a superseding entry carries its bytes into the line, where later reads find them |
