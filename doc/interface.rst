@@ -308,15 +308,15 @@ before. The ready request nearest the front of the service order is offered to
 S0.
 
 A request that stays ready is taken by S0 within 33 cycles (RQ_ENTRIES + 1) in
-which S0 takes a replay, counted from the first cycle it is ready, whatever
-the other queued requests and T2 do. Each cycle in which S0 is open to a replay
-counts, and a set visit, a walk visit or a fence taken from the port ahead of
-replays does not. The bound holds also when requests ahead of it are sent back
-by T2 with their wake condition true as often as the pipeline allows, because a
-request sent back goes behind it and can pass it at most once during its wait.
-The bound does not cover the time a request is held back. That time ends when
-the earlier request of its line leaves the queue, which depends on that request
-passing T2.
+which S0 is open to a replay, counted from the first cycle it is ready, whatever
+the other queued requests and T2 do. S0 is closed to replays, for example, in a
+cycle in which it takes a set visit, a walk visit or a fence from the port, and
+such cycles do not count. The bound holds also when requests ahead of it are
+sent back by T2 with their wake condition true as often as the pipeline allows,
+because a request sent back goes behind it and can pass it at most once during
+its wait. The bound does not cover the time a request is held back. That time
+ends when the earlier request of its line leaves the queue, which depends on
+that request passing T2.
 
 Leaving write-back
 ~~~~~~~~~~~~~~~~~~
