@@ -9,7 +9,7 @@ error injection and simulated remote writers, and a scoreboard that checks every
 response against the visibility rule. Every run starts from a random initial
 state, holds reset, and checks the concurrent assertions of the RTL. Unit
 testbenches exist for the RAM wrappers, the register block, the MSHR file, the
-fence engine and the replacement logic (``dv/unit``).
+fence engine, the replay queue and the replacement logic (``dv/unit``).
 
 Test plan
 ---------
@@ -539,6 +539,50 @@ that the same model allows. The state left by the tag walk is unknown to the
 test, so all 2^15 start states are carried and those that disagree with an
 eviction are dropped. The run fails when none is left.
 
+Replay service
+~~~~~~~~~~~~~~
+
+The replay queue has its own testbench (``dv/unit/fair``, ``make unit-fair``),
+written from the interface specification's section "Replay service". It plays
+T2 two cycles after each take by S0, as the pipeline does, and keeps a model of
+the queue in push order with each request's wake condition. A request is ready
+in the model when it is queued, not in flight, its wake level is true and no
+earlier queued request holds it back. The checks are:
+
+* every request that stays ready is taken within 33 cycles in which S0 takes a
+  replay (RQ_ENTRIES + 1, the specification's bound);
+* no other slot is taken twice during one such wait;
+* an offer names a queued request that is not in flight, with its own payload,
+  in the slot it was first offered from, and never one held back by line order;
+* the queue drains to 32 free slots once every level is true.
+
+Three directed storms fill the queue with 31 requests and a watched one, all
+waiting on a wake level that is false, and then raise every level at once. T2
+completes only the watched request and re-arms each other one on
+``WAKE_ORDER``, whose level is always true, as soon as it returns, which is as
+often as the pipeline allows. The storms run with S0 always open, open in half
+the cycles, and with the watched request held back by an earlier request of its
+line and group that T2 completes. In the first the watched request is taken
+after exactly 33 replay cycles, which is the bound. A random phase of 40,000
+cycles follows, over four lines, reads, writes and releases, every wake level
+toggling and a reset in the middle.
+
+Two directed cases check that the service order leaves the order rules alone. A
+write and then a read of one line and group, and two releases of one
+requester, are queued. T2 sends the earlier request back six times with its
+level true, and the later one must not be taken before the earlier one has left
+the queue. Both planted faults below were applied to a copy of the tree and run
+with ``make unit-fair``:
+
+======================================================  ==========================================
+planted fault                                           outcome
+======================================================  ==========================================
+a re-armed slot keeps its age                           all three storms fail, the watched request
+                                                        is never taken
+line order read from the age (a slot is held back only  both order cases fail, and the random phase
+by older slots of its ``ahead_r``)                      offers held-back requests
+======================================================  ==========================================
+
 Reset
 ~~~~~
 
@@ -798,20 +842,36 @@ backlogged, because the load exists to judge all 16.
 seed  worst deviation  windows judged  backlogged groups   group windows outside
       (of the share)                   per window          the allowance
 ====  ===============  ==============  ==================  ======================
-1     12.5%            8 of 8          16                  4 of 128
-2     12.9%            8 of 8          16                  5 of 128
-3     12.2%            8 of 8          16                  3 of 128
-4     13.6%            8 of 8          16                  6 of 128
-5     10.4%            8 of 8          16                  0 of 128
+1     11.7%            8 of 8          16                  2 of 128
+2     11.9%            8 of 8          16                  4 of 128
+3     12.7%            8 of 8          16                  2 of 128
+4     13.1%            8 of 8          16                  4 of 128
+5     15.5%            8 of 8          15 or 16            3 of 128
 ====  ===============  ==============  ==================  ======================
 
-The target is missed on seeds 1 to 4. Every group window outside its allowance
-belongs to an even group that allocated less than its share, by 15.1 to 19.4
-allocations where 15 are allowed. On every seed the even groups average 134 to
-135 allocations a window and the odd groups 151 to 152. On seed 5 the worst
-window is inside the allowance only because the allowance is rounded up. The
-load gives 0.60 reads accepted per cycle, about 123 AXI reads in flight and
-about 192 reads waiting for an entry on average.
+The target is missed on every seed. On every seed the even groups average 134
+to 136 allocations a window and the odd groups 151 to 153. On seed 5 one group
+is not backlogged in two of the eight windows, which the load also counts as a
+failure. The load gives 0.60 reads accepted per cycle, about 123 AXI reads in
+flight and about 192 reads waiting for an entry on average.
+
+The figures above are for the replay queue in which a re-armed slot becomes the
+youngest. The same ten seeds run with the earlier order, in which a re-armed
+slot kept its age, and with the new one, from the same tree, gave these worst
+deviations (``uc4_fairness_all_groups``, seeds 1 to 10, 60,000 cycles each):
+
+=========================  ==========================================================  =====================
+order                      worst deviation by seed                                     group windows outside
+=========================  ==========================================================  =====================
+re-armed slot keeps age    12.5, 12.0, 12.7, 13.1, 12.3, 12.6, 13.5, 11.9, 14.4, 11.3  37 of 1,280
+re-armed slot youngest     11.7, 11.9, 12.7, 13.1, 15.5, 14.4, 13.5, 11.9, 11.0, 11.3  34 of 1,280
+=========================  ==========================================================  =====================
+
+Six seeds give the same figure to within 0.5 points, and the spread is of the
+same size either way. A window with a group that is not backlogged occurred on
+one seed with the earlier order and on three with the new one. The earlier table
+of this section, measured before later changes of the slice, gave 10.4% to
+13.6%.
 
 We traced the shortfall on seeds 1 and 4 with counters at the request port and
 in the admission unit, in a build that is not part of the tree:
@@ -1174,28 +1234,16 @@ Properties
      - 4 entries, 4 target slots, 4 lines
      - k-induction (smtbmc, k = 6)
      - unbounded, proved
-   * - ``scope_fence``, acquire
+   * - ``scope_fence``
      - No acquire is acknowledged, from a slot or at T2, while an entry it
-       counted is unfilled.
+       counted is unfilled, and no release while a write it counted is
+       outstanding. A fence slot whose wait is over is answered within
+       2 × FENCES + 2 cycles with ``i_rsp_ready`` high, and the head of the T2
+       acknowledgment queue within 2.
      - ``bzm_scope``
      - 2 fence slots, 2 requesters, 3 entries
-     - k-induction (smtbmc, k = 4)
+     - k-induction (smtbmc, k = 8)
      - unbounded, proved
-   * - ``scope_fence``, early
-     - As above, and no release is acknowledged while a write it counted is
-       outstanding.
-     - ``bzm_scope``
-     - as above
-     - abc bmc3
-     - bounded, depth 10, no failure
-   * - ``scope_fence``, late
-     - A fence slot whose wait is over is answered within 2 × FENCES + 2
-       cycles with ``i_rsp_ready`` high, and the head of the T2 acknowledgment
-       queue within 2.
-     - ``bzm_scope``
-     - as above
-     - abc bmc3
-     - bounded, depth 18, no failure
    * - ``wb_order``
      - No fill overtakes the write-back of its line: a read loaded into the AR
        register never finds a write of its line that was live when it was
@@ -1206,8 +1254,8 @@ Properties
      - unbounded, proved
    * - ``fair_replay``
      - A replay-queue slot that can be offered is taken within
-       RQ_ENTRIES + 1 cycles with ``i_replay_ready`` high, unless an older slot
-       is re-armed during its wait.
+       RQ_ENTRIES + 1 cycles with ``i_replay_ready`` high, whatever the other
+       slots and T2 do.
      - ``bzm_fair``
      - 4 queue slots, 16 groups
      - abc pdr
@@ -1247,11 +1295,26 @@ each asserted and so proved with them:
   queue. The pick made a cycle ahead is one-hot and names a parked, released
   entry with that entry's error. A line has at most one unfilled, allocating
   entry that is not superseded, and T2's writer for its line is that entry.
-* ``scope_fence``, acquire: every busy fence slot agrees with the reference
+* ``scope_fence``, acquires: every busy fence slot agrees with the reference
   check in state and kind, a waiting acquire slot's count equals the reference
   count of its unfilled entries, the counts of unfilled entries by scope agree
   with the entries, an entry carries a slot's wait bit only while that slot waits
   for it, and a locked response names a queued acknowledgment or a done slot.
+* ``scope_fence``, releases: each write count of the engine, with its registered
+  events, equals the reference count, and the reference count equals the
+  harness's. The registered write events name modelled requesters, and a
+  registered accept carries its requester's current colour. A requester has a
+  release in a slot or in the T2 queue exactly when its pending bit is set, its
+  outstanding releases are those still before T2 plus that one, and a release in
+  a slot waits on the colour its requester had before the releases still before
+  T2 were accepted. A done release slot has no counted write left, and the T2
+  queue's tail is its head plus its count.
+* ``scope_fence``, answer bound: a slot that is not done has waited no ready
+  cycle. For a done slot, the ready cycles it has waited, plus two for every
+  slot ahead of it in the rotation and one while the T2 queue may be sent first,
+  are at most 2 × FENCES. A held offer counts as the send it will make. The head
+  of the T2 queue has waited at most one ready cycle, and after one it is sent
+  next.
 
 Each property also runs as a concurrent assertion in the top-level regression,
 under Verilator and under the simulator:
@@ -1317,18 +1380,16 @@ leave while it does not. They are the fairness assumptions of the proofs.
   response stage takes a fence acknowledgment in every cycle the response port
   is ready or empty, and holds it one cycle, so at the ports an acquire or
   release whose wait is over is answered within 36 cycles with ``i_rsp_ready``
-  high. The proof is bounded
-  (depth 18), and the bound at full size is checked by ``a_slot_answer_bound`` in
-  simulation only.
+  high. The proof is unbounded at its reduced size, and its invariants hold a
+  done slot to 2 × FENCES ready cycles before its send. The bound at full size
+  is checked by ``a_slot_answer_bound`` in simulation.
 * Replay queue. A slot that can be offered (valid, not in flight, its wake
-  condition true, no older slot of its line and group ahead) is taken by S0
-  within RQ_ENTRIES + 1 cycles with ``i_replay_ready`` high: 5 in the proof,
-  where 4 fails, and 33 at full size. The bound assumes that no older slot is
-  re-armed by T2 during the wait. A re-armed slot keeps its age, and since a
-  replay passes S0 to T2 and back in five cycles, five or more older slots that T2
-  keeps re-arming with their wake condition true could hold a younger slot back
-  without a bound. The queue's order gives no bound in that case, and neither
-  the proof nor ``a_replay_service`` covers it.
+  condition true, no slot of its ``ahead_r`` valid) is taken by S0 within
+  RQ_ENTRIES + 1 cycles with ``i_replay_ready`` high: 5 in the proof, where 4
+  fails, and 33 at full size. T2 may re-arm any slot in flight at any time,
+  with any wake condition, so the proof covers older slots that keep failing
+  T2 with their wake condition true. It holds because a re-armed slot becomes
+  the youngest.
 
 Reachability
 ~~~~~~~~~~~~
@@ -1340,15 +1401,17 @@ interest reachable within the depths used:
   and then the watched target answered, at step 7 of 12. ``mshr_open``: two
   open entries of one line at different scopes (step 4) and a supersede
   (step 3).
-* ``scope_fence``: both fence slots busy with the T2 queue full (step 7 of 10),
+* ``scope_fence``: both fence slots busy with the T2 queue full (step 7 of 14),
   an acquire and a release that waited in a slot and were then answered
-  (steps 3 and 5).
+  (steps 3 and 5), and a done slot at its longest wait of 2 × FENCES ready
+  cycles (step 9).
 * ``wb_order``: a read parked behind a write of its line and sent once the
   buffer emptied, and a read forwarded from an eviction with the buffer full.
 * ``fair_replay``: the watched slot at its longest wait of 5 with the queue
-  full, reached at step 11 by a bounded run (depth 14) that must fail an
-  assertion against it, because the cover search took minutes per step in this
-  unit.
+  full, reached at step 11 by a bounded run (depth 14), and at its longest wait
+  after an older slot was re-armed during it, also at step 11 by a second
+  bounded run (depth 16). Each must fail an assertion against its case, because
+  the cover search took minutes per step in this unit.
 
 Limits
 ~~~~~~
@@ -1356,9 +1419,16 @@ Limits
 * ``mshr_walk`` needed its list invariants. Without them abc pdr left it open
   after 15 minutes, and a bounded check took over a minute for step 14 and six
   for step 15.
-* The release part of ``scope_fence`` and the answer bound are bounded (depths
-  10 and 18). Induction for them needs invariants that tie the write counts and
-  release colours of the engine to the reference, which were not written.
+* ``scope_fence`` needed its release and answer-bound invariants. Without them
+  abc pdr left the answer bound open after 600 s, and induction failed at every
+  depth.
+* The ``scope_fence`` invariants read the engine's write counts, registered
+  write events, release colours, T2 queue pointers and response rotation by
+  name, so a change of those registers must be carried into the harness.
+* The replay bound counts only the cycles in which a slot may replay. A slot
+  held back by an earlier slot of its line waits until that slot leaves the
+  queue, and no bound is proved for that wait, because it depends on T2 taking
+  the earlier request.
 * The proofs hold at the reduced sizes. The bounds at full size are derived from
   the same argument and checked in simulation, not proved.
 
@@ -1368,9 +1438,10 @@ Checking the check
 A proof target passes only when sby exits 0 and every task in its ``.sby``
 file logs a pass (a run that expects a failure passes when it fails). A failed
 or undecided task, a missing log line and the wall-clock limit
-(``FORMAL_TIMEOUT``, 900 s per proof) fail ``make formal``. We planted one fault
-for each new proof in a copy of the tree under ``build/`` and ran the proof's
-make target there:
+(``FORMAL_TIMEOUT``, 900 s per proof) fail ``make formal``. We planted faults
+in a copy of the tree and ran the proof's make target there, or for the last
+four ``scope_fence`` rows its prove task alone. These are deliberate test bugs
+and none of them is in the tree:
 
 ==================  =======================================================  ===============================
 proof               planted fault                                            outcome
@@ -1384,34 +1455,42 @@ proof               planted fault                                            out
                                                                              ``p_walk_kept`` at step 6
 ``scope_fence``     an acquire with one counted entry left is acknowledged   fails at step 2, exit 2
                     at T2
+``scope_fence``     a release slot is done with one counted write left       ``p_slot_not_early`` fails at
+                                                                             step 5, exit 2
+``scope_fence``     a release is acknowledged at T2 with one counted write   ``p_queue_not_early`` fails at
+                    left                                                     step 3, exit 2
+``scope_fence``     the T2 queue is always sent ahead of done slots          ``i_slot_waits`` fails at step 7,
+                                                                             exit 2
+``scope_fence``     the response rotation no longer advances                 ``i_slot_waits`` fails at step 6,
+                                                                             exit 2
 ``wb_order``        a new read ignores the write buffer's block              ``p_fill_after_write`` fails at
                                                                              step 3, exit 2
 ``fair_replay``     the youngest ready slot is offered first                 ``p_replay_served`` fails, exit 2
+``fair_replay``     a re-armed slot keeps its age                            ``p_replay_served`` fails, exit 2
 ==================  =======================================================  ===============================
 
 Run times
 ~~~~~~~~~
 
-``make formal JOBS=2`` took 204 s of wall clock on the shared 8-core machine, with
-its load average near 25 from other jobs. The tasks of one proof run in parallel,
-two at a time. The times of the tasks in that run were:
+``make formal JOBS=2`` took 54 s of wall clock on the shared 8-core machine, with
+its load average between 7 and 11 from other jobs. The tasks of one proof run in
+parallel, two at a time. The times of the tasks in that run were:
 
-==================================  ==========
-task                                wall clock
-==================================  ==========
-``mshr_fifo``                       2 s
-``mshr_slots``                      24 s
-``mshr_open``, prove and reach      11 s, 18 s
-``mshr_walk``, prove and reach      21 s, 5 s
-``scope_fence``, acquire and reach  6 s, 10 s
-``scope_fence``, early and late     88 s, 80 s
-``wb_order``, prove and reach       2 s, 2 s
-``fair_replay``, prove and reach    48 s, 24 s
-==================================  ==========
+==========================================  ==========
+task                                        wall clock
+==========================================  ==========
+``mshr_fifo``                               1 s
+``mshr_slots``                              15 s
+``mshr_open``, prove and reach              5 s, 7 s
+``mshr_walk``, prove and reach              12 s, 2 s
+``scope_fence``, prove and reach            4 s, 1 s
+``wb_order``, prove and reach               under 1 s each
+``fair_replay``, prove and the two reaches  10 s, 5 s, 10 s
+==========================================  ==========
 
-The ``mshr_walk`` times are from a separate run after its list invariants were
-added, when it became an unbounded proof. An earlier run of the proofs took 349 s with the load between 19 and 27, so
-the figures vary by a factor of about two with the load.
+An earlier run of the proofs, with the two fence checks still bounded, took
+204 s with the load near 25 and 349 s with the load between 19 and 27, so the
+figures vary by a factor of about two with the load.
 
 Gate-level checks
 -----------------
