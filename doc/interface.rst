@@ -362,7 +362,8 @@ then runs in three steps:
 Requests are accepted and served throughout the walk:
 
 * Each walk visit takes S0 for two cycles (the visit and an empty cycle behind
-  it), after a due scrubber visit and ahead of replays and the request port. The
+  it), after a due scrubber visit and after an ACQUIRE or RELEASE at the head of
+  the port stage, and ahead of replays and the other requests of the port. The
   next visit enters S0 no earlier than the fourth cycle after the one before, so
   the walk takes at most two S0 cycles in four.
 * A visit that finds a line with dirty sectors looks up the line's policy, and
@@ -374,9 +375,12 @@ Requests are accepted and served throughout the walk:
   of its 16 ways, whatever the traffic, besides the visits repeated while a line
   waits for a write buffer entry.
 * When a line to be written back finds every write buffer entry busy, S0 takes
-  no request until a later visit of the walk has taken the next entry to be freed
-  or found the line gone, because write-through writes could otherwise keep the
-  buffer full. The request port is not ready meanwhile.
+  no request other than an ACQUIRE or RELEASE until a later visit of the walk has
+  taken the next entry to be freed or found the line gone, because write-through
+  writes could otherwise keep the buffer full. The port stage goes on accepting
+  requests meanwhile. Acquires and releases leave it as usual, so ready falls
+  only once two other requests wait in the stage, and an acquire keeps its
+  8-cycle answer.
 * Requests keep the policy they captured at acceptance. A write-back write
   accepted before the change is performed in the cache and is then written back
   by the walk. A request accepted after the change uses the new policy.
@@ -408,10 +412,12 @@ something outside it are not counted:
 
 * cycles in which the walk's next visit is due and S0 does not take it, or a
   visit in S0, T1 or T2 does not move on because T2 holds. A due scrubber visit,
-  a request that holds T2 for up to 8 cycles for an MSHR entry, a tag write pause
-  and a data path without room for another command cause such cycles. The data
-  path runs out of room when the response port stalls or its banks are busy with
-  fills;
+  an ACQUIRE or RELEASE at the head of the port stage, a request that holds T2
+  for up to 8 cycles for an MSHR entry, a tag write pause and a data path without
+  room for another command cause such cycles. The data path runs out of room when
+  the response port stalls or its banks are busy with fills. Note that a stream
+  of nothing but acquires and releases, one taken in every cycle S0 is open,
+  keeps the walk waiting for as long as it lasts;
 * cycles in which a visit of a restarted walk is still in the pipeline;
 * cycles in which a line waits for a free write buffer entry, from the cycle
   after the visit that found none up to and including the T2 cycle of the visit

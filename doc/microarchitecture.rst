@@ -13,9 +13,10 @@ Pipeline timing
 * Port stage (``bzm_req_port``): two places that take the request port into
   flops. The region lookup and the drain generation are made here, in the
   acceptance cycle, and kept with the request.
-* S0: ``bzm_req`` picks one request (a set visit, then a fence from the port
-  stage, then a replay from ``bzm_fair``, then the port stage), writes write data
-  into the write data buffer and reads the tag array for its set.
+* S0: ``bzm_req`` picks one request (a scrubber visit, then a fence from the
+  port stage, then a clean visit, then a replay from ``bzm_fair``, then the port
+  stage), writes write data into the write data buffer and reads the tag array
+  for its set.
 * T1: tag array out, 16-way compare. ``bzm_req`` drives ``lookup`` with the
   request that will sit in T2 in the next cycle. ``bzm_mshr``, ``bzm_fair`` and
   ``bzm_wb`` register their compare results for it.
@@ -142,8 +143,9 @@ Set visits (bzm_req_visit)
 --------------------------
 
 The epoch scrubber and the clean walk share one kind of pipeline slot, the set
-visit. A visit enters S0 ahead of fences, replays and the request port, reads the
-tags of its set like a lookup, makes no lookup in the other units and decides in
+visit. A scrubber visit enters S0 ahead of every request, and a clean visit
+enters after a fence at the head of the port stage and ahead of replays and the
+rest of the port. A visit reads the tags of its set like a lookup, makes no lookup in the other units and decides in
 T2, where it holds T2 alone. S0 takes nothing while a visit is in T1, so no
 request is in T1 when the visit writes its tags in T2, and the T1 to T2 merge of
 ``bzm_req`` carries only the request's own write. Lookups further behind see the
@@ -225,6 +227,9 @@ Clean walk:
 * A line that needs a write buffer entry when none is free is visited again, and
   ``o_visit_hold`` keeps S0 closed to requests until a visit has taken an entry
   or found the line gone, so write-through traffic cannot starve the walk.
+  Fences pass the hold because they take no write buffer entry. Without that an
+  acquire accepted into the port stage would wait for a B and miss its 8-cycle
+  answer.
 * Completion. A 16-bit vector marks the write buffer entries the walk allocated
   and clears them on their B. A second one does the same for the evictions of
   requests, which reach it from a register one cycle after their T2. When the

@@ -72,8 +72,12 @@ module bzm_req_front
   logic                      wdb_any;
 
   // HANDSHAKES
+  logic                      free_slot;
+  logic                      scrub_visit;
   logic                      open;
   logic                      release_ok;
+  logic                      fence_ok;
+  logic                      fence_first;
   logic                      port_ok;
   logic                      port_take;
   logic                      replay_take;
@@ -102,16 +106,23 @@ module bzm_req_front
   end
 
   // ARBITRATION
-  // A set visit goes first, then a fence at the head of the port, then a replay,
-  // then the port. A release waits at the port while its requester has COLOURS-1
-  // releases outstanding, so that no two unanswered releases share a colour.
-  // Replays pass it.
-  assign o_visit_take   = i_open && !skid_valid_r && i_visit_valid;
-  assign open           = i_open && !skid_valid_r && !i_visit_valid && !i_visit_hold;
+  // A scrubber visit goes first, then a fence at the head of the port, then a clean
+  // visit, then a replay, then the port. A release waits at the port while its
+  // requester has COLOURS-1 releases outstanding, so that no two unanswered releases
+  // share a colour. Replays pass it.
+  // A fence also passes the clean walk's hold, which only has to keep writes off the
+  // write buffer. Otherwise a clean visit and a scrubber visit ahead of an acquire,
+  // or a long wait for a free write buffer entry, would break its 8-cycle answer.
+  assign free_slot      = i_open && !skid_valid_r;
+  assign scrub_visit    = i_visit_valid && !i_visit.clean;
   assign release_ok     = !port_release || i_rel_room[i_req.id];
+  assign fence_ok       = free_slot && !scrub_visit && i_port_room && release_ok;
+  assign fence_first    = i_req_valid && port_fence && fence_ok;
+  assign o_visit_take   = free_slot && i_visit_valid && !fence_first;
+  assign open           = free_slot && !i_visit_valid && !i_visit_hold;
   assign port_ok        = open && i_port_room && (!port_write || wdb_any) && release_ok;
-  assign o_req_ready    = port_ok && (port_fence || !i_replay_valid);
-  assign o_replay_ready = open && !(i_req_valid && port_fence && port_ok);
+  assign o_req_ready    = port_fence ? fence_ok : port_ok && !i_replay_valid;
+  assign o_replay_ready = open && !fence_first;
   assign port_take      = i_req_valid && o_req_ready;
   assign replay_take    = i_replay_valid && o_replay_ready;
 

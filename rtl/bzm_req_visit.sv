@@ -18,7 +18,7 @@ module bzm_req_visit
 
     // S0 SLOT
     output logic   o_visit_valid,
-    output logic   o_visit_hold,   // S0 takes nothing but visits
+    output logic   o_visit_hold,   // S0 takes nothing but visits and fences
     output visit_t o_visit,
     input  logic   i_visit_take,
 
@@ -172,7 +172,8 @@ module bzm_req_visit
 
   // S0 SLOT
   // Write-through writes can keep every write buffer entry busy, so a line short of
-  // one closes S0 to requests until its visit has taken the next entry to be freed.
+  // one closes S0 to requests other than fences until its visit has taken the next
+  // entry to be freed.
   assign o_visit_hold = clean_short_r;
 
   always_comb begin
