@@ -274,6 +274,49 @@ The protocol model gained the hold as its ``WT_HOLD`` switch and an invariant
 that every acknowledged write is in the way, the write buffer or memory at
 every step. Errors are outside the model.
 
+Review of the request port stage
+--------------------------------
+
+A later review worked the request port stage, the set visits that share S0 with
+it and the APB interface through cases against the interface specification. It
+also worked the clean walk bound through way replacement, restarts and the wait
+for a write buffer entry, and found no fault there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - Q1
+     - Since the port stage was added, an acquire is accepted while S0 is
+       closed to it. With every write buffer entry held by write-through
+       writes whose B memory holds back, a region leaves write-back and the
+       walk's visit of a dirty line holds S0 for a free entry. A DIE acquire
+       with an empty wait is accepted into the stage and answered 308 cycles
+       later. Without a hold, a clean visit, a scrubber visit made due by a
+       wide acquire ahead and the next clean visit enter S0 first, and the
+       acquire is answered 11 cycles after its acceptance.
+     - high
+     - A fence at the head of the port stage passes the walk's hold, which
+       only has to keep writes off the write buffer, and enters S0 ahead of a
+       clean visit. A due scrubber visit still goes first, so at most one
+       visit delays the acquire. A stream of nothing but fences now delays the
+       walk for as long as it lasts, which the walk bound does not count.
+     - ``port_acquire_in_visit_hold``, ``port_acquire_scrub_and_clean_visit``
+   * - Q2
+     - An APB access whose setup phase falls in reset has its access phase
+       held by PREADY from cycle 0 to cycle 1. The assertion that every access
+       phase follows a setup phase fails in cycle 1, although the slice
+       completes the access as specified.
+     - low
+     - The assertion also accepts an access phase that goes on, with the same
+       address and direction, from one that PREADY held.
+     - ``apb_setup_in_reset``
+
 Protocol model counterexamples
 ------------------------------
 

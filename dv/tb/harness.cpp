@@ -1,5 +1,7 @@
 #include "harness.h"
 
+#include <algorithm>
+
 #include "Vbzm_top.h"
 #include "cover.h"
 #include "verilated.h"
@@ -254,7 +256,8 @@ void Harness::drive() {
       top_->i_paddr = uint16_t(apb_addr_);
       top_->i_pwdata = apb_wdata_;
       break;
-    case 2: top_->i_penable = 1; break;
+    case 2:
+    case 3: top_->i_penable = 1; break;
     default:
       top_->i_psel = 0;
       top_->i_penable = 0;
@@ -321,7 +324,15 @@ bool Harness::reset_slice(int reset_cycles, const std::vector<Request>& first) {
   top_->i_clk = 1;
   top_->eval();
   ++cycle;
-  for (int i = 0; i < reset_cycles; ++i) tick();
+  for (int i = 0; i < reset_cycles; ++i) {
+    if (apb_in_reset.valid && i == std::max(0, reset_cycles - apb_in_reset.setup_cycles)) {
+      top_->i_psel = 1;
+      top_->i_pwrite = apb_in_reset.write;
+      top_->i_paddr = uint16_t(apb_in_reset.addr);
+      top_->i_pwdata = apb_in_reset.data;
+    }
+    tick();
+  }
   model.reset(cycle);
   in_reset_ = false;
   top_->i_rst_n = 1;
@@ -329,6 +340,7 @@ bool Harness::reset_slice(int reset_cycles, const std::vector<Request>& first) {
   mem->drive(*top_, cycle);
   top_->i_rsp_ready = 1;
   rsp_ready_ = true;
+  if (apb_in_reset.valid) finish_apb_in_reset();
 
   // registers answer during the tag walk
   uint32_t id = apb_read(kRegId);
@@ -350,6 +362,36 @@ bool Harness::reset_slice(int reset_cycles, const std::vector<Request>& first) {
   first_ready_cycle = cycle;
   last_progress_ = cycle;
   return true;
+}
+
+// The access phase starts in cycle 0. The model is not told of a write, because an access
+// whose setup phase fell in reset has no effect.
+void Harness::finish_apb_in_reset() {
+  apb_write_ = apb_in_reset.write;
+  apb_addr_ = apb_in_reset.addr;
+  apb_phase_ = 3;
+  top_->i_penable = 1;
+  int waited = 0;
+  for (;;) {
+    top_->i_clk = 0;
+    top_->eval();
+    if (top_->o_pready) break;
+    if (waited == 4) {
+      TB_ERROR("PREADY still low %d cycles into an access phase held from reset", waited);
+      break;
+    }
+    ++waited;
+    tick();
+  }
+  apb_in_reset.wait_cycles = waited;
+  apb_in_reset.rdata = top_->o_prdata;
+  apb_in_reset.slverr = top_->o_pslverr;
+  tick();
+  apb_phase_ = 0;
+  top_->i_psel = 0;
+  top_->i_penable = 0;
+  top_->i_pwrite = 0;
+  apb_in_reset.valid = false;
 }
 
 // REGISTERS

@@ -46,6 +46,20 @@ class Harness {
   void tick();
   void run(uint64_t cycles);
   bool reset_slice(int reset_cycles = 8, const std::vector<Request>& first = {});
+
+  // APB access whose setup phase is driven in the last cycles of the next reset and whose
+  // access phase is held after it until PREADY. The results are filled in by reset_slice.
+  struct ApbInReset {
+    bool valid = false;
+    bool write = false;
+    uint32_t addr = 0;
+    uint32_t data = 0;
+    int setup_cycles = 2;  // reset cycles with the setup phase on the bus
+    int wait_cycles = -1;  // cycles after reset with PREADY low in the access phase
+    uint32_t rdata = 0;
+    bool slverr = false;
+  };
+  ApbInReset apb_in_reset;
   bool failed() const;
   bool stop() const { return hung || (Log::get().errors() > 0 && options.stop_on_error); }
   bool hung = false;
@@ -90,6 +104,7 @@ class Harness {
   void drive();
   void drive_request(const Request& req, bool valid);
   void clear_port_state();
+  void finish_apb_in_reset();
   void cover_config_change(uint32_t addr, uint32_t data);
 
   VerilatedContext* context_ = nullptr;
@@ -110,7 +125,7 @@ class Harness {
   uint64_t last_progress_ = 0;
 
   // APB access in progress
-  int apb_phase_ = 0;  // 0 idle, 1 setup, 2 access
+  int apb_phase_ = 0;  // 0 idle, 1 setup, 2 access, 3 access waiting for PREADY
   bool apb_write_ = false;
   uint32_t apb_addr_ = 0, apb_wdata_ = 0, apb_rdata_ = 0;
   bool apb_slverr_ = false;
