@@ -680,9 +680,40 @@ the acceptance cycles.
 * ``port_reset_after_accept``: a read, two writes and an acquire accepted 0 to
   3 cycles before reset must leave no answer, AXI transfer or cache data behind.
 
-The harness drives ``i_req_valid`` and APB low during reset, so a request held
-valid through reset and an APB access whose setup phase falls in reset are not
-tested.
+Acquires around set visits and an APB access across reset
+(``dv/tb/tests_port_review.cpp``):
+
+* ``port_acquire_in_visit_hold``: every write buffer entry is held by a
+  write-through write whose B memory holds back, and region 6 leaves
+  write-back with a dirty line in set 0, so the walk waits for an entry. A read
+  hit offered then must stay unanswered while the Bs are held, and a DIE, a
+  DEVICE and a SYSTEM acquire offered behind it must each be answered within 8
+  cycles of acceptance. CLEAN_BUSY must read 1 during the wait and clear after
+  the Bs are released.
+* ``port_acquire_scrub_and_clean_visit``: in each of 48 rounds a walk is
+  restarted, wide acquires bring the acquire epoch to one short of a multiple
+  of 128, and the acquire that makes a scrubber visit due is followed after 0
+  to 7 idle cycles by a DIE acquire. No fill is pending, so each of the 6,192
+  acquires must be answered within 8 cycles of acceptance. Which visit stood
+  in S0 ahead of an acquire cannot be seen at the ports, so the offsets are
+  swept. The test fails unless CLEAN_BUSY reads 1 after at least half of the
+  rounds.
+* ``apb_setup_in_reset``: the setup phase of an access is driven in the last 1
+  to 4 reset cycles and its access phase from cycle 0. PREADY must be low in
+  cycle 0 and high in cycle 1, with PSLVERR low. Reads of ID and FAIR_PERIOD
+  must return zero, and writes of IRQ_ENABLE, CTRL and REGION_CTRL(5) must
+  leave the register at its reset value.
+
+On the tree before fences passed the clean walk's hold, seed 1 of
+``port_acquire_in_visit_hold`` fails with its first acquire answered 372 cycles
+after acceptance and the other two not accepted while the Bs are held. Seed 1
+of ``port_acquire_scrub_and_clean_visit`` fails there with acquires answered up
+to 11 cycles after acceptance, and ``apb_setup_in_reset`` stops on the APB
+assertion in cycle 1. All three pass on this tree with seeds 1 to 3, where the
+slowest acquire of the second test is answered after 8 cycles.
+
+The harness drives ``i_req_valid`` low during reset, so a request held valid
+through reset is not tested.
 
 Clean walk bound (``clean_walk_bound``, ``dv/tb/tests_walk.cpp``, seeds 1 and
 2). Every set holds twelve dirty lines of a write-back region and four clean

@@ -37,8 +37,13 @@ class AcquireLog {
     return sent_.back();
   }
 
-  void wait_sent() {
-    while (h_.queued() > 0 && !h_.stop()) h_.tick();
+  // Waits until the port has taken every acquire sent; false after `limit` cycles.
+  bool wait_sent(uint64_t limit = 2000) {
+    uint64_t start = h_.cycle;
+    while (h_.queued() > 0 && !h_.stop())
+      if (h_.cycle - start >= limit) return false;
+      else h_.tick();
+    return true;
   }
 
   // Every acquire answered within the bound; returns the slowest answer.
@@ -113,14 +118,18 @@ BZM_TEST(port_acquire_in_visit_hold) {
   std::vector<std::pair<int, int>> fences;
   for (int scope : {kScopeDie, kScopeDevice, kScopeSystem}) {
     fences.push_back(acquires.send(scope));
-    acquires.wait_sent();
+    if (!acquires.wait_sent(100)) TB_ERROR("acquire of scope %d not accepted within 100 cycles", scope);
     h.run(20);
   }
   h.run(100);
-  for (auto& fence : fences)
-    if (!answered(h, fence.first, fence.second))
+  for (auto& fence : fences) {
+    auto accepted = h.accept_cycle.find(Harness::key(fence.first, fence.second));
+    if (accepted == h.accept_cycle.end())
+      TB_ERROR("acquire of requester %d not accepted while the Bs were held", fence.first);
+    else if (!answered(h, fence.first, fence.second))
       TB_ERROR("acquire of requester %d unanswered %llu cycles after acceptance, with the Bs still held",
-               fence.first, (unsigned long long)(h.cycle - h.accept_cycle[Harness::key(fence.first, fence.second)]));
+               fence.first, (unsigned long long)(h.cycle - accepted->second));
+  }
   if (answered(h, 9, read_tag)) TB_ERROR("read answered while the walk held S0 for a write buffer entry");
 
   for (uint64_t line : held) h.mem->release_write_line(line);
@@ -170,14 +179,15 @@ BZM_TEST(port_acquire_scrub_and_clean_visit) {
       acquires.send(h.rng.chance(0.5) ? kScopeDevice : kScopeSystem);
       ++epoch;
     }
-    acquires.wait_sent();
+    bool taken = acquires.wait_sent();
     h.run(uint64_t(h.rng.range(8, 12)) + uint64_t(round / 8));
     acquires.send(kScopeDevice);
     ++epoch;
-    acquires.wait_sent();
+    taken = taken && acquires.wait_sent();
     h.run(uint64_t(round % 8));
     acquires.send(kScopeDie);
-    acquires.wait_sent();
+    taken = taken && acquires.wait_sent();
+    if (!taken) TB_ERROR("round %d: acquires not accepted within 2000 cycles", round);
     worst = std::max(worst, acquires.check("acquire during a walk with a scrubber visit due"));
     walking += clean_busy(h);
   }
