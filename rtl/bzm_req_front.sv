@@ -245,6 +245,16 @@ module bzm_req_front
   c_release_held :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_req_valid && port_release && !i_rel_room[i_req.id]);
+  a_scrub_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_slot && scrub_visit |-> o_visit_take)
+  else $error("bzm_req_front: scrubber visit not taken while S0 was free");
+  a_hold_fences_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) port_take && i_visit_hold |-> port_fence)
+  else $error("bzm_req_front: request other than a fence taken during the clean walk's hold");
+  c_fence_passes_visit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) port_take && i_visit_valid);
+  c_fence_passes_hold :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) port_take && i_visit_hold);
   a_one_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {port_take, replay_take, o_visit_take}
