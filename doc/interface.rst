@@ -379,8 +379,8 @@ Requests are accepted and served throughout the walk:
   taken the next entry to be freed or found the line gone, because write-through
   writes could otherwise keep the buffer full. The port stage goes on accepting
   requests meanwhile. Acquires and releases leave it as usual, so ready falls
-  only once two other requests wait in the stage, and an acquire keeps its
-  8-cycle answer.
+  only once the stage holds two requests that S0 cannot take, and an acquire
+  keeps its 8-cycle answer.
 * Requests keep the policy they captured at acceptance. A write-back write
   accepted before the change is performed in the cache and is then written back
   by the walk. A request accepted after the change uses the new policy.

@@ -145,8 +145,8 @@ Set visits (bzm_req_visit)
 The epoch scrubber and the clean walk share one kind of pipeline slot, the set
 visit. A scrubber visit enters S0 ahead of every request, and a clean visit
 enters after a fence at the head of the port stage and ahead of replays and the
-rest of the port. A visit reads the tags of its set like a lookup, makes no lookup in the other units and decides in
-T2, where it holds T2 alone. S0 takes nothing while a visit is in T1, so no
+rest of the port. A visit reads the tags of its set like a lookup, makes no
+lookup in the other units and decides in T2, where it holds T2 alone. S0 takes nothing while a visit is in T1, so no
 request is in T1 when the visit writes its tags in T2, and the T1 to T2 merge of
 ``bzm_req`` carries only the request's own write. Lookups further behind see the
 visit's write through the pending and forwarding registers of the tag array, as
