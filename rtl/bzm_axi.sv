@@ -8,11 +8,10 @@ module bzm_axi
   input  ar_req_t                       i_ar,
   output logic                          o_ar_ready,
   output logic       [      LINE_W-1:0] o_ar_check_line,
-  output logic       [     SECTORS-1:0] o_ar_check_sectors,
-  input  logic                          i_ar_block,
-  input  logic                          i_ar_fwd,
-  input  logic       [        WB_W-1:0] i_ar_fwd_idx,
+  input  logic                          i_ar_hit,
   input  logic                          i_ar_fwt_hit,
+  input  logic                          i_fresh_valid,
+  input  logic       [      LINE_W-1:0] i_fresh_line,
   input  logic                          i_wr_fail_valid,
   input  logic       [      LINE_W-1:0] i_wr_fail_line,
   output logic       [      LINE_W-1:0] o_park_check_line,
@@ -113,10 +112,10 @@ module bzm_axi
     .i_ar                (i_ar),
     .o_ar_ready          (o_ar_ready),
     .o_ar_check_line     (o_ar_check_line),
-    .o_ar_check_sectors  (o_ar_check_sectors),
-    .i_ar_block          (i_ar_block),
-    .i_ar_fwd            (i_ar_fwd),
+    .i_ar_hit            (i_ar_hit),
     .i_ar_fwt_hit        (i_ar_fwt_hit),
+    .i_fresh_valid       (i_fresh_valid),
+    .i_fresh_line        (i_fresh_line),
     .i_wr_fail_valid     (i_wr_fail_valid),
     .i_wr_fail_line      (i_wr_fail_line),
     .o_park_check_line   (o_park_check_line),
@@ -308,10 +307,6 @@ module bzm_axi
 
   assign o_pin_valid = fwd_busy_r && !fwd_fail_r;
   assign o_pin_idx   = fwd_idx_r;
-
-  // A new read is never forwarded directly, so its entry index goes unused.
-  logic unused_ar_fwd_idx;
-  assign unused_ar_fwd_idx = ^i_ar_fwd_idx;
 
   // FILL PORT
   // R beats and forwarded beats take turns when both wait. A beat offered and

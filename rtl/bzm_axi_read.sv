@@ -8,10 +8,10 @@ module bzm_axi_read
   input  ar_req_t                     i_ar,
   output logic                        o_ar_ready,
   output logic       [    LINE_W-1:0] o_ar_check_line,
-  output logic       [   SECTORS-1:0] o_ar_check_sectors,
-  input  logic                        i_ar_block,
-  input  logic                        i_ar_fwd,
+  input  logic                        i_ar_hit,
   input  logic                        i_ar_fwt_hit,
+  input  logic                        i_fresh_valid,
+  input  logic       [    LINE_W-1:0] i_fresh_line,
   input  logic                        i_wr_fail_valid,
   input  logic       [    LINE_W-1:0] i_wr_fail_line,
   output logic       [    LINE_W-1:0] o_park_check_line,
@@ -41,9 +41,22 @@ module bzm_axi_read
   output logic                        o_evt_rd_beat
 );
 
+  localparam int unsigned SLOTS = 2;
   localparam int unsigned PARK_ENTRIES = 4;
   localparam int unsigned PARK_W = 2;
   localparam int unsigned PARK_CNT_W = 3;
+  localparam int unsigned COPIES = 4;  // copies of each AR enable and select, a quarter of the bits each
+
+  // The AR fields that vary, in the order they are loaded.
+  typedef struct packed {
+    logic [ENTRY_W-1:0]  entry;
+    logic [LINE_W-1:0]   line;
+    logic [SECTOR_W-1:0] first;
+    logic [SECTOR_W-1:0] span;
+    scope_e              scope;
+  } ar_word_t;
+
+  localparam int unsigned AR_WORD_W = $bits(ar_word_t);
 
   function automatic logic [SECTOR_W-1:0] first_sector(input logic [SECTORS-1:0] sectors);
     logic [SECTOR_W-1:0] first;
@@ -56,11 +69,11 @@ module bzm_axi_read
     return first;
   endfunction
 
-  // The fetch sectors of a new read can arrive late in the cycle, so the burst length
-  // is formed from the spans between set sectors rather than by a subtract.
-  function automatic logic [AXI_LEN_W-1:0] burst_len(input logic [SECTORS-1:0] sectors);
+  // The burst length is formed from the spans between set sectors rather than by a
+  // subtract.
+  function automatic logic [SECTOR_W-1:0] burst_span(input logic [SECTORS-1:0] sectors);
     logic [SECTORS-1:0] span;
-    logic [AXI_LEN_W-1:0] len;
+    logic [SECTOR_W-1:0] len;
     span = '0;
     for (int d = 1; d < SECTORS; d++) begin
       for (int s = 0; s + d < SECTORS; s++) begin
@@ -70,36 +83,68 @@ module bzm_axi_read
     len = '0;
     for (int d = 1; d < SECTORS; d++) begin
       if (span[d]) begin
-        len = AXI_LEN_W'(d);
+        len = SECTOR_W'(d);
       end
     end
     return len;
   endfunction
 
-  function automatic logic [ADDR_W-1:0] sector_addr(input logic [LINE_W-1:0] line,
-                                                    input logic [SECTOR_W-1:0] sector);
-    return {line, sector, 5'd0};
+  function automatic ar_word_t ar_word(input ar_req_t read);
+    ar_word_t word;
+    word.entry = read.entry;
+    word.line  = read.line;
+    word.first = first_sector(read.fetch);
+    word.span  = burst_span(read.fetch);
+    word.scope = read.scope;
+    return word;
   endfunction
 
+  // ISSUE SLOTS
+  // A read from the MSHR file enters one of two slots with the line check of its
+  // own cycle. The slot then compares its line with the write buffer entry allocated
+  // in each later cycle, so the AR load reads registered flags and one compare.
+  // Free slots load the presented read in every cycle and a push only sets the
+  // valid bit, so the slot registers need no late enable.
+  ar_req_t                   slot_r         [SLOTS];
+  logic    [     SLOTS-1:0]  slot_valid_r;
+  logic    [     SLOTS-1:0]  slot_valid_nxt;
+  logic    [     SLOTS-1:0]  slot_hit_r;  // must park: its line has a write, a failure or a parked read
+  logic    [     SLOTS-1:0]  slot_fail_r;  // its line failed a write
+  logic                      slot_wr_r;
+  logic                      slot_rd_r;
+  logic    [     SLOTS-1:0]  slot_fresh;
+  logic    [     SLOTS-1:0]  slot_fail_now;
+  logic    [     SLOTS-1:0]  slot_parks;  // hit or fresh, so it goes to the parked reads
+  logic    [     SLOTS-1:0]  slot_same_line;
+  logic                      push;
+  logic                      push_hit;
+  logic                      push_fail;
+  ar_req_t                   new_read;  // the oldest slot
+  logic                      new_valid;
+  logic                      new_clear;
+  logic                      new_to_ar;
+  logic                      new_to_park;
+  logic                      new_pop;
+
   // PARKED READS
-  // A ring of four with a copy of its head in registers, so the write buffer checks
-  // the head straight from flops and a pop reloads only that copy.
-  ar_req_t                    park_q_r        [PARK_ENTRIES];
-  ar_req_t                    park_head_r;
+  // A ring of four. Free entries load the oldest slot in every cycle, for the same
+  // reason as the slots.
+  ar_req_t                   park_q_r       [PARK_ENTRIES];
+  ar_req_t                   park_head;
   logic    [PARK_ENTRIES-1:0] park_valid_r;
   logic    [PARK_ENTRIES-1:0] park_valid_nxt;
   logic    [PARK_ENTRIES-1:0] park_fail_r;
   logic    [PARK_ENTRIES-1:0] park_fail_nxt;
   logic                       park_head_fail;
-  logic                       new_fail;
   logic    [      PARK_W-1:0] park_head_idx_r;
   logic    [      PARK_W-1:0] park_tail_r;
   logic    [  PARK_CNT_W-1:0] park_count_r;
-  ar_req_t                    park_second;
+  logic                       park_checked_r;  // the write buffer's registered check is of this head
   logic                       park_any;
   logic                       park_room;
+  logic                       park_fresh;
   logic                       park_ready;
-  logic                       park_prio_r;
+  logic                       park_prio_r;  // the AR load takes the parked head in this cycle
   logic    [PARK_ENTRIES-1:0] park_line_hit;
   logic                       park_same_line;
   logic                       park_to_ar;
@@ -109,54 +154,110 @@ module bzm_axi_read
 
   // READ ISSUE
   logic                       ar_free;
-  logic                       new_in_wb;
-  logic                       new_to_ar;
   logic                       ar_load;
-  ar_req_t                    ar_next;
   logic                       arvalid_r;
-  logic    [    AXI_ID_W-1:0] arid_r;
-  logic    [      ADDR_W-1:0] araddr_r;
-  logic    [   AXI_LEN_W-1:0] arlen_r;
-  logic    [  AXI_USER_W-1:0] aruser_r;
-  logic    [    SECTOR_W-1:0] ar_first_r;
+  ar_word_t                   ar_word_r;
+  ar_word_t                   slot_word      [SLOTS];
+  ar_word_t                   park_word;
 
-  assign park_any             = park_count_r != '0;
-  assign park_room            = 32'(park_count_r) < PARK_ENTRIES;
-  assign park_second          = park_q_r[park_head_idx_r+1'b1];
+  // Copies of the AR valid, the oldest slot pointer and the source select, one for each
+  // quarter of the AR word, so that no enable or select of the word has a large fan-out.
+  (* keep *) logic [COPIES-1:0] arvalid_copy_r;
+  (* keep *) logic [COPIES-1:0] slot_rd_copy_r;
+  (* keep *) logic [COPIES-1:0] park_prio_copy_r;
 
-  // A new read is checked for its line alone. Its fetch sectors may still grow by a
-  // merge in the cycle it arrives, too late for the check, so a read that finds its
-  // line in the write buffer parks, and the parked head is checked with its sectors.
-  assign o_ar_check_line      = i_ar.line;
-  assign o_ar_check_sectors   = '1;
-  assign o_park_check_line    = park_head_r.line;
-  assign o_park_check_sectors = park_head_r.fetch;
-
+  // SLOT CHECKS
   always_comb begin
     for (int k = 0; k < PARK_ENTRIES; k++) begin
       park_line_hit[k] = park_valid_r[k] && park_q_r[k].line == i_ar.line;
     end
+    for (int k = 0; k < SLOTS; k++) begin
+      slot_fresh[k]     = i_fresh_valid && i_fresh_line == slot_r[k].line;
+      slot_fail_now[k]  = i_wr_fail_valid && i_wr_fail_line == slot_r[k].line;
+      slot_parks[k]     = slot_hit_r[k] || slot_fresh[k];
+      slot_same_line[k] = slot_valid_r[k] && slot_parks[k] && slot_r[k].line == i_ar.line;
+    end
   end
 
-  assign park_same_line = |park_line_hit;
-  assign park_head_fail = park_fail_r[park_head_idx_r];
-  assign ar_free = !arvalid_r || i_arready;
+  // A read also parks behind an earlier read of its line that parks, so reads of one
+  // line leave in order.
+  assign park_same_line  = |park_line_hit || |slot_same_line;
+  assign push_hit        = i_ar_hit || i_ar_fwt_hit || park_same_line;
+  assign push_fail       = i_ar_fwt_hit || (i_wr_fail_valid && i_wr_fail_line == i_ar.line);
+  assign o_ar_check_line = i_ar.line;
+  assign o_ar_ready      = !(&slot_valid_r);
+  assign push            = i_ar_valid && o_ar_ready;
 
-  // A new read on another line goes ahead of the parked head, except in the cycle
-  // after the head was free to go and did not, so the head cannot starve. The
-  // priority is a register, so o_ar_ready never waits for the check of the head.
-  // A head marked failed goes to the forward engine for error beats, never to AR.
-  assign park_ready  = park_any && !park_head_fail && !i_park_block && !i_park_fwd;
-  assign park_to_fwd = park_any && (park_head_fail || i_park_fwd) && i_fwd_free;
-  assign new_in_wb   = i_ar_block || i_ar_fwd || i_ar_fwt_hit;
-  assign new_to_ar   = i_ar_valid && !park_same_line && !new_in_wb && ar_free && !park_prio_r;
-  assign park_to_ar  = park_ready && ar_free && !new_to_ar;
+  assign new_read        = slot_r[slot_rd_r];
+  assign new_valid       = slot_valid_r[slot_rd_r];
+  assign new_clear       = new_valid && !slot_parks[slot_rd_r];
+
+  // PARKED HEAD
+  assign park_any             = park_count_r != '0;
+  assign park_room            = 32'(park_count_r) < PARK_ENTRIES;
+  assign park_head            = park_q_r[park_head_idx_r];
+  assign park_head_fail       = park_fail_r[park_head_idx_r];
+  assign park_fresh           = i_fresh_valid && i_fresh_line == park_head.line;
+  assign o_park_check_line    = park_head.line;
+  assign o_park_check_sectors = park_head.fetch;
+
+  // The write buffer answers for the head of the previous cycle. A head marked
+  // failed goes to the forward engine for error beats, never to AR.
+  assign park_ready  = park_any && park_checked_r && !park_head_fail && !i_park_block
+                       && !i_park_fwd && !park_fresh;
+  assign park_to_fwd = park_any && (park_head_fail || (park_checked_r && i_park_fwd && !park_fresh))
+                       && i_fwd_free;
+
+  // ISSUE ORDER
+  // The oldest slot takes AR unless the parked head has the turn. The parked head gets
+  // the turn in the cycle after it was free to go, so neither side can starve, and
+  // the turn is a register, so it selects the AR word without waiting for the checks.
+  assign ar_free     = !arvalid_r || i_arready;
+  assign new_to_ar   = new_clear && ar_free && !park_prio_r;
+  assign new_to_park = new_valid && slot_parks[slot_rd_r] && park_room;
+  assign new_pop     = new_to_ar || new_to_park;
+  assign park_to_ar  = park_ready && ar_free && park_prio_r;
   assign park_pop    = park_to_ar || park_to_fwd;
-  assign park_push   = i_ar_valid && park_room && (park_same_line || new_in_wb);
-  assign o_ar_ready  = new_to_ar || park_push;
+  assign park_push   = new_to_park;
 
   assign ar_load = park_to_ar || new_to_ar;
-  assign ar_next = park_to_ar ? park_head_r : i_ar;
+
+  always_comb begin
+    slot_valid_nxt = slot_valid_r;
+    if (new_pop) begin
+      slot_valid_nxt[slot_rd_r] = 1'b0;
+    end
+    if (push) begin
+      slot_valid_nxt[slot_wr_r] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_valid_r     <= '0;
+      slot_wr_r        <= 1'b0;
+      slot_rd_r        <= 1'b0;
+      slot_rd_copy_r   <= '0;
+    end else begin
+      slot_valid_r     <= slot_valid_nxt;
+      slot_wr_r        <= slot_wr_r ^ push;
+      slot_rd_r        <= slot_rd_r ^ new_pop;
+      slot_rd_copy_r   <= slot_rd_copy_r ^ {COPIES{new_pop}};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < SLOTS; k++) begin
+      if (!slot_valid_r[k]) begin
+        slot_r[k]      <= i_ar;
+        slot_hit_r[k]  <= push_hit;
+        slot_fail_r[k] <= push_fail;
+      end else begin
+        slot_hit_r[k]  <= slot_parks[k];
+        slot_fail_r[k] <= slot_fail_r[k] || slot_fail_now[k];
+      end
+    end
+  end
 
   always_comb begin
     park_valid_nxt = park_valid_r;
@@ -170,79 +271,101 @@ module bzm_axi_read
 
   // FAILED WRITES
   // The failing write is still live in the cycle of its B, so no read of its line
-  // leaves for AR then. Reads parked by that cycle are marked here, and later ones
-  // find the line in the failed-write table.
-  assign new_fail = i_ar_fwt_hit || (i_wr_fail_valid && i_wr_fail_line == i_ar.line);
-
+  // leaves for AR then. Reads parked or waiting in a slot by that cycle are marked
+  // here, and later ones find the line in the failed-write table.
   always_comb begin
     for (int k = 0; k < PARK_ENTRIES; k++) begin
       park_fail_nxt[k] = park_fail_r[k] || (i_wr_fail_valid && park_q_r[k].line == i_wr_fail_line);
     end
     if (park_push) begin
-      park_fail_nxt[park_tail_r] = new_fail;
+      park_fail_nxt[park_tail_r] = slot_fail_r[slot_rd_r] || slot_fail_now[slot_rd_r];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      park_valid_r    <= '0;
-      park_fail_r     <= '0;
-      park_head_idx_r <= '0;
-      park_tail_r     <= '0;
-      park_count_r    <= '0;
-      park_prio_r     <= 1'b0;
+      park_valid_r     <= '0;
+      park_fail_r      <= '0;
+      park_head_idx_r  <= '0;
+      park_tail_r      <= '0;
+      park_count_r     <= '0;
+      park_checked_r   <= 1'b0;
+      park_prio_r      <= 1'b0;
+      park_prio_copy_r <= '0;
     end else begin
-      park_valid_r    <= park_valid_nxt;
-      park_fail_r     <= park_fail_nxt;
-      park_head_idx_r <= park_head_idx_r + PARK_W'(park_pop);
-      park_tail_r     <= park_tail_r + PARK_W'(park_push);
-      park_count_r    <= park_count_r + PARK_CNT_W'(park_push) - PARK_CNT_W'(park_pop);
-      park_prio_r     <= park_ready && !park_pop;
+      park_valid_r     <= park_valid_nxt;
+      park_fail_r      <= park_fail_nxt;
+      park_head_idx_r  <= park_head_idx_r + PARK_W'(park_pop);
+      park_tail_r      <= park_tail_r + PARK_W'(park_push);
+      park_count_r     <= park_count_r + PARK_CNT_W'(park_push) - PARK_CNT_W'(park_pop);
+      park_checked_r   <= !park_pop && !(park_push && !park_any);
+      park_prio_r      <= park_ready && !park_to_ar;
+      park_prio_copy_r <= {COPIES{park_ready && !park_to_ar}};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (park_push) begin
-      park_q_r[park_tail_r] <= i_ar;
-    end
-    if (park_pop) begin
-      park_head_r <= park_count_r == PARK_CNT_W'(1) ? i_ar : park_second;
-    end else if (park_push && !park_any) begin
-      park_head_r <= i_ar;
+    for (int k = 0; k < PARK_ENTRIES; k++) begin
+      if (!park_valid_r[k]) begin
+        park_q_r[k] <= new_read;
+      end
     end
   end
 
   assign o_fwd_start = park_to_fwd;
-  assign o_fwd_entry = park_head_r.entry;
-  assign o_fwd_fetch = park_head_r.fetch;
+  assign o_fwd_entry = park_head.entry;
+  assign o_fwd_fetch = park_head.fetch;
   assign o_fwd_fail  = park_head_fail;
 
   // READ ADDRESS
+  // The AR word loads in every cycle the AR register is free, and only the valid
+  // bit waits for the issue decision.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      arvalid_r <= 1'b0;
+      arvalid_r      <= 1'b0;
+      arvalid_copy_r <= '0;
     end else if (ar_load) begin
-      arvalid_r <= 1'b1;
+      arvalid_r      <= 1'b1;
+      arvalid_copy_r <= '1;
     end else if (i_arready) begin
-      arvalid_r <= 1'b0;
+      arvalid_r      <= 1'b0;
+      arvalid_copy_r <= '0;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (ar_load) begin
-      arid_r     <= AXI_ID_W'(ar_next.entry);
-      araddr_r   <= sector_addr(ar_next.line, first_sector(ar_next.fetch));
-      arlen_r    <= burst_len(ar_next.fetch);
-      aruser_r   <= AXI_USER_W'(ar_next.scope);
-      ar_first_r <= first_sector(ar_next.fetch);
+  always_comb begin
+    for (int k = 0; k < SLOTS; k++) begin
+      slot_word[k] = ar_word(slot_r[k]);
     end
+    park_word = ar_word(park_head);
+  end
+
+  for (genvar g = 0; g < COPIES; g++) begin : g_ar_word
+    localparam int unsigned LOW = g * AR_WORD_W / COPIES;
+    localparam int unsigned HIGH = (g + 1) * AR_WORD_W / COPIES;
+
+    logic [HIGH-LOW-1:0] part_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!arvalid_copy_r[g] || i_arready) begin
+        if (park_prio_copy_r[g]) begin
+          part_r <= park_word[HIGH-1:LOW];
+        end else if (slot_rd_copy_r[g]) begin
+          part_r <= slot_word[1][HIGH-1:LOW];
+        end else begin
+          part_r <= slot_word[0][HIGH-1:LOW];
+        end
+      end
+    end
+
+    assign ar_word_r[HIGH-1:LOW] = part_r;
   end
 
   assign o_arvalid = arvalid_r;
-  assign o_arid    = arid_r;
-  assign o_araddr  = araddr_r;
-  assign o_arlen   = arlen_r;
-  assign o_aruser  = aruser_r;
+  assign o_arid    = AXI_ID_W'(ar_word_r.entry);
+  assign o_araddr  = {ar_word_r.line, ar_word_r.first, 5'd0};
+  assign o_arlen   = AXI_LEN_W'(ar_word_r.span);
+  assign o_aruser  = AXI_USER_W'(ar_word_r.scope);
 
   // READ DATA
   logic       [SECTOR_W-1:0] start_r          [ENTRIES];
@@ -268,7 +391,7 @@ module bzm_axi_read
 
   always_ff @(posedge i_clk) begin
     if (o_arvalid && i_arready) begin
-      start_r[o_arid] <= ar_first_r;
+      start_r[o_arid] <= ar_word_r.first;
     end
   end
 
@@ -326,6 +449,10 @@ module bzm_axi_read
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  ar_req_t ar_next;  // the read loaded into AR
+
+  assign ar_next = park_to_ar ? park_head : new_read;
+
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_arvalid && !i_arready |=> o_arvalid && $stable(
@@ -347,18 +474,34 @@ module bzm_axi_read
   a_park_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) park_push |-> !park_valid_r[park_tail_r])
   else $error("bzm_axi_read: parked read queue overflow");
-  a_park_head_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    park_any |-> park_head_r == park_q_r[park_head_idx_r])
-  else $error("bzm_axi_read: parked head copy differs from the queue head");
   a_fetch_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ar_valid && o_ar_ready |-> i_ar.fetch != '0)
   else $error("bzm_axi_read: read of entry %0d fetches no sector", i_ar.entry);
   a_check_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_ar_valid |-> !(i_ar_block && i_ar_fwd)) and (park_any |-> !(i_park_block && i_park_fwd)))
+    park_any && park_checked_r |-> !(i_park_block && i_park_fwd))
   else $error("bzm_axi_read: read both blocked and forwarded");
+  a_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !slot_valid_r[slot_wr_r])
+  else $error("bzm_axi_read: read pushed into a busy issue slot");
+  a_slot_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_valid_r != '0 |-> slot_valid_r[slot_rd_r]
+    && (slot_wr_r != slot_rd_r || slot_valid_r == '1))
+  else $error("bzm_axi_read: issue slots out of order");
+  a_issue_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    new_to_ar |-> !slot_hit_r[slot_rd_r] && !slot_fresh[slot_rd_r])
+  else $error("bzm_axi_read: read of entry %0d issued with a write of its line", new_read.entry);
+  a_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    arvalid_copy_r == {COPIES{arvalid_r}} && slot_rd_copy_r == {COPIES{slot_rd_r}}
+    && park_prio_copy_r == {COPIES{park_prio_r}})
+  else $error("bzm_axi_read: register copies differ");
+  a_ar_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_load |=> ar_word_r == $past(ar_word(ar_next)))
+  else $error("bzm_axi_read: AR word differs from the read issued");
 
   // Burst tracking for the checks
   logic [  ENTRIES-1:0] rd_busy_r;
@@ -397,9 +540,9 @@ module bzm_axi_read
 
   // COVER POINTS
   c_read_waits_write :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_ar_valid && i_ar_block);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) push && i_ar_hit);
   c_read_from_eviction :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_ar_valid && i_ar_fwd);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) park_to_fwd && !park_head_fail);
   c_parked_read_fails :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) park_to_fwd && park_head_fail);
   c_rresp_slverr :

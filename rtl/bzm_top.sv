@@ -202,10 +202,9 @@ module bzm_top
   logic [WB_W-1:0]         b_idx;
   logic                    b_error;
   logic [LINE_W-1:0]       ar_check_line;
-  logic [SECTORS-1:0]      ar_check_sectors;
-  logic                    ar_block;
-  logic                    ar_fwd;
-  logic [WB_W-1:0]         ar_fwd_idx;
+  logic                    ar_hit;
+  logic                    wb_fresh_valid;
+  logic [LINE_W-1:0]       wb_fresh_line;
   logic [LINE_W-1:0]       park_check_line;
   logic [SECTORS-1:0]      park_check_sectors;
   logic                    park_block;
@@ -490,11 +489,10 @@ module bzm_top
     .i_b_idx            (b_idx),
     .i_b_error          (b_error),
     .i_ar_line          (ar_check_line),
-    .i_ar_sectors       (ar_check_sectors),
-    .o_ar_block         (ar_block),
-    .o_ar_fwd           (ar_fwd),
-    .o_ar_fwd_idx       (ar_fwd_idx),
+    .o_ar_hit           (ar_hit),
     .o_ar_fwt_hit       (ar_fwt_hit),
+    .o_fresh_valid      (wb_fresh_valid),
+    .o_fresh_line       (wb_fresh_line),
     .i_park_line        (park_check_line),
     .i_park_sectors     (park_check_sectors),
     .o_park_block       (park_block),
@@ -518,11 +516,10 @@ module bzm_top
     .i_ar             (ar_req),
     .o_ar_ready       (ar_req_ready),
     .o_ar_check_line  (ar_check_line),
-    .o_ar_check_sectors(ar_check_sectors),
-    .i_ar_block       (ar_block),
-    .i_ar_fwd         (ar_fwd),
-    .i_ar_fwd_idx     (ar_fwd_idx),
+    .i_ar_hit         (ar_hit),
     .i_ar_fwt_hit     (ar_fwt_hit),
+    .i_fresh_valid    (wb_fresh_valid),
+    .i_fresh_line     (wb_fresh_line),
     .i_wr_fail_valid  (wr_fail_valid),
     .i_wr_fail_line   (wr_fail_line),
     .o_park_check_line(park_check_line),

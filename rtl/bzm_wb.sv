@@ -31,11 +31,10 @@ module bzm_wb
   input  logic           [        WB_W-1:0] i_b_idx,
   input  logic                              i_b_error,
   input  logic           [      LINE_W-1:0] i_ar_line,
-  input  logic           [     SECTORS-1:0] i_ar_sectors,
-  output logic                              o_ar_block,
-  output logic                              o_ar_fwd,
-  output logic           [        WB_W-1:0] o_ar_fwd_idx,
+  output logic                              o_ar_hit,
   output logic                              o_ar_fwt_hit,
+  output logic                              o_fresh_valid,
+  output logic           [      LINE_W-1:0] o_fresh_line,
   input  logic           [      LINE_W-1:0] i_park_line,
   input  logic           [     SECTORS-1:0] i_park_sectors,
   output logic                              o_park_block,
@@ -55,7 +54,6 @@ module bzm_wb
   localparam int unsigned RAM_DEPTH = WB_ENTRIES * SECTORS;
   localparam int unsigned RAM_ADDR_W = WB_W + SECTOR_W;
   localparam int unsigned RAM_W = SECTOR_BITS + SECTOR_BYTES;
-  localparam int unsigned CHECKS = 2;  // the read at the head of the issue queue and the parked head
   localparam int unsigned FWT_W = $clog2(FWT_ENTRIES);
 
   // ENTRY STATE
@@ -72,6 +70,8 @@ module bzm_wb
   logic [WB_ENTRIES-1:0] ahead_r[WB_ENTRIES];  // [i][j]: j is an older entry of the same line
   logic [WB_ENTRIES-1:0] ahead_nxt[WB_ENTRIES];
   logic [WB_ENTRIES-1:0] fresh_r;  // allocated in the previous cycle
+  logic fresh_valid_r;
+  logic [LINE_W-1:0] fresh_line_r;
   logic [WB_ENTRIES-1:0] evict_r;
   colour_t colour_r[WB_ENTRIES];
   logic [LINE_W-1:0] line_r[WB_ENTRIES];
@@ -80,8 +80,9 @@ module bzm_wb
   logic [SECTORS-1:0] sectors_r[WB_ENTRIES];
 
   logic [WB_ENTRIES-1:0] live;  // allocated and still waiting for its B
-  logic [LINE_W-1:0] fresh_line;
   logic [WB_ENTRIES-1:0] fresh_line_hit;
+  logic park_fwd_r;
+  logic [WB_W-1:0] park_fwd_idx_r;
   logic [WB_ENTRIES-1:0] freeing;
   logic [WB_W-1:0] alloc_idx;
 
@@ -100,10 +101,13 @@ module bzm_wb
   assign live         = valid_r & ~b_done_r;
 
   // An entry is freed the cycle after its B, so that a forward that starts in
-  // the cycle of the B has pinned it by then.
+  // the cycle of the B has pinned it by then. The entry that the registered
+  // check of the parked head names for a forward is kept as well, because that
+  // forward starts a cycle after the check.
   always_comb begin
     for (int j = 0; j < WB_ENTRIES; j++) begin
-      freeing[j] = valid_r[j] && b_done_r[j] && !(i_pin_valid && i_pin_idx == WB_W'(j));
+      freeing[j] = valid_r[j] && b_done_r[j] && !(i_pin_valid && i_pin_idx == WB_W'(j))
+                   && !(park_fwd_r && park_fwd_idx_r == WB_W'(j));
     end
   end
 
@@ -115,12 +119,8 @@ module bzm_wb
   // the row is in place the entry sends no AW and no read of its line is
   // forwarded, which keeps the formed row off those paths.
   always_comb begin
-    fresh_line = '0;
-    for (int i = 0; i < WB_ENTRIES; i++) begin
-      fresh_line = fresh_line | (fresh_r[i] ? line_r[i] : '0);
-    end
     for (int j = 0; j < WB_ENTRIES; j++) begin
-      fresh_line_hit[j] = live[j] && !fresh_r[j] && line_r[j] == fresh_line;
+      fresh_line_hit[j] = live[j] && !fresh_r[j] && line_r[j] == fresh_line_r;
     end
     for (int i = 0; i < WB_ENTRIES; i++) begin
       ahead_nxt[i] = (fresh_r[i] ? fresh_line_hit : ahead_r[i]) & valid_r;
@@ -162,6 +162,7 @@ module bzm_wb
       aw_sent_r  <= '0;
       b_done_r   <= '0;
       fresh_r    <= '0;
+      fresh_valid_r <= 1'b0;
       for (int i = 0; i < WB_ENTRIES; i++) begin
         older_r[i] <= '0;
         ahead_r[i] <= '0;
@@ -172,6 +173,7 @@ module bzm_wb
       aw_sent_r  <= aw_sent_nxt;
       b_done_r   <= b_done_nxt;
       fresh_r    <= i_alloc_valid ? WB_ENTRIES'(1) << alloc_idx : '0;
+      fresh_valid_r <= i_alloc_valid;
       older_r    <= older_nxt;
       ahead_r    <= ahead_nxt;
     end
@@ -179,6 +181,7 @@ module bzm_wb
 
   // Payload fields are only read while the entry is valid.
   always_ff @(posedge i_clk) begin
+    fresh_line_r <= i_alloc.line;
     if (i_alloc_valid) begin
       evict_r[alloc_idx]   <= i_alloc.evict;
       colour_r[alloc_idx]  <= i_alloc.colour;
@@ -234,20 +237,30 @@ module bzm_wb
   end
 
   // READ CHECKS
-  logic [LINE_W-1:0] check_line[CHECKS];
-  logic [SECTORS-1:0] check_sectors[CHECKS];
-  logic [WB_ENTRIES-1:0] check_hit[CHECKS];
-  logic [WB_ENTRIES-1:0] check_fwd[CHECKS];
-  logic [CHECKS-1:0] check_fresh;
-  logic [WB_ENTRIES-1:0] younger[WB_ENTRIES];  // [j][i]: i is a younger entry of the same line
-  logic [CHECKS-1:0] check_block;
-  logic [CHECKS-1:0] check_forward;
-  logic [WB_W-1:0] check_fwd_idx[CHECKS];
+  // A new read is checked for its line alone, and the read side stores the result.
+  // The entry allocated in the previous cycle is given apart, so the read side
+  // compares it with the reads it holds.
+  logic [WB_ENTRIES-1:0] ar_line_hit;
 
-  assign check_line[0]    = i_ar_line;
-  assign check_sectors[0] = i_ar_sectors;
-  assign check_line[1]    = i_park_line;
-  assign check_sectors[1] = i_park_sectors;
+  always_comb begin
+    for (int j = 0; j < WB_ENTRIES; j++) begin
+      ar_line_hit[j] = live[j] && line_r[j] == i_ar_line;
+    end
+  end
+
+  assign o_ar_hit      = |ar_line_hit;
+  assign o_fresh_valid = fresh_valid_r;
+  assign o_fresh_line  = fresh_line_r;
+
+  // The parked head is checked with its sectors, and the result is registered.
+  // The newest live entry of the line decides. Only a captured eviction that
+  // holds every sector asked for can serve the read, anything else blocks it.
+  logic [WB_ENTRIES-1:0] park_hit;
+  logic [WB_ENTRIES-1:0] park_fwd;
+  logic [WB_ENTRIES-1:0] younger[WB_ENTRIES];  // [j][i]: i is a younger entry of the same line
+  logic                  park_fresh;
+  logic                  park_block_r;
+  logic [      WB_W-1:0] park_fwd_idx;
 
   always_comb begin
     for (int j = 0; j < WB_ENTRIES; j++) begin
@@ -257,41 +270,46 @@ module bzm_wb
     end
   end
 
-  // The newest live entry of the line decides. Only a captured eviction that
-  // holds every sector asked for can serve the read, anything else blocks it.
   always_comb begin
-    for (int p = 0; p < CHECKS; p++) begin
-      check_fwd_idx[p] = '0;
-      for (int j = 0; j < WB_ENTRIES; j++) begin
-        check_hit[p][j] = live[j] && line_r[j] == check_line[p];
+    park_fwd_idx = '0;
+    for (int j = 0; j < WB_ENTRIES; j++) begin
+      park_hit[j] = live[j] && line_r[j] == i_park_line;
+    end
+    park_fresh = |(park_hit & fresh_r);
+    for (int j = 0; j < WB_ENTRIES; j++) begin
+      park_fwd[j] = park_hit[j] && !(|(park_hit & younger[j])) && evict_r[j] && captured_r[j]
+                    && (i_park_sectors & ~sectors_r[j]) == '0 && !park_fresh;
+      if (park_fwd[j]) begin
+        park_fwd_idx = WB_W'(j);
       end
-      check_fresh[p] = |(check_hit[p] & fresh_r);
-      for (int j = 0; j < WB_ENTRIES; j++) begin
-        check_fwd[p][j] = check_hit[p][j] && !(|(check_hit[p] & younger[j])) && evict_r[j]
-                          && captured_r[j] && (check_sectors[p] & ~sectors_r[j]) == '0
-                          && !check_fresh[p];
-        if (check_fwd[p][j]) begin
-          check_fwd_idx[p] = WB_W'(j);
-        end
-      end
-      check_forward[p] = |check_fwd[p];
-      check_block[p]   = |check_hit[p] && !check_forward[p];
     end
   end
 
-  assign o_ar_block     = check_block[0];
-  assign o_ar_fwd       = check_forward[0];
-  assign o_ar_fwd_idx   = check_fwd_idx[0];
-  assign o_park_block   = check_block[1];
-  assign o_park_fwd     = check_forward[1];
-  assign o_park_fwd_idx = check_fwd_idx[1];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      park_block_r   <= 1'b0;
+      park_fwd_r     <= 1'b0;
+      park_fwd_idx_r <= '0;
+    end else begin
+      park_block_r   <= |park_hit && !(|park_fwd);
+      park_fwd_r     <= |park_fwd;
+      park_fwd_idx_r <= park_fwd_idx;
+    end
+  end
+
+  assign o_park_block   = park_block_r;
+  assign o_park_fwd     = park_fwd_r;
+  assign o_park_fwd_idx = park_fwd_idx_r;
 
   // DATA STORAGE
   logic [RAM_ADDR_W-1:0] ram_waddr;
   logic [RAM_ADDR_W-1:0] ram_raddr;
   logic [     RAM_W-1:0] ram_wdata;
   logic [     RAM_W-1:0] ram_rdata;
-  logic                  rd_held_r;  // the sector read is one the entry holds
+  logic                  rd_valid_r;  // a sector has been read since reset
+  logic [      WB_W-1:0] rd_idx_r;
+  logic [  SECTOR_W-1:0] rd_sector_r;
+  logic                  rd_held;  // the sector read is one the entry holds
 
   assign ram_waddr = {i_wbd_wr.idx, i_wbd_wr.sector};
   assign ram_raddr = {i_rd_idx, i_rd_sector};
@@ -312,17 +330,25 @@ module bzm_wb
   );
 
   // Sectors inside a burst that the entry does not hold were never written, so
-  // their data and strobes are forced to zero.
+  // their data and strobes are forced to zero. The entry's sectors are looked up
+  // with the registered read address, which keeps the late read select off the
+  // lookup. They cannot change while the data is offered, because the entry stays
+  // allocated until its B or, for a forward, while it is pinned.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_held_r <= 1'b0;
+      rd_valid_r  <= 1'b0;
+      rd_idx_r    <= '0;
+      rd_sector_r <= '0;
     end else if (i_rd_en) begin
-      rd_held_r <= sectors_r[i_rd_idx][i_rd_sector];
+      rd_valid_r  <= 1'b1;
+      rd_idx_r    <= i_rd_idx;
+      rd_sector_r <= i_rd_sector;
     end
   end
 
-  assign o_rd_data   = rd_held_r ? ram_rdata[SECTOR_BITS-1:0] : '0;
-  assign o_rd_strobe = rd_held_r ? ram_rdata[RAM_W-1:SECTOR_BITS] : '0;
+  assign rd_held     = rd_valid_r && sectors_r[rd_idx_r][rd_sector_r];
+  assign o_rd_data   = rd_held ? ram_rdata[SECTOR_BITS-1:0] : '0;
+  assign o_rd_strobe = rd_held ? ram_rdata[RAM_W-1:SECTOR_BITS] : '0;
 
   // WRITE RESPONSES
   logic [LINE_W-1:0] b_line;
@@ -395,9 +421,13 @@ module bzm_wb
     end
   end
 
+  // Free rows take the line of every B, so an insertion only sets a valid bit and
+  // the late error decision enables no row.
   always_ff @(posedge i_clk) begin
-    if (fwt_insert) begin
-      fwt_line_r[fwt_slot] <= b_line;
+    for (int k = 0; k < FWT_ENTRIES; k++) begin
+      if (!fwt_kept[k]) begin
+        fwt_line_r[k] <= b_line;
+      end
     end
   end
 
@@ -459,6 +489,27 @@ module bzm_wb
     else $error("bzm_wb: second AW to line %h before the first B", line_r[i]);
   end
 
+  // The read side relies on the line of the newest entry and on the entry that the
+  // registered check names for a forward.
+  logic fresh_line_known;
+
+  always_comb begin
+    fresh_line_known = 1'b1;
+    for (int i = 0; i < WB_ENTRIES; i++) begin
+      if (fresh_r[i] && line_r[i] != fresh_line_r) begin
+        fresh_line_known = 1'b0;
+      end
+    end
+  end
+
+  a_fresh_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fresh_valid_r == (fresh_r != '0) && fresh_line_known)
+  else $error("bzm_wb: newest entry and its line out of step");
+  a_park_fwd_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    park_fwd_r |-> valid_r[park_fwd_idx_r] && evict_r[park_fwd_idx_r] && captured_r[park_fwd_idx_r])
+  else $error("bzm_wb: forward named from entry %0d, which is not a held eviction", park_fwd_idx_r);
   a_fwt_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fwt_insert |-> !fwt_kept[fwt_slot])
   else $error("bzm_wb: failed-write table overflow");

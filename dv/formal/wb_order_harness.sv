@@ -43,11 +43,10 @@ module wb_order_harness
   logic [ SECTOR_BITS-1:0] rd_data;
   logic [SECTOR_BYTES-1:0] rd_strobe;
   logic [      LINE_W-1:0] ar_check_line;
-  logic [     SECTORS-1:0] ar_check_sectors;
-  logic                    ar_block;
-  logic                    ar_fwd;
-  logic [        WB_W-1:0] ar_fwd_idx;
+  logic                    ar_hit;
   logic                    ar_fwt_hit;
+  logic                    fresh_valid;
+  logic [      LINE_W-1:0] fresh_line;
   logic [      LINE_W-1:0] park_check_line;
   logic [     SECTORS-1:0] park_check_sectors;
   logic                    park_block;
@@ -91,11 +90,10 @@ module wb_order_harness
     .i_b_idx        (i_b_idx),
     .i_b_error      (i_b_error),
     .i_ar_line      (ar_check_line),
-    .i_ar_sectors   (ar_check_sectors),
-    .o_ar_block     (ar_block),
-    .o_ar_fwd       (ar_fwd),
-    .o_ar_fwd_idx   (ar_fwd_idx),
+    .o_ar_hit       (ar_hit),
     .o_ar_fwt_hit   (ar_fwt_hit),
+    .o_fresh_valid  (fresh_valid),
+    .o_fresh_line   (fresh_line),
     .i_park_line    (park_check_line),
     .i_park_sectors (park_check_sectors),
     .o_park_block   (park_block),
@@ -134,10 +132,10 @@ module wb_order_harness
     .i_ar                (i_ar),
     .o_ar_ready          (ar_ready),
     .o_ar_check_line     (ar_check_line),
-    .o_ar_check_sectors  (ar_check_sectors),
-    .i_ar_block          (ar_block),
-    .i_ar_fwd            (ar_fwd),
+    .i_ar_hit            (ar_hit),
     .i_ar_fwt_hit        (ar_fwt_hit),
+    .i_fresh_valid       (fresh_valid),
+    .i_fresh_line        (fresh_line),
     .i_wr_fail_valid     (wr_fail_valid),
     .i_wr_fail_line      (wr_fail_line),
     .o_park_check_line   (park_check_line),
@@ -273,7 +271,7 @@ module wb_order_harness
   always_ff @(posedge i_clk) begin
     if (!rst_n_r) begin
       parked_r <= 1'b0;
-    end else if (i_ar_valid && ar_ready && ar_block) begin
+    end else if (i_ar_valid && ar_ready && ar_hit) begin
       parked_r <= 1'b1;
     end
   end
