@@ -43,6 +43,7 @@ module bzm_scope
   localparam int unsigned ACK_DEPTH = 4;  // acknowledgments given at T2
   localparam int unsigned ACK_W = 2;
   localparam int unsigned ACK_CNT_W = 3;
+  localparam int unsigned EVENT_COPIES = 4;  // copies of each registered write event
 
   typedef enum logic [1:0] {
     SLOT_FREE = 2'd0,
@@ -74,9 +75,11 @@ module bzm_scope
   logic [REQUESTER_COUNT-1:0] rel_pending_r;  // passed T2 and not yet answered
   logic [REQUESTER_COUNT-1:0] rel_pending_nxt;
   logic rel_sent;
-  write_event_t accept_r;  // counted in the cycle after the event
-  write_event_t done_t2_r;
-  write_event_t done_b_r;
+  // Each registered write event is decoded for every requester and colour, so it is
+  // kept in copies, each of which serves a quarter of the requesters.
+  (* keep *) write_event_t accept_r[EVENT_COPIES];  // counted in the cycle after the event
+  (* keep *) write_event_t done_t2_r[EVENT_COPIES];
+  (* keep *) write_event_t done_b_r[EVENT_COPIES];
   logic [WCOUNT_W-1:0] wcount_r[REQUESTER_COUNT][COLOURS];
   logic [WCOUNT_W-1:0] wcount_nxt[REQUESTER_COUNT][COLOURS];
   logic [COLOURS-1:0] werror_r[REQUESTER_COUNT];
@@ -275,35 +278,44 @@ module bzm_scope
   // Accepts and completions reach the counters one cycle late, which keeps the
   // request port and the T2 decision off the counter adders.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      accept_r.valid  <= 1'b0;
-      done_t2_r.valid <= 1'b0;
-      done_b_r.valid  <= 1'b0;
-    end else begin
-      accept_r.valid  <= i_wr_accept_valid;
-      done_t2_r.valid <= i_wr_done_t2_valid;
-      done_b_r.valid  <= i_wr_done_b_valid;
+    for (int k = 0; k < EVENT_COPIES; k++) begin
+      if (!i_rst_n) begin
+        accept_r[k].valid  <= 1'b0;
+        done_t2_r[k].valid <= 1'b0;
+        done_b_r[k].valid  <= 1'b0;
+      end else begin
+        accept_r[k].valid  <= i_wr_accept_valid;
+        done_t2_r[k].valid <= i_wr_done_t2_valid;
+        done_b_r[k].valid  <= i_wr_done_b_valid;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    accept_r.id      <= i_wr_accept_id;
-    accept_r.colour  <= colour_r[i_wr_accept_id];
-    done_t2_r.id     <= i_wr_done_t2.id;
-    done_t2_r.colour <= i_wr_done_t2.colour;
-    done_b_r.id      <= i_wr_done_b.id;
-    done_b_r.colour  <= i_wr_done_b.colour;
+    for (int k = 0; k < EVENT_COPIES; k++) begin
+      accept_r[k].id      <= i_wr_accept_id;
+      accept_r[k].colour  <= colour_r[i_wr_accept_id];
+      done_t2_r[k].id     <= i_wr_done_t2.id;
+      done_t2_r[k].colour <= i_wr_done_t2.colour;
+      done_b_r[k].id      <= i_wr_done_b.id;
+      done_b_r[k].colour  <= i_wr_done_b.colour;
+    end
   end
+
+  function automatic logic event_hit(input write_event_t write_event,
+                                     input logic [REQ_ID_W-1:0] id, input colour_t colour);
+    return write_event.valid && write_event.id == id && write_event.colour == colour;
+  endfunction
 
   always_comb begin
     for (int r = 0; r < REQUESTER_COUNT; r++) begin
       for (int c = 0; c < COLOURS; c++) begin
-        accept_hit[r][c]  = accept_r.valid && accept_r.id == REQ_ID_W'(r)
-                         && accept_r.colour == COLOUR_W'(c);
-        done_t2_hit[r][c] = done_t2_r.valid && done_t2_r.id == REQ_ID_W'(r)
-                         && done_t2_r.colour == COLOUR_W'(c);
-        done_b_hit[r][c]  = done_b_r.valid && done_b_r.id == REQ_ID_W'(r)
-                         && done_b_r.colour == COLOUR_W'(c);
+        accept_hit[r][c]  = event_hit(accept_r[r*EVENT_COPIES/REQUESTER_COUNT], REQ_ID_W'(r),
+                                      COLOUR_W'(c));
+        done_t2_hit[r][c] = event_hit(done_t2_r[r*EVENT_COPIES/REQUESTER_COUNT], REQ_ID_W'(r),
+                                      COLOUR_W'(c));
+        done_b_hit[r][c]  = event_hit(done_b_r[r*EVENT_COPIES/REQUESTER_COUNT], REQ_ID_W'(r),
+                                      COLOUR_W'(c));
       end
     end
   end
@@ -537,6 +549,13 @@ module bzm_scope
     a_rel_pending_counted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_pending_r[r] |-> rel_out_r[r] != '0)
     else $error("bzm_scope: requester %0d has a release at T2 that was never accepted", r);
+  end
+
+  for (genvar k = 1; k < EVENT_COPIES; k++) begin : g_event_copies
+    a_event_copies :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        accept_r[k] == accept_r[0] && done_t2_r[k] == done_t2_r[0] && done_b_r[k] == done_b_r[0])
+    else $error("bzm_scope: copies of the registered write events differ");
   end
 
   // A fourth release would take a colour that an unanswered release still waits on.
