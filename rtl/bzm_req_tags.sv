@@ -59,12 +59,29 @@ module bzm_req_tags
     return valid && write_ways[way] && write_set == set;
   endfunction
 
+  // The way slices and the set that a pending write claims
+  typedef struct packed {
+    logic             valid;
+    logic [WAYS-1:0]  ways;
+    logic [SET_W-1:0] set;
+  } claim_t;
+
+  function automatic claim_t claim_of(input logic valid, input logic [WAYS-1:0] ways,
+                                      input logic [SET_W-1:0] set);
+    claim_t claim;
+    claim.valid = valid;
+    claim.ways  = ways;
+    claim.set   = set;
+    return claim;
+  endfunction
+
   // PENDING WRITES
   // Every update is written one cycle after it is made. Updates of one cycle to one
   // way slice and two sets cannot both be written, so the fill is deferred in
   // deferred_r and T2 is held for one cycle to keep a third writer out. A T2 write
-  // may cover several ways of its set (a set visit).
-  tag_write_t      deferred_r;
+  // may cover several ways of its set (a set visit). The deferred fill is kept with
+  // its way decoded, because the hold that it raises gates every T2 command.
+  tag_ways_write_t deferred_r;
   tag_ways_write_t t2_pending_r;
   tag_write_t      fill_pending_r;
   tag_ways_write_t written_a_r;  // writes of the previous cycle
@@ -72,12 +89,22 @@ module bzm_req_tags
   tag_ways_write_t older;
   tag_ways_write_t write_a;
   tag_write_t      write_b;
-  tag_write_t      deferred_nxt;
+  tag_ways_write_t deferred_nxt;
   logic            same_way;
   logic            same_set;
 
+  // The hold gates every T2 command, so it reads copies of the claims alone. The
+  // selects and forwards of the pending writes have large fan-outs and would
+  // otherwise sit on its path. A deferred fill and a T2 write are never pending
+  // together, so the hold is the OR of their two collisions.
+  (* keep *) claim_t deferred_claim_r;
+  (* keep *) claim_t t2_claim_r;
+  (* keep *) claim_t fill_claim_r;
+  logic              deferred_collides;
+  logic              t2_collides;
+
   always_comb begin
-    older        = deferred_r.valid ? widen(deferred_r) : t2_pending_r;
+    older        = deferred_r.valid ? deferred_r : t2_pending_r;
     same_way     = older.valid && fill_pending_r.valid && older.ways[fill_pending_r.way];
     same_set     = older.set == fill_pending_r.set;
 
@@ -89,7 +116,7 @@ module bzm_req_tags
       write_b = combine_writes(older.data, older.mask, fill_pending_r);
     end else if (same_way) begin
       write_b      = '0;
-      deferred_nxt = fill_pending_r;
+      deferred_nxt = widen(fill_pending_r);
     end
   end
 
@@ -97,21 +124,33 @@ module bzm_req_tags
   logic [SET_W-1:0] walk_set_r;
   logic             walk_done_r;
 
-  assign o_hold = same_way && !same_set;
+  assign deferred_collides = deferred_claim_r.valid && |(deferred_claim_r.ways & fill_claim_r.ways)
+                             && deferred_claim_r.set != fill_claim_r.set;
+  assign t2_collides       = t2_claim_r.valid && |(t2_claim_r.ways & fill_claim_r.ways)
+                             && t2_claim_r.set != fill_claim_r.set;
+
+  assign o_hold = fill_claim_r.valid && (deferred_collides || t2_collides);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      deferred_r     <= '0;
-      t2_pending_r   <= '0;
-      fill_pending_r <= '0;
-      written_a_r    <= '0;
-      written_b_r    <= '0;
+      deferred_r       <= '0;
+      t2_pending_r     <= '0;
+      fill_pending_r   <= '0;
+      written_a_r      <= '0;
+      written_b_r      <= '0;
+      deferred_claim_r <= '0;
+      t2_claim_r       <= '0;
+      fill_claim_r     <= '0;
     end else begin
-      deferred_r     <= deferred_nxt;
-      t2_pending_r   <= i_t2_write;
-      fill_pending_r <= i_fill_write;
-      written_a_r    <= write_a;
-      written_b_r    <= write_b;
+      deferred_r       <= deferred_nxt;
+      t2_pending_r     <= i_t2_write;
+      fill_pending_r   <= i_fill_write;
+      written_a_r      <= write_a;
+      written_b_r      <= write_b;
+      deferred_claim_r <= claim_of(deferred_nxt.valid, deferred_nxt.ways, deferred_nxt.set);
+      t2_claim_r       <= claim_of(i_t2_write.valid, i_t2_write.ways, i_t2_write.set);
+      fill_claim_r     <= claim_of(i_fill_write.valid, WAYS'(1) << i_fill_write.way,
+                                   i_fill_write.set);
     end
   end
 
@@ -188,7 +227,7 @@ module bzm_req_tags
           )) begin
         forwarded = apply_write(forwarded, written_b_r.data, written_b_r.mask);
       end
-      if (hits_entry(deferred_r.valid, deferred_r.way, deferred_r.set, WAY_W'(way), i_t1_set)) begin
+      if (hits_ways(deferred_r.valid, deferred_r.ways, deferred_r.set, WAY_W'(way), i_t1_set)) begin
         forwarded = apply_write(forwarded, deferred_r.data, deferred_r.mask);
       end
       if (hits_ways(
@@ -215,6 +254,9 @@ module bzm_req_tags
   a_deferred_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) deferred_r.valid |-> !t2_pending_r.valid)
   else $error("bzm_req_tags: deferred fill and a T2 write pending together");
+  a_hold_claims :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold == (same_way && !same_set))
+  else $error("bzm_req_tags: hold from the claim copies differs from the pending writes");
   a_held_no_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold |-> !i_t2_write.valid)
   else $error("bzm_req_tags: T2 wrote while held for a slice collision");
