@@ -151,7 +151,10 @@ visit's write through the pending and forwarding registers of the tag array, as
 they see a request's. The T2 tag write is a ``tag_ways_write_t``: one masked write applied to a set
 of ways. Requests write one way, visits can write several. When a fill meets a
 multi-way write in the fill's way slice, the fill is combined into that way (same
-set) or deferred with a one-cycle T2 pause (other set), as for single writes.
+set) or deferred with a one-cycle T2 pause (other set), as for single writes. The
+pause gates every T2 command, so it is formed from copies of the way slices and
+sets that the pending writes claim, kept apart from the wide registers of the
+writes, and a deferred fill is held with its way decoded.
 
 Scrubber:
 
@@ -363,6 +366,9 @@ Fence engine (bzm_scope)
   release tests when it is zero with the registered events applied, which is
   the count the counter will hold next. Releases therefore see every write
   event from the cycle before, as without the register.
+* Each registered event is kept in four copies, and each copy is decoded for a
+  quarter of the requesters, so no register drives the decoders of all 256
+  counters.
 * A release takes its colour when it is accepted (``rel_accept``). S0 records
   the current colour in ``req.colour``, the current colour advances by one
   (modulo 4) and the outstanding count goes up. Writes accepted after the release
@@ -532,14 +538,32 @@ Writes:
 
 Reads:
 
-* A read from the MSHR file is checked against the write buffer for its line
-  alone. It parks in a queue of four when the line has a live entry or an
-  earlier read of the line is parked. The head of the queue is checked again
-  with its fetch sectors: a live entry of the line blocks it, except that when
-  the newest one is a captured eviction holding every fetched sector, the forward
-  engine serves the fill from it as ordinary fill beats. A registered priority
-  bit lets the head go ahead of new reads in the cycle after it was free to go
-  and did not.
+* A read from the MSHR file enters one of two issue slots, which take it
+  whenever one is free, so ``o_ar_ready`` comes from registers. It is checked in
+  that cycle against the write buffer and the failed-write table for its line
+  alone, and the slot keeps the result as a flag. In every later cycle the slot
+  compares its line with the write buffer entry allocated in the cycle before
+  (``o_fresh_line``), the only entry that the first check could not see. The
+  oldest slot loads AR when its flag and that compare are clear, and otherwise
+  parks. A read also parks behind an earlier read of its line that parks, so
+  reads of one line leave in order.
+* Parked reads wait in a queue of four. The write buffer checks the head with
+  its fetch sectors and registers the result: a live entry of the line blocks
+  it, except that when the newest one is a captured eviction holding every
+  fetched sector, the forward engine serves the fill from it as ordinary fill
+  beats. The head uses the result of the cycle before, together with the same
+  compare against the entry allocated in that cycle, and a new head waits one
+  cycle for its first result. The entry that the result names for a forward is
+  not freed in that cycle, since the forward starts a cycle after the check.
+* A registered turn bit gives AR to the parked head in the cycle after it was
+  free to go and did not, and to the oldest slot otherwise. The AR word loads in
+  every cycle the AR register is free, from the source that the turn bit
+  selects, and only ``o_arvalid`` waits for the checks. The valid bit, the
+  oldest-slot pointer and the turn bit are kept in four copies, each of which
+  drives a quarter of the AR word.
+* A read takes one cycle more from the MSHR file to AR than with the check in
+  the handshake cycle, because the slot sits between them. That cycle costs use
+  case 1 under one percent of its read bandwidth.
 * ARID is the MSHR entry, one burst in flight per entry. R beats pass a
   two-register skid buffer and are routed to the fill port with their sector.
   R beats and forwarded beats take turns on the fill port when both wait.
@@ -547,9 +571,9 @@ Reads:
 Reads behind a failed write:
 
 * When a write's B is an error, every parked read of its line is marked failed,
-  and so is a read of the line that parks in that cycle. The write is still live
-  in the cycle of its B, so no read of its line can leave for AR before it is
-  marked. A read that reaches the AXI master later and finds its line in the
+  and so is a read of the line in an issue slot. The write is still live in the
+  cycle of its B, so no read of its line can leave for AR before it is marked.
+  A read that reaches the AXI master later and finds its line in the
   failed-write table (``o_ar_fwt_hit``) parks marked.
 * A marked head goes to the forward engine, which sends one error beat with zero
   data for each fetched sector and reads and pins nothing in the write buffer.

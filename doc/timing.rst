@@ -11,130 +11,172 @@ make a path pass.
 Latest run
 ----------
 
-The last ``make synth SYNTH_THREADS=4`` on the current RTL, with the hold of
-handed-over write targets, gives 341,178 cells (68,341 registers) and these
-worst slacks per unit at 2.5 ns, slow corner, netlist view. All rows are from
-that one run, and ``SYNTH_THREADS=3`` gave the same figures. Three units fail
-in the netlist view, so the clock is not met there. The layout estimate of the
-same run meets the clock with 13 ps to spare, on a path from the tag array's
-deferred write into the CAM stage of ``bzm_mshr``.
+The last ``make synth SYNTH_THREADS=2`` on the current RTL gives 341,161 cells
+(68,633 registers). The layout estimate meets the clock with 6 ps to spare, on a
+path from the claim copies of the tag array through the T2 pause and decision
+into CAM stage 2 of ``bzm_mshr``. The netlist view misses the clock in three
+units, and every failing path runs through the T2 decision. The clock is
+therefore not met, and the miss is a known issue of the release.
 
 =========  ===========  =================  ==================================
 unit       worst (ps)   failing endpoints  worst endpoint
 =========  ===========  =================  ==================================
-bzm_req    +71.4        0                  T2 tag entries
-bzm_mshr   -13.6        1                  CAM stage 2 registers
-bzm_scope  -30.8        7                  ``werror_r``
-bzm_fair   +157.4       0                  ``grant_group_r``
-bzm_data   +54.5        0                  command queue
-bzm_wb     +116.9       0                  ``evict_r``
-bzm_axi    -214.4       41                 ``araddr_r``
-bzm_csr    +571.4       0                  ``prdata_r``
-ports      +1000.4      0                  ``o_bready``
+bzm_req    -203.9       453                T2 tag entries
+bzm_mshr   -115.5       33                 CAM stage 2 registers
+bzm_scope  -68.5        74                 fence slot state
+bzm_fair   +50.5        0                  ``update_r``
+bzm_data   +28.7        0                  command queue
+bzm_wb     +99.0        0                  ``captured_r``
+bzm_axi    +99.9        0                  issue slots
+bzm_csr    +248.2       0                  ``alloc_count_r``
+ports      +578.3       0                  ``o_wdata``
 =========  ===========  =================  ==================================
 
-The five worst paths of the run:
+The five worst paths of the run are bits of one path:
 
-=  ==========================  ============================  ==========  =====
-#  start                       end                           slack (ps)  cells
-=  ==========================  ============================  ==========  =====
-1  ``u_mshr.ar_line_r``        ``u_axi.u_read.araddr_r``     -214.4      25
-2  ``u_mshr.ar_line_r``        ``u_axi.u_read.araddr_r``     -214.4      25
-3  ``u_mshr.ar_line_r``        ``u_axi.u_read.araddr_r``     -214.4      25
-4  ``u_mshr.ar_line_r``        ``u_axi.u_read.araddr_r``     -214.4      25
-5  ``u_mshr.ar_line_r``        ``u_axi.u_read.araddr_r``     -214.4      25
-=  ==========================  ============================  ==========  =====
+=  ===========================  ===========================  ==========  =====
+#  start                        end                          slack (ps)  cells
+=  ===========================  ===========================  ==========  =====
+1  ``u_req.t2_entries_r[639]``  ``u_req.t2_entries_r[64]``   -203.9      38
+2  ``u_req.t2_entries_r[639]``  ``u_req.t2_entries_r[65]``   -203.9      38
+3  ``u_req.t2_entries_r[639]``  ``u_req.t2_entries_r[66]``   -203.9      38
+4  ``u_req.t2_entries_r[639]``  ``u_req.t2_entries_r[67]``   -203.9      38
+5  ``u_req.t2_entries_r[639]``  ``u_req.t2_entries_r[68]``   -203.9      38
+=  ===========================  ===========================  ==========  =====
 
-The five paths are bits of one path. The line of the presented read runs through
-the write buffer and failed-write checks into the load enable of the AR issue
-registers, and most of its time is spent on nets of fan-out 30 to 70 with small
-drivers. The ``bzm_scope`` path starts at ``accept_r`` and the ``bzm_mshr``
-path is the deferred tag write into the CAM stage named above.
+The path runs from the T2 tag entries through the T2 decision and its tag write
+into the tag entries of the request behind. About 0.9 ns of it is spent on six
+nets of fan-out 13 to 129 with small drivers. The netlist view times them
+without the buffer trees that layout builds, and the layout estimate meets the
+clock on the same netlist. The failing paths of ``bzm_mshr`` and ``bzm_scope``
+share the first half of this path. None of them runs through the read issue,
+the write events of the fence engine or the tag array's pause.
 
-The tree before the hold (the merge of the superseding change and the request
-port stage) failed as well: ``bzm_req`` by 31.3 ps on the T2 tag entries and
-``bzm_axi`` by 44.8 ps on ``arlen_r``, both behind the T2 decision. The hold and
-its fixes were measured on the way:
+The three paths of the run before these changes
+-----------------------------------------------
 
-* The first hold pushed a last beat into the walk queue only when no handover
-  held the entry in the same cycle, and the release compares of all 128
-  entries used that push, so the late T2 allocation reached them (-250.4 ps
-  at ``free_entry_r``). The compares now use the push before the allocation is
-  known, and a handover in the writer's last-beat cycle moves the entries that
-  the compare released on to the new successor.
-* The pick of a parked entry ran a priority search over 128 entries, its index
-  and error into the release compares in one cycle (-163.9 ps at
-  ``chain_error_r``). The pick is now registered a cycle ahead.
-* ``arlen_r`` is formed from the spans between fetched sectors instead of a
-  subtract of the last and first sector. No later run lists it among its
-  failing registers.
+That run failed in the netlist view at ``u_axi.u_read.araddr_r`` (-214.4 ps,
+from ``u_mshr.ar_line_r``), at ``u_scope.werror_r`` (-30.8 ps, from
+``accept_r``) and at ``u_mshr.u_cam.t2_r`` (-13.6 ps, the deferred tag write).
+Each got a structural change:
 
-Two further changes were each measured by one run and not kept:
+* Read issue. A read from the MSHR file enters one of two issue slots with the
+  write buffer and failed-write check of that cycle, and each later cycle
+  compares only the one buffer entry allocated in the cycle before
+  (microarchitecture notes, section "Write buffer and AXI master"). The parked
+  head uses a registered check of its own. The AR word loads whenever the AR
+  register is free, and its valid, the slot pointer and the turn bit that
+  selects the source are kept in four copies of a quarter of the word each.
+  The AR enable and word read registers alone, apart from that one compare.
+  ``bzm_axi`` went from -214.4 to between +38.5 and +269.4 ps in the five runs
+  below. The ordering rules of the interface specification are unchanged and
+  ``wb_order`` stays proved unbounded on the new logic.
+* Fence engine. ``accept_r`` drove the decoders of all 256 write counters
+  (nets of fan-out 53 and 26). The registered write events are now kept in four
+  copies, each decoded for a quarter of the requesters. ``werror_r`` has not
+  failed in any run since.
+* Tag array. The T2 pause came from the deferred fill through the select of the
+  whole older write (a select of about 150 bits) into the decision. It is now
+  formed from copies of the claimed way slices and sets alone, and the deferred
+  fill keeps its way decoded. The pause reaches the decision after about 0.4 ns
+  instead of 0.9 ns, and no endpoint among the 100 worst of the latest run
+  starts in the tag array.
 
-* The AR issue registers loaded in every cycle the slot is free, with the line
-  checks of a new read only selecting the source. ``bzm_axi`` went to -0.1 ps,
-  but ``bzm_req`` failed by 122.6 ps at 616 endpoints and ``bzm_mshr`` by 24.9 ps
-  on the successor index, whose enable still waited for the T2 allocation.
-* With that, the successor index also loaded in every cycle its entry was the
-  line's writer. ``bzm_req`` then failed by 181.3 ps, ``bzm_mshr`` by 126.4 ps in
-  the CAM stage, ``bzm_axi`` by 63.1 ps and ``bzm_scope`` by 7.3 ps.
+Two smaller changes removed late enables that failed in one of the runs: the
+failed-write table rows load the line of every B while free, and the write
+buffer looks up the held sectors of a read with the registered read address.
 
-Neither run had fewer failing endpoints than the run above, so the RTL of the
-run above is kept. The runs moved the units that the changes did not touch by
-up to about 200 ps, as the next section describes, so the three failing paths
-are left open. None of them runs through the hold logic.
+Attempts
+~~~~~~~~
 
-Two later changes to the read issue path were each measured by one run of
-``make synth SYNTH_THREADS=4`` and not kept either. Both left the ports and
-every cycle of behaviour as they were.
+Each row is one ``make synth SYNTH_THREADS=2`` on the RTL it names. The
+netlist view is given in picoseconds as worst slack with the failing endpoints
+in brackets, for the units that failed in most runs, and the estimate as the
+time the layout estimate had to spare.
 
-* The line compares of the presented read were made a cycle ahead. The MSHR
-  file gave the line it loads next, and the write buffer entries, the
-  failed-write table and the parked reads stored their compare with it, so the
-  AR check read flops. A write buffer entry allocated in the cycle before was
-  still compared in the check cycle. ``bzm_axi`` went to -416.1 ps (130
-  endpoints), from that compare through the forward logic into the AR
-  registers. The stored compares failed by up to 250.6 ps, because the next
-  line comes through two 128-way selects (the read-issue queue head, then the
-  entry's line). ``bzm_req`` failed by 231.4 ps and ``bzm_mshr`` by 121.5 ps on
-  the T2 decision.
-* The AR check took one line-hit output of the write buffer in place of its
-  block and forward results, which carry the newest-entry and sector logic, and
-  the check of the new read became the last select of the AR registers. A
-  waiting release in ``bzm_scope`` also tested its own counter instead of the
-  decoded zero flags. The path from ``ar_line_r`` no longer failed. Of the 15
-  failing registers, 11 were reached from the T2 decision at
-  ``u_req.t2_entries_r``, three from ``u_req.t1_r``, and ``werror_r`` (-81.9 ps)
-  from the slot fields through the new release test, which reads one of 256
-  counters for each of 16 slots. The units failed as follows: ``bzm_req``
-  -164.5 ps (362 endpoints), ``bzm_mshr`` -148.1 ps (83), ``bzm_scope``
-  -114.7 ps (100), ``bzm_axi`` -112.6 ps (23, the merge sectors into
-  ``arlen_r``), ``bzm_data`` -41.7 ps (2) and ``bzm_fair`` -13.2 ps (1). The
-  netlist grew by 17,142 cells to 358,320.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 12 12 12
 
-The first run had 1,453 failing endpoints and the second 571, against 49 in the
-run above, so the RTL of the run above is kept. The layout estimate met the
-clock in both runs, with 2 and 4 ps to spare. The second version passed
-rand_mixed, rand_errors, read_after_write_in_flight and uc1_stream_bw (0.9499)
-on seed 1. Its line-hit output and AR select are worth a run of their own,
-without the release test.
+   * - RTL
+     - bzm_req
+     - bzm_mshr
+     - bzm_scope
+     - bzm_axi
+     - estimate
+   * - before these changes
+     - +71.4
+     - -13.6 (1)
+     - -30.8 (7)
+     - -214.4 (41)
+     - +13
+   * - read issue only
+     - -97.8 (69)
+     - -56.8 (135)
+     - -85.4 (11)
+     - +269.4
+     - +17
+   * - first attempt: read issue, a copy of the release's write count in its
+       fence slot, the deferred fill's way decoded, the table rows
+     - -168.5 (150)
+     - -88.0 (19)
+     - -182.8 (96)
+     - +173.3
+     - +11
+   * - second attempt: the pause from the claim copies
+     - -90.6 (77)
+     - -70.9 (11)
+     - -19.8 (6)
+     - +248.2
+     - +10
+   * - the same with the claims ORed and the registered read address
+     - -111.2 (50)
+     - -31.4 (6)
+     - -226.6 (101)
+     - +38.5
+     - +7
+   * - event copies in place of the count copy (kept)
+     - -203.9 (453)
+     - -115.5 (33)
+     - -68.5 (74)
+     - +99.9
+     - +6
 
-Two changes came with the request port stage, because the runs on the way
-failed on paths that the stage did not touch:
+``bzm_fair`` also failed in two runs (-187.8 ps at 154 endpoints with the read
+issue only, -3.6 ps in the first attempt) and ``bzm_wb`` in two (-3.9 and
+-16.3 ps). Every failing path of every run after the first row starts in the T2
+tag entries or the T2 request, with the one exception of ``bzm_wb`` at -16.3 ps
+(the reset input through the fill port handshake into the buffer read port,
+fixed by the registered read address).
 
-* ``bzm_mshr`` read-issue queue (-63.8 ps at 301 endpoints): the T2 allocation
-  reached the write enables of the 128 queue slots. The tail slot now takes its
-  word in every cycle the queue has room, and the allocation moves only the tail
-  pointer.
-* ``bzm_scope`` unfilled entry counts (-146.3 ps): the T2 allocation ran into the
-  counter adders. Both sums are now formed ahead of it and it selects one.
+The best figure is that of the second attempt, -90.6 ps. Its RTL was not kept.
+A fence slot there kept its own copy of the release's write count, loaded at T2
+through an 8-bit select of 256 counters by the T2 request's id. That select put
+the id on many more pins, and in the next run the fence slot state failed by
+226.6 ps on a path from the id's top bit (fan-out 69, then 98 and 128). The kept RTL uses the event copies, whose paths are
+shorter on their own. The figures of the units that no change touched moved by
+up to about 300 ps between these runs, as the section on repeatability below
+describes, so they do not rank the changes.
 
-The run with only the first change also failed by up to 91.9 ps in ``bzm_req``,
-``bzm_mshr`` and ``bzm_axi``, on T2 decision paths that share one trunk with the
-counts above. The run with both changes passes them.
+The remaining misses need the fan-out of the T2 decision itself to come from
+registers or copies, which is the logic of ``bzm_req`` and ``bzm_req_decide``.
+That change was not made here.
 
-A run with a fan-out limit of 20 on the design was tried as well and failed by up
-to 198.8 ps, so no such limit is set.
+Earlier changes
+~~~~~~~~~~~~~~~
+
+* Superseding and the hold of handed-over write targets: the release compares
+  take the walk push before the T2 allocation, the pick of a parked entry is
+  registered a cycle ahead, and ``arlen_r`` is formed from the spans between
+  fetched sectors.
+* The read-issue queue of ``bzm_mshr`` loads its tail slot in every cycle with
+  room, and the fence engine's unfilled counts are formed ahead of the T2
+  allocation.
+* Four earlier changes to the read issue (loading AR in every free cycle, the
+  successor index likewise, line compares made a cycle ahead in every unit, and a
+  line-hit output with a release test on the counters) were each measured and not
+  kept. They left 49 to 1,453 failing endpoints.
+* A fan-out limit of 20 on the design failed by up to 198.8 ps and is not set.
 
 Port paths
 ----------

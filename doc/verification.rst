@@ -1384,8 +1384,10 @@ proof               planted fault                                            out
                                                                              ``p_walk_kept`` at step 6
 ``scope_fence``     an acquire with one counted entry left is acknowledged   fails at step 2, exit 2
                     at T2
-``wb_order``        a new read ignores the write buffer's block              ``p_fill_after_write`` fails at
-                                                                             step 3, exit 2
+``wb_order``        a new read ignores the write buffer's line check         ``p_fill_after_write`` fails at
+                                                                             step 4, exit 2
+``wb_order``        an issue slot ignores the entry allocated in the cycle   ``p_fill_after_write`` fails at
+                    before                                                   step 3, exit 2
 ``fair_replay``     the youngest ready slot is offered first                 ``p_replay_served`` fails, exit 2
 ==================  =======================================================  ===============================
 
@@ -1408,6 +1410,9 @@ task                                wall clock
 ``wb_order``, prove and reach       2 s, 2 s
 ``fair_replay``, prove and reach    48 s, 24 s
 ==================================  ==========
+
+The read issue has since moved to two stages. On that logic ``make
+formal-wb_order JOBS=1`` took 16 s to prove and 18 s to reach.
 
 The ``mshr_walk`` times are from a separate run after its list invariants were
 added, when it became an unbounded proof. An earlier run of the proofs took 349 s with the load between 19 and 27, so
