@@ -276,9 +276,16 @@ module bzm_scope
 
   // WRITE EVENTS
   // Accepts and completions reach the counters one cycle late, which keeps the
-  // request port and the T2 decision off the counter adders.
+  // request port and the T2 decision off the counter adders. Only the valid bits
+  // are reset.
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < EVENT_COPIES; k++) begin
+      accept_r[k].id      <= i_wr_accept_id;
+      accept_r[k].colour  <= colour_r[i_wr_accept_id];
+      done_t2_r[k].id     <= i_wr_done_t2.id;
+      done_t2_r[k].colour <= i_wr_done_t2.colour;
+      done_b_r[k].id      <= i_wr_done_b.id;
+      done_b_r[k].colour  <= i_wr_done_b.colour;
       if (!i_rst_n) begin
         accept_r[k].valid  <= 1'b0;
         done_t2_r[k].valid <= 1'b0;
@@ -288,17 +295,6 @@ module bzm_scope
         done_t2_r[k].valid <= i_wr_done_t2_valid;
         done_b_r[k].valid  <= i_wr_done_b_valid;
       end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < EVENT_COPIES; k++) begin
-      accept_r[k].id      <= i_wr_accept_id;
-      accept_r[k].colour  <= colour_r[i_wr_accept_id];
-      done_t2_r[k].id     <= i_wr_done_t2.id;
-      done_t2_r[k].colour <= i_wr_done_t2.colour;
-      done_b_r[k].id      <= i_wr_done_b.id;
-      done_b_r[k].colour  <= i_wr_done_b.colour;
     end
   end
 
