@@ -103,8 +103,24 @@ module bzm_req_tags
   logic              deferred_collides;
   logic              t2_collides;
 
+  // The older write is selected in quarters, each by its own copy of the deferred
+  // fill's valid, because the select reaches every bit of both write ports.
+  localparam int unsigned SELECT_COPIES = 4;
+  localparam int unsigned WRITE_W = $bits(tag_ways_write_t);
+
+  (* keep *) logic [SELECT_COPIES-1:0] deferred_select_r;
+  logic [WRITE_W-1:0] older_bits;
+
+  for (genvar g = 0; g < SELECT_COPIES; g++) begin : g_older
+    localparam int unsigned LOW = g * WRITE_W / SELECT_COPIES;
+    localparam int unsigned HIGH = (g + 1) * WRITE_W / SELECT_COPIES;
+
+    assign older_bits[HIGH-1:LOW] = deferred_select_r[g] ? deferred_r[HIGH-1:LOW]
+                                                         : t2_pending_r[HIGH-1:LOW];
+  end
+
   always_comb begin
-    older        = deferred_r.valid ? deferred_r : t2_pending_r;
+    older        = tag_ways_write_t'(older_bits);
     same_way     = older.valid && fill_pending_r.valid && older.ways[fill_pending_r.way];
     same_set     = older.set == fill_pending_r.set;
 
@@ -141,6 +157,7 @@ module bzm_req_tags
       deferred_claim_r <= '0;
       t2_claim_r       <= '0;
       fill_claim_r     <= '0;
+      deferred_select_r <= '0;
     end else begin
       deferred_r       <= deferred_nxt;
       t2_pending_r     <= i_t2_write;
@@ -148,6 +165,7 @@ module bzm_req_tags
       written_a_r      <= write_a;
       written_b_r      <= write_b;
       deferred_claim_r <= claim_of(deferred_nxt.valid, deferred_nxt.ways, deferred_nxt.set);
+      deferred_select_r <= {SELECT_COPIES{deferred_nxt.valid}};
       t2_claim_r       <= claim_of(i_t2_write.valid, i_t2_write.ways, i_t2_write.set);
       fill_claim_r     <= claim_of(i_fill_write.valid, WAYS'(1) << i_fill_write.way,
                                    i_fill_write.set);
@@ -254,6 +272,10 @@ module bzm_req_tags
   a_deferred_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) deferred_r.valid |-> !t2_pending_r.valid)
   else $error("bzm_req_tags: deferred fill and a T2 write pending together");
+  a_deferred_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    deferred_select_r == {SELECT_COPIES{deferred_r.valid}})
+  else $error("bzm_req_tags: copies of the deferred fill's valid differ");
   a_hold_claims :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold == (same_way && !same_set))
   else $error("bzm_req_tags: hold from the claim copies differs from the pending writes");
