@@ -11,46 +11,47 @@ make a path pass.
 Latest run
 ----------
 
-The last ``make synth SYNTH_THREADS=2`` on the current RTL gives 341,161 cells
-(68,633 registers). The layout estimate meets the clock with 6 ps to spare, on a
-path from the claim copies of the tag array through the T2 pause and decision
-into CAM stage 2 of ``bzm_mshr``. The netlist view misses the clock in three
-units, and every failing path runs through the T2 decision. The clock is
-therefore not met, and the miss is a known issue of the release.
+The last ``make synth SYNTH_THREADS=2`` on the current RTL gives 340,906 cells
+(68,641 registers). The layout estimate meets the clock with 29 ps to spare, on
+a path from the claim copies of the tag array through the T2 pause and decision
+into CAM stage 2 of ``bzm_mshr``. The netlist view misses the clock at 16
+endpoints in three units, and every failing path runs through the T2 decision.
+The clock is therefore not met, and the miss is a known issue of the release.
 
 =========  ===========  =================  ==================================
 unit       worst (ps)   failing endpoints  worst endpoint
 =========  ===========  =================  ==================================
-bzm_req    -203.9       453                T2 tag entries
-bzm_mshr   -115.5       33                 CAM stage 2 registers
-bzm_scope  -68.5        74                 fence slot state
-bzm_fair   +50.5        0                  ``update_r``
-bzm_data   +28.7        0                  command queue
-bzm_wb     +99.0        0                  ``captured_r``
-bzm_axi    +99.9        0                  issue slots
-bzm_csr    +248.2       0                  ``alloc_count_r``
-ports      +578.3       0                  ``o_wdata``
+bzm_req    -53.6        6                  T2 tag entries
+bzm_mshr   -82.1        7                  CAM stage 2 registers
+bzm_scope  -9.1         3                  fence slot state
+bzm_fair   +134.0       0                  ``order_block_r``
+bzm_data   +218.7       0                  fill pipeline
+bzm_wb     +255.6       0                  ``colour_r``
+bzm_axi    +130.8       0                  ``awlen_r``
+bzm_csr    +348.9       0                  ``prdata_r``
+ports      +524.1       0                  ``o_wdata``
 =========  ===========  =================  ==================================
 
-The five worst paths of the run are bits of one path:
+The five worst paths of the run:
 
-=  ===========================  ===========================  ==========  =====
-#  start                        end                          slack (ps)  cells
-=  ===========================  ===========================  ==========  =====
-1  ``u_req.t2_entries_r[639]``  ``u_req.t2_entries_r[64]``   -203.9      38
-2  ``u_req.t2_entries_r[639]``  ``u_req.t2_entries_r[65]``   -203.9      38
-3  ``u_req.t2_entries_r[639]``  ``u_req.t2_entries_r[66]``   -203.9      38
-4  ``u_req.t2_entries_r[639]``  ``u_req.t2_entries_r[67]``   -203.9      38
-5  ``u_req.t2_entries_r[639]``  ``u_req.t2_entries_r[68]``   -203.9      38
-=  ===========================  ===========================  ==========  =====
+=  ============================  ==========================  ==========  =====
+#  start                         end                         slack (ps)  cells
+=  ============================  ==========================  ==========  =====
+1  ``u_req.t2_entries_r[1023]``  ``u_mshr.u_cam.t2_r[71]``   -82.1       49
+2  ``u_req.t2_entries_r[1023]``  ``u_mshr.u_cam.t2_r[72]``   -76.8       50
+3  ``u_req.t2_entries_r[1023]``  ``u_mshr.u_cam.t2_r[69]``   -72.0       48
+4  ``u_req.t2_entries_r[1023]``  ``u_mshr.u_cam.t2_r[45]``   -64.8       49
+5  ``u_req.t2_entries_r[1023]``  ``u_mshr.u_cam.t2_r[70]``   -57.2       48
+=  ============================  ==========================  ==========  =====
 
-The path runs from the T2 tag entries through the T2 decision and its tag write
-into the tag entries of the request behind. About 0.9 ns of it is spent on six
-nets of fan-out 13 to 129 with small drivers. The netlist view times them
-without the buffer trees that layout builds, and the layout estimate meets the
-clock on the same netlist. The failing paths of ``bzm_mshr`` and ``bzm_scope``
-share the first half of this path. None of them runs through the read issue,
-the write events of the fence engine or the tag array's pause.
+All five run from the T2 tag entries through the T2 decision into the merge
+and read sectors of the CAM's T2 result, which take this cycle's merge into
+account. The failing paths of ``bzm_req`` (into the T2 tag entries of the
+request behind) and ``bzm_scope`` (into the state of a fence slot) share their
+first half. Nets of fan-out 17 to 42 with small drivers take about 0.4 ns of
+each, because the netlist view times them without the buffer trees that layout
+builds. None of the failing paths runs through the read issue, the write events
+of the fence engine or the tag array's pause.
 
 The three paths of the run before these changes
 -----------------------------------------------
@@ -68,7 +69,7 @@ Each got a structural change:
   register is free, and its valid, the slot pointer and the turn bit that
   selects the source are kept in four copies of a quarter of the word each.
   The AR enable and word read registers alone, apart from that one compare.
-  ``bzm_axi`` went from -214.4 to between +38.5 and +269.4 ps in the five runs
+  ``bzm_axi`` went from -214.4 to between +38.5 and +269.4 ps in the six runs
   below. The ordering rules of the interface specification are unchanged and
   ``wb_order`` stays proved unbounded on the new logic.
 * Fence engine. ``accept_r`` drove the decoders of all 256 write counters
@@ -77,10 +78,11 @@ Each got a structural change:
   failed in any run since.
 * Tag array. The T2 pause came from the deferred fill through the select of the
   whole older write (a select of about 150 bits) into the decision. It is now
-  formed from copies of the claimed way slices and sets alone, and the deferred
-  fill keeps its way decoded. The pause reaches the decision after about 0.4 ns
-  instead of 0.9 ns, and no endpoint among the 100 worst of the latest run
-  starts in the tag array.
+  formed from copies of the claimed way slices and sets alone, the deferred
+  fill keeps its way decoded, and the select of the older write comes from four
+  copies of the deferred fill's valid. The pause reaches the decision after
+  about 0.4 ns instead of 0.9 ns, and no endpoint among the 100 worst of the
+  latest run starts in the tag array.
 
 Two smaller changes removed late enables that failed in one of the runs: the
 failed-write table rows load the line of every B while free, and the write
@@ -135,12 +137,19 @@ time the layout estimate had to spare.
      - -226.6 (101)
      - +38.5
      - +7
-   * - event copies in place of the count copy (kept)
+   * - event copies in place of the count copy
      - -203.9 (453)
      - -115.5 (33)
      - -68.5 (74)
      - +99.9
      - +6
+   * - the same with the older pending write of the tag array selected by four
+       copies of the deferred fill's valid (kept)
+     - -53.6 (6)
+     - -82.1 (7)
+     - -9.1 (3)
+     - +130.8
+     - +29
 
 ``bzm_fair`` also failed in two runs (-187.8 ps at 154 endpoints with the read
 issue only, -3.6 ps in the first attempt) and ``bzm_wb`` in two (-3.9 and
@@ -149,14 +158,17 @@ tag entries or the T2 request, with the one exception of ``bzm_wb`` at -16.3 ps
 (the reset input through the fill port handshake into the buffer read port,
 fixed by the registered read address).
 
-The best figure is that of the second attempt, -90.6 ps. Its RTL was not kept.
-A fence slot there kept its own copy of the release's write count, loaded at T2
-through an 8-bit select of 256 counters by the T2 request's id. That select put
-the id on many more pins, and in the next run the fence slot state failed by
-226.6 ps on a path from the id's top bit (fan-out 69, then 98 and 128). The kept RTL uses the event copies, whose paths are
-shorter on their own. The figures of the units that no change touched moved by
-up to about 300 ps between these runs, as the section on repeatability below
-describes, so they do not rank the changes.
+The run of the second attempt's fence slots (a copy of the release's write
+count, loaded at T2 through an 8-bit select of 256 counters by the T2 request's
+id) put the id on many more pins, and in the next run the fence slot state
+failed by 226.6 ps on a path from the id's top bit (fan-out 69, then 98 and
+128). The event copies replaced it. A run made for diagnosis, with the names of
+some T2 decision signals kept, failed by 175.6 ps at the write mask of a tag
+macro on a path from the deferred fill's valid, which selected the whole older
+write with a fan-out of 106. That select now comes from four copies, and the
+kept RTL gives the best figure of these runs. The figures of the units that no
+change touched moved by up to about 300 ps between runs, as the section on
+repeatability below describes, so no single run ranks the changes.
 
 The remaining misses need the fan-out of the T2 decision itself to come from
 registers or copies, which is the logic of ``bzm_req`` and ``bzm_req_decide``.

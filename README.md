@@ -91,7 +91,7 @@ figures of the load tests move a little from run to run (`doc/verification.rst`,
 | protocol models (scope messages with two and three requesters, the T1/T2 pipeline) | every run passes | 5 of 5 pass, the longest in 197 s | `make model` |
 | formal proofs at reduced size | every proof passes | 9 proofs pass: 7 unbounded, 2 bounded at depths 10 and 18 | `make formal` |
 | mutants killed | 30, at most 2 waived | 28 of 30 killed, 2 waived | `make mutants` |
-| worst setup slack at 2.5 ns, slow corner, full size | at least 0 | -203.9 ps in the netlist view, 560 failing endpoints in three units, all through the T2 decision (missed, see known issues); the layout estimate meets the clock with 6 ps to spare | `make synth` |
+| worst setup slack at 2.5 ns, slow corner, full size | at least 0 | -82.1 ps in the netlist view, 16 failing endpoints in three units, all through the T2 decision (missed, see known issues); the layout estimate meets the clock with 29 ps to spare | `make synth` |
 | layout at reduced size, 2.5 ns, slow and fast corners | no DRC violation, every net routed, no negative slack | missed: on this release detailed routing stops with 546 violations and unrouted nets, so no slack is reported. Earlier trees of the same flow routed every net: 64 violations before this release's RTL changes, 123 on the tree before the write-target hold (worst slack +562.3 ps setup and +16.2 ps hold over both corners, from estimated parasitics); see known issues | `make pnr` |
 | routed netlist equal to its RTL | proved | proved on both earlier layouts; not reached on this release, whose routing stops | `make pnr` |
 | synthesized full slice: one top-level test, and control outputs known after reset from X | pass | pass (netlist of 341,178 cells; ready first high in cycle 257, an acquire answered 5 cycles after acceptance) | `make gates` |
@@ -130,7 +130,7 @@ notes), `syn/` (constraints), `pnr/` (layout settings and checks), `tools/`
 | issue | reason |
 |---|---|
 | Use case 4 misses 10% when every group is backlogged | Under the second load the port accepts as many reads from every group, and the even groups merge 10 to 14% of theirs into pending entries, so they allocate about 134 a window against 151 for the odd groups. An admission that holds at most 33 misses cannot move that gap; two changes of the credit backlog were measured and made it worse (`doc/verification.rst`, "Every group backlogged"). |
-| The netlist view of `make synth` misses 2.5 ns | worst -203.9 ps in `bzm_req`, -115.5 ps in `bzm_mshr` and -68.5 ps in `bzm_scope`, 560 failing endpoints, all on paths through the T2 decision whose nets of fan-out up to 129 are timed without buffer trees; the layout estimate of the same run meets the clock. The read issue, the fence engine's write events and the tag array's T2 pause were restructured and no longer fail. Of the two attempts recorded in Synthesis and timing (section "Latest run"), the best gave -90.6 ps. |
+| The netlist view of `make synth` misses 2.5 ns | worst -82.1 ps in `bzm_mshr`, -53.6 ps in `bzm_req` and -9.1 ps in `bzm_scope`, 16 failing endpoints, all on paths from the T2 tag entries through the T2 decision, whose nets of fan-out up to 42 are timed without buffer trees; the layout estimate of the same run meets the clock. The read issue, the fence engine's write events and the tag array's T2 pause were restructured and no longer fail. The runs and attempts are in Synthesis and timing, section "Latest run". |
 | The layout has router DRC violations | two layouts of the same flow were tried: halos shared between neighbouring tag macros left 1,526 violations, full halos on every side left 64 with every net routed. On this release the same settings leave 546 violations and unrouted nets in the channels beside the macro pins, and the flow stops after detailed routing (`doc/layout.rst`). |
 | The layout's slacks come from estimated parasitics | extraction refuses a layout with shorts, so the flow's final report stops and the slacks of `make pnr` are timed with parasitics estimated from placement; on this release routing stops first and no slack is reported |
 | The reduced layout is not under 40,000 cells | the full-width data path keeps about 12,000 registers, so the smallest sizes that keep every structure give about 150,000 cells (`doc/layout.rst`) |
