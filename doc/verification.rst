@@ -1463,8 +1463,10 @@ proof               planted fault                                            out
                                                                              exit 2
 ``scope_fence``     the response rotation no longer advances                 ``i_slot_waits`` fails at step 6,
                                                                              exit 2
-``wb_order``        a new read ignores the write buffer's block              ``p_fill_after_write`` fails at
-                                                                             step 3, exit 2
+``wb_order``        a new read ignores the write buffer's line check         ``p_fill_after_write`` fails at
+                                                                             step 4, exit 2
+``wb_order``        an issue slot ignores the entry allocated in the cycle   ``p_fill_after_write`` fails at
+                    before                                                   step 3, exit 2
 ``fair_replay``     the youngest ready slot is offered first                 ``p_replay_served`` fails, exit 2
 ``fair_replay``     a re-armed slot keeps its age                            ``p_replay_served`` fails, exit 2
 ==================  =======================================================  ===============================
@@ -1487,6 +1489,9 @@ task                                        wall clock
 ``wb_order``, prove and reach               under 1 s each
 ``fair_replay``, prove and the two reaches  10 s, 5 s, 10 s
 ==========================================  ==========
+
+The read issue has since moved to two stages. On that logic ``make
+formal-wb_order JOBS=1`` took 16 s to prove and 18 s to reach.
 
 An earlier run of the proofs, with the two fence checks still bounded, took
 204 s with the load near 25 and 349 s with the load between 19 and 27, so the
