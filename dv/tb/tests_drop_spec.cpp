@@ -13,6 +13,7 @@ constexpr uint64_t kSectorZero = 0xFFFFFFFFull;    // sector 0 whole
 constexpr int kWriter = 16;                        // group 4
 constexpr int kDropper = 17;                       // group 4
 constexpr int kOtherGroup = 20;                    // group 5
+constexpr int kLateGroup = 24;                     // group 6
 
 bool answered_within(Harness& h, int id, int tag, int limit) {
   for (int i = 0; i < limit && !h.stop(); ++i) {
@@ -47,7 +48,7 @@ int bytes_differing(Harness& h, uint64_t addr, const uint8_t* expected, int firs
 
 // DROP OF A SECTOR WITH A PENDING FILL
 // A partial write W allocates an entry that fetches sector 0 of an absent write-back line, and
-// the fill is held. The drop of sector 0 must wait for the entry, so it is not answered while
+// the fill is held. The drop of sector 0, from another group, must wait for the entry, so it is not answered while
 // the fill is held. Once W's bytes are in the line, the drop writes the sector back and
 // invalidates it. A remote write to the sector after the drop's answer must then survive the
 // eviction of the set, since no dirty copy may be left behind.
@@ -69,12 +70,12 @@ BZM_TEST(drop_pending_fill) {
   }
   h.mem->hold_read_id(entry);
   h.run(5);
-  int drop = post(h, kDropOp, kScopeDie, addr, 0x1ull, kDropper);
-  if (answered_within(h, kDropper, drop, 300)) TB_ERROR("the drop was answered while the fill of its sector was held");
+  int drop = post(h, kDropOp, kScopeDie, addr, 0x1ull, kLateGroup);
+  if (answered_within(h, kLateGroup, drop, 300)) TB_ERROR("the drop was answered while the fill of its sector was held");
 
   h.mem->release_read_id(entry);
   expect_error(result(h, kWriter, write), false, "partial write");
-  expect_drop_ack(result(h, kDropper, drop), false, "drop");
+  expect_drop_ack(result(h, kLateGroup, drop), false, "drop");
   int missing = bytes_differing(h, addr, data, 0, 8);
   if (missing) TB_ERROR("at the drop's answer %d of the write's 8 bytes are not in memory", missing);
 
@@ -221,4 +222,48 @@ BZM_TEST(drop_poisoned_write) {
       TB_ERROR("round %d: memory of the dropped sector changed", round);
     h.drain();
   }
+}
+
+// DROP BEHIND A READ THAT TAKES THE SECTOR FROM THE ARRAY
+// Sector 1 of an absent write-back line is written whole. R1 reads half 0, so its entry E
+// fetches sector 0 and R1 will take sector 1 from the array. E's fill is held while a drop of
+// sector 1 and a read R2 of sector 1 follow from two other groups. The drop must wait for E,
+// R1 must return the written sector 1, and so must R2. Memory holds the sector at the drop's
+// answer.
+BZM_TEST(drop_behind_read_target) {
+  standard_setup(h);
+  h.response_stall = 0.0;
+  h.mem->config.snapshot = 1.0;
+  uint64_t line = line_of(kWbBase) + 640;
+  uint64_t addr = line_addr(line);
+  h.model.track_line(line, false);
+  constexpr uint64_t kSectorOne = 0xFFFFFFFF00000000ull;
+  uint8_t data[kChunkBytes];
+  random_chunk(h, data);
+  expect_error(transact(h, kOpWrite, kScopeDie, addr, kSectorOne, kWriter, data), false, "sector 1 write");
+
+  int first = post(h, kOpRead, kScopeDie, addr, ~0ull, kOtherGroup);
+  int entry = wait_line_ar(h, line, 2000);
+  if (entry < 0) {
+    TB_ERROR("the read of half 0 allocated no entry");
+    return;
+  }
+  h.mem->hold_read_id(entry);
+  h.run(5);
+  int drop = post(h, kDropOp, kScopeDie, addr, 1ull << 32, kDropper);
+  h.run(20);
+  int second = post(h, kOpRead, kScopeDie, addr, kSectorOne, kLateGroup);
+  if (answered_within(h, kDropper, drop, 300)) TB_ERROR("the drop was answered while a read of its sector waited for a fill");
+
+  h.mem->release_read_id(entry);
+  Response rsp = result(h, kOtherGroup, first);
+  expect_error(rsp, false, "read ordered before the drop");
+  expect_bytes(rsp, kSectorOne, data, "read ordered before the drop");
+  expect_drop_ack(result(h, kDropper, drop), false, "drop");
+  int missing = bytes_differing(h, addr, data, kSectorBytes, kSectorBytes);
+  if (missing) TB_ERROR("at the drop's answer %d bytes of sector 1 are not in memory", missing);
+  rsp = result(h, kLateGroup, second);
+  expect_error(rsp, false, "read of the dropped sector");
+  expect_bytes(rsp, kSectorOne, data, "read of the dropped sector");
+  h.drain();
 }

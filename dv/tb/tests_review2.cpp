@@ -73,3 +73,53 @@ BZM_TEST(acquire_in_visit_hold) {
     h.drain();
   }
 }
+
+// WRITE ACROSS A FETCHED AND A VALID SECTOR
+// Sector 1 of an absent write-back line is written whole. W0 allocates an entry that fetches
+// sector 0, whose fill is held and fails. W then covers bytes 16 to 47, so it touches the fetched
+// sector 0 and the valid sector 1. W must not be answered before the fill ends. A write answered
+// with an error must have no effect, so a read of sector 1 after W's answer, and memory after the
+// eviction of the set, show W's bytes exactly when W was answered OKAY.
+BZM_TEST(write_spans_valid_sector) {
+  standard_setup(h);
+  h.response_stall = 0.0;
+  h.mem->config.snapshot = 1.0;
+  uint64_t line = line_of(kWbBase) + 650;
+  uint64_t addr = line_addr(line);
+  h.model.track_line(line, false);
+  constexpr uint64_t kSectorOne = 0xFFFFFFFF00000000ull;
+  constexpr uint64_t kSpan = 0x0000FFFFFFFF0000ull;  // bytes 16-47
+  uint8_t whole[kChunkBytes], first[kChunkBytes], span[kChunkBytes];
+  random_chunk(h, whole);
+  random_chunk(h, first);
+  random_chunk(h, span);
+  expect_error(transact(h, kOpWrite, kScopeDie, addr, kSectorOne, 0, whole), false, "sector 1 write");
+
+  h.mem->hold_line(line);
+  h.mem->force_read_error(line, kRespSlvErr);
+  int first_tag = post(h, kOpWrite, kScopeDie, addr, 0xFFull, 4, first);
+  h.run(40);
+  int span_tag = post(h, kOpWrite, kScopeDie, addr, kSpan, 8, span);
+  h.run(100);
+  if (answered(h, 8, span_tag)) TB_ERROR("the write across the valid sector was answered before the fill ended");
+
+  h.mem->release_line(line);
+  expect_error(result(h, 4, first_tag), true, "write whose fill fails");
+  Response written = result(h, 8, span_tag);
+  uint8_t expected[kChunkBytes];
+  for (int i = 0; i < kChunkBytes; ++i) expected[i] = (!written.error && i >= 32 && i < 48) ? span[i] : whole[i];
+  Response later = transact(h, kOpRead, kScopeDie, addr, kSectorOne, 12);
+  expect_error(later, false, "read of sector 1 after the write's answer");
+  expect_bytes(later, kSectorOne, expected, "read of sector 1 after the write's answer");
+
+  for (int k = 1; k <= 20 && !h.stop(); ++k) {
+    uint64_t other = line + uint64_t(k) * kSets;
+    h.model.track_line(other, false);
+    post(h, kOpRead, kScopeDie, line_addr(other), ~0ull, 16 + (k & 3));
+  }
+  h.drain();
+  int wrong = 0;
+  for (int i = 32; i < 64; ++i) wrong += h.mem->peek(addr + uint64_t(i)) != expected[i];
+  if (wrong) TB_ERROR("after the eviction %d bytes of sector 1 in memory differ (write answered %s)", wrong,
+                      written.error ? "with error" : "OKAY");
+}
