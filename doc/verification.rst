@@ -719,6 +719,59 @@ returned during the miss stream after reset, which is why those fills take 200
 cycles. The bound check of ``clean_walk_bound`` was
 seen to fail with the bound set to 4,000 cycles.
 
+Drops, write answers and the port stage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These directed tests are written from the interface specification's sections
+"Drops", "Superseding", "Errors" and "Acquires and releases", and from the
+design review's cases. They drive the ports only and check the answers, the AXI
+traffic and memory themselves, besides the scoreboard.
+
+=============================  ===============================================================
+test                           check
+=============================  ===============================================================
+``drop_pending_fill``          a drop from another group waits for the pending fill that
+                               carries a write target into its sector, writes the sector back
+                               before its answer, and leaves no dirty copy that an eviction
+                               could write over a later remote write
+``drop_write_through_b``       a drop of a valid write-through sector is not answered before
+                               the B of an earlier write of it, and a read behind the drop
+                               issues its AR only after that B and returns the write
+``drop_read_behind_writeback`` reads of a dropped dirty sector, from the dropper's group and
+                               another, are not answered and read no memory before the B of
+                               the drop's write-back, then return the bytes from a new fill
+``drop_poisoned_write``        a drop of a poisoned sector (a partial write into it, or a
+                               write whose fill failed) sends no AW and has no error, the
+                               first case counts a poison drop, and a read after it returns
+                               memory without the written bytes
+``drop_behind_read_target``    a drop waits for a read that takes the dropped sector from the
+                               array, which still returns the written sector
+``werr_handover_status``       one or three write targets handed over to a superseding entry
+                               stay unanswered until its fill ends and take its status, with
+                               SLVERR on the older fill, the newer fill or both, and later
+                               reads and memory after an eviction agree with that status
+``write_spans_valid_sector``   a write across a fetched and a valid sector whose fill fails
+                               is not answered before the fill, and its bytes in the valid
+                               sector are seen exactly when it is answered OKAY
+``acquire_in_visit_hold``      an acquire accepted while the clean walk holds S0 for a write
+                               buffer entry is answered within 8 cycles, and likewise without
+                               the walk
+=============================  ===============================================================
+
+Each test was seen to fail on the slice without the change it covers. The drop
+tests fail there because op 4 is an unknown op. ``werr_handover_status`` fails
+in the rounds where only the older fill fails, and ``write_spans_valid_sector``
+fails because the write joins the pending entry and its bytes stay in the valid
+sector although it is answered with error. ``acquire_in_visit_hold`` fails on
+the slice as built, with the acquire unanswered 300 cycles after its acceptance,
+and is listed as a known issue.
+
+The replay service bound is counted in cycles in which S0 is open to a replay,
+which the ports do not show, and whether T2 sends a request back cannot be
+forced from them, so the bound has no test at the top level. The unit
+testbench of the replay queue (``make unit-fair``) holds the test of requests
+sent back with their wake condition true.
+
 Fair admission
 --------------
 
