@@ -756,6 +756,9 @@ test                           check
 ``acquire_in_visit_hold``      an acquire accepted while the clean walk holds S0 for a write
                                buffer entry is answered within 8 cycles, and likewise without
                                the walk
+``acquire_during_walk``        DEVICE and SYSTEM acquires 0 to 6 cycles apart, with no fill
+                               pending, are answered within 8 cycles of acceptance before and
+                               during a clean walk of 512 dirty lines with scrubber visits
 =============================  ===============================================================
 
 Each test was seen to fail on the slice without the change it covers. The drop
@@ -763,8 +766,10 @@ tests fail there because op 4 is an unknown op. ``werr_handover_status`` fails
 in the rounds where only the older fill fails, and ``write_spans_valid_sector``
 fails because the write joins the pending entry and its bytes stay in the valid
 sector although it is answered with error. ``acquire_in_visit_hold`` fails on
-the slice as built, with the acquire unanswered 300 cycles after its acceptance,
-and is listed as a known issue.
+the slice as built, with the acquire unanswered 300 cycles after its acceptance.
+``acquire_during_walk`` fails on it too, with 137 of 512 acquires late during
+the walk (worst 84 cycles, seed 1) against at most 5 cycles before it. Both are
+listed as known issues.
 
 The replay service bound is counted in cycles in which S0 is open to a replay,
 which the ports do not show, and whether T2 sends a request back cannot be

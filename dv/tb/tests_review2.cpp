@@ -123,3 +123,57 @@ BZM_TEST(write_spans_valid_sector) {
   if (wrong) TB_ERROR("after the eviction %d bytes of sector 1 in memory differ (write answered %s)", wrong,
                       written.error ? "with error" : "OKAY");
 }
+
+// ACQUIRES DURING THE CLEAN WALK
+// A region with 512 dirty lines leaves write-back, so the walk visits every set and writes
+// back through a busy write buffer, while wide acquires advance the epoch and bring scrubber
+// visits. Acquires at DEVICE and SYSTEM scope follow each other with gaps of 0 to 6 cycles,
+// first 256 before the region change and then until CLEAN_BUSY clears. No fill is pending,
+// so every acquire must be answered within 8 cycles of its acceptance.
+BZM_TEST(acquire_during_walk) {
+  standard_setup(h);
+  h.response_stall = 0.0;
+  h.program_region(6, kLeaveBase, kLeaveBase + kRegionSpan - 1, kPolicyWb);
+  for (int i = 0; i < 512 && !h.stop(); ++i) {
+    uint64_t line = line_of(kLeaveBase) + uint64_t(i);
+    h.model.track_line(line, false);
+    post(h, kOpWrite, kScopeDie, line_addr(line) + uint64_t(i & 1) * kChunkBytes, ~0ull, 4 * (i % 16));
+  }
+  h.drain();
+
+  for (int walk = 0; walk < 2 && !h.stop(); ++walk) {
+    const char* phase = walk ? "during the walk" : "before the walk";
+    if (walk) {
+      h.program_region(6, kLeaveBase, kLeaveBase + kRegionSpan - 1, kPolicyWt);
+      if (!(h.apb_read(kRegCtrl) & kCtrlCleanBusy)) {
+        TB_ERROR("CLEAN_BUSY is clear right after the region left write-back");
+        return;
+      }
+    }
+    int acquires = 0, late = 0;
+    uint64_t worst = 0, start = h.cycle;
+    while (!h.stop() && h.cycle - start < 60000) {
+      int id = 32 + 4 * (acquires % 8);
+      int tag = post(h, kOpAcquire, acquires & 1 ? kScopeSystem : kScopeDevice, 0, 0, id);
+      if (!h.wait_response(id, tag, nullptr, 2000)) {
+        TB_ERROR("%s: acquire %d is unanswered 2000 cycles after it was offered", phase, acquires);
+        break;
+      }
+      int key = Harness::key(id, tag);
+      uint64_t wait = h.answer_cycle[key] - h.accept_cycle[key];
+      worst = wait > worst ? wait : worst;
+      late += wait > kAcquireLimit;
+      ++acquires;
+      h.run(uint64_t(h.rng.range(0, 6)));
+      if (!walk && acquires == 256) break;
+      if (walk && acquires % 32 == 0 && !(h.apb_read(kRegCtrl) & kCtrlCleanBusy)) break;
+    }
+    TB_INFO("%s: %d acquires, worst %llu cycles from acceptance to answer", phase, acquires,
+            (unsigned long long)worst);
+    if (acquires < 256) TB_ERROR("%s: only %d acquires were answered", phase, acquires);
+    if (late)
+      TB_ERROR("%s: %d of %d acquires were answered later than 8 cycles after acceptance, worst %llu", phase, late,
+               acquires, (unsigned long long)worst);
+  }
+  h.drain();
+}
