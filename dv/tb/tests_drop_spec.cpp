@@ -56,6 +56,8 @@ BZM_TEST(drop_pending_fill) {
   standard_setup(h);
   h.response_stall = 0.0;
   h.mem->config.snapshot = 1.0;
+  h.mem->config.fixed_latency = true;
+  h.mem->config.fixed_cycles = 40;
   uint64_t line = line_of(kWbBase) + 600;
   uint64_t addr = line_addr(line);
   h.model.track_line(line, false);
@@ -234,6 +236,9 @@ BZM_TEST(drop_behind_read_target) {
   standard_setup(h);
   h.response_stall = 0.0;
   h.mem->config.snapshot = 1.0;
+  // A short B latency, so a drop that did not wait would be answered inside the check's window.
+  h.mem->config.fixed_latency = true;
+  h.mem->config.fixed_cycles = 40;
   uint64_t line = line_of(kWbBase) + 640;
   uint64_t addr = line_addr(line);
   h.model.track_line(line, false);
