@@ -427,9 +427,9 @@ The outcome of every meeting seen at the ports:
   is ordered after it; a read of that line from any group waits behind the queued
   write, so a write to a polled flag proceeds in bounded time.
 * A write to a sector whose fill is pending either joins the pending entry (a
-  write-back write, answered when the fill completes, with the fill's error) or
-  waits for the fill. A fill never overwrites a byte written after its read was
-  issued.
+  write-back write, answered when the fill that carries its bytes into the
+  line completes, with that fill's status) or waits for the fill. A fill never
+  overwrites a byte written after its read was issued.
 * A write to a sector that a pending read will read from the array waits for
   that read to be answered, so a read never returns its own requester's later
   write.
@@ -511,13 +511,22 @@ whether or not the line has write-back writes waiting in O as write targets.
   it waits as any write does for a pending read of its sector.
 * An acquire ordered before N's point of order still waits for O's fill, and
   one ordered after it waits for both when both are of its scope or wider.
-* SLVERR or DECERR on O gives every target of O an error response and poisons
-  nothing. SLVERR or DECERR on N gives every target of N an error response and
-  poisons every sector N fetched, including the sectors holding write-target
-  bytes of O. A write target of O is answered with an error when O's fill or
-  the fill of the entry that carries its bytes into the line (N, or the
-  newest entry of a chain of supersedes) returned an error. A read target of O
-  takes O's status alone, because its data comes from O's fill.
+* A write target of O takes its status from the fill that carries its bytes
+  into the line (N, or the newest entry of a chain of supersedes), never from
+  O's fill. When that fill succeeds, the write is answered OKAY and later
+  reads see its bytes, also when O's fill returned SLVERR or DECERR. When that
+  fill returns SLVERR or DECERR, the write is answered with an error and takes
+  no effect. Its sectors are then poisoned, so reads of them get an error
+  response until a full-sector write clears the poison, and an eviction drops
+  them.
+* SLVERR or DECERR on O gives every read target of O an error response and
+  poisons nothing. SLVERR or DECERR on N gives every target of N an error
+  response and poisons every sector N fetched, including the sectors holding
+  write-target bytes of O.
+* A read target of O takes O's status, because its data comes from O's fill.
+  It also gets an error response when the fill that carries the write-target
+  bytes returned an error and the half line it reads has a sector holding
+  write-target bytes, because its data then holds bytes of a failed write.
 * A third entry that supersedes N takes over N in the same way, and with it
   the write-target bytes that N took over from O.
 
@@ -533,9 +542,19 @@ read or write with an empty mask           the op's own response with error; no 
 SLVERR or DECERR on a fill                 every target of the entry gets an error response;
                                            sectors brought by an allocating fill are poisoned;
                                            ERR_STATUS.RD_ERR, CNT_RD_ERR
+the same on the fill of a superseded       its read targets get an error response; its write
+entry that handed write targets over       targets do not, and take the status of the fill
+                                           that carries their bytes (see Superseding)
 the same on the fill of an entry that      the write targets of every superseded entry whose
-took write targets over by a supersede     bytes it carries also get an error response
-                                           (see Superseding)
+took write targets over by a supersede     bytes it carries also get an error response and
+                                           take no effect, and so do the read targets of
+                                           those entries whose half line holds write-target
+                                           bytes (see Superseding)
+a write answered with an error             no effect: no read answered OKAY returns its
+                                           bytes
+a write answered OKAY                      every read accepted after the answer and answered
+                                           OKAY returns its bytes until another write
+                                           overwrites them
 read of a poisoned sector                  error response
 full-sector write to a poisoned sector     clears the poison
 eviction of a poisoned dirty sector        the sector is dropped; ERR_STATUS.POISON_DROP,
