@@ -554,9 +554,12 @@ a write answered with an error             no effect: no read answered OKAY retu
                                            bytes
 a write answered OKAY                      every read accepted after the answer and answered
                                            OKAY returns its bytes until another write
-                                           overwrites them
+                                           overwrites them, except as in the next row
 read of a poisoned sector                  error response
 full-sector write to a poisoned sector     clears the poison
+partial write to a poisoned sector         answered OKAY; the sector stays poisoned, so reads
+                                           of it get an error response and an eviction drops
+                                           the written bytes
 eviction of a poisoned dirty sector        the sector is dropped; ERR_STATUS.POISON_DROP,
                                            CNT_POISON_DROP
 BRESP error                                ERR_STATUS.WR_ERR, CNT_WR_ERR, the line enters the
