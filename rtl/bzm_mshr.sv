@@ -670,15 +670,31 @@ module bzm_mshr
     end
   end
 
+  // WALK STATUS
+  // A write target of a superseded entry reaches the line only by the successor's fill, so
+  // it takes that fill's status and not its own entry's. A read target keeps its entry's
+  // status and adds the successor's when its half holds write-target bytes, because its
+  // data then carries the bytes of a write that may fail.
+  target_t walk_target;
+  logic    walk_write_error;
+  logic    walk_read_error;
+
+  assign walk_target      = walk_last ? tail_target_r[walk_entry_r] : table_rslot.target;
+  assign walk_write_error = superseded_r[walk_entry_r] ? chain_error_r[walk_entry_r]
+                                                       : error_r[walk_entry_r];
+  assign walk_read_error  = error_r[walk_entry_r]
+                         || (chain_error_r[walk_entry_r]
+                             && (half_sectors(HALVES'(1) << walk_target.half)
+                                 & wt_r[walk_entry_r]) != '0);
+
   always_comb begin
     o_walk            = '0;
-    o_walk.target     = walk_last ? tail_target_r[walk_entry_r] : table_rslot.target;
+    o_walk.target     = walk_target;
     o_walk.entry      = walk_entry_r;
     o_walk.from_array = allocating_r[walk_entry_r] && !superseded_r[walk_entry_r];
     o_walk.set        = line_set(line_r[walk_entry_r]);
     o_walk.way        = way_r[walk_entry_r];
-    o_walk.error      = error_r[walk_entry_r]
-                      || (chain_error_r[walk_entry_r] && o_walk.target.is_write);
+    o_walk.error      = walk_target.is_write ? walk_write_error : walk_read_error;
     o_walk.last       = walk_last;
   end
 
@@ -932,6 +948,30 @@ module bzm_mshr
     born_open_r && open_now[born_entry_r] |-> open_twin == '0)
   else $error("bzm_mshr: new entry %0d is a second merge-open entry of its line and scope",
               born_entry_r);
+
+  // Write targets left in a superseded entry must have been handed over, because they
+  // take their status from the successor chain alone.
+  logic [ENTRIES-1:0] wt_left;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      wt_left[i] = supersede_hit[i] && !superseded_r[i] && wt_now[i] != '0 && !handover;
+    end
+  end
+
+  a_supersede_hands_over :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wt_left == '0)
+  else $error("bzm_mshr: entry with write targets superseded without a handover");
+  a_read_status_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_walk_valid && !o_walk.target.is_write && error_r[walk_entry_r] |-> o_walk.error)
+  else $error("bzm_mshr: read target of entry %0d answered without its own fill error", walk_entry_r);
+  c_write_ok_after_older_error :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_walk_valid && o_walk.target.is_write && error_r[walk_entry_r] && !o_walk.error);
+  c_read_error_from_chain :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_walk_valid && !o_walk.target.is_write && !error_r[walk_entry_r] && o_walk.error);
 `endif
 
 endmodule
