@@ -64,6 +64,11 @@ int main(int argc, char** argv) {
                 (unsigned long long)harness.model.bytes_unchecked,
                 (unsigned long long)harness.model.acquires_checked,
                 (unsigned long long)harness.model.releases_checked, (unsigned long long)harness.cycle);
+    std::printf("errors: %llu reads and %llu writes answered with an error; %llu read bytes judged at "
+                "the answer of their write, %llu of them failed\n",
+                (unsigned long long)harness.model.read_errors_seen,
+                (unsigned long long)harness.model.write_errors_seen,
+                (unsigned long long)harness.model.claims_made, (unsigned long long)harness.model.claims_failed);
     if (harness.model.responses == 0) TB_ERROR("the test checked no response");
     failed = harness.failed();
   }

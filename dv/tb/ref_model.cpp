@@ -232,22 +232,44 @@ void RefModel::check_read(const Pending& p, const Response& rsp, uint64_t cycle)
       uint64_t floor = 0;
       uint64_t group_floor[kGroups] = {};  // writes of one group take effect in acceptance order
       int group = req.id >> 2;
+      // A write answered with an error has no effect, so it neither binds nor explains a read.
       for (const Version& v : versions) {
         if (v.writer < 0) continue;
+        bool failed = v.ack != kNever && !v.ok;
         bool answered = v.ok && v.ack < p.accept;
-        bool group_order = (v.writer >> 2) == group && v.accept < p.accept;
+        bool group_order = (v.writer >> 2) == group && v.accept < p.accept && !failed;
         if (!answered && !group_order) continue;
         floor = std::max(floor, v.accept);
         group_floor[v.writer >> 2] = std::max(group_floor[v.writer >> 2], v.accept);
       }
+      std::vector<uint64_t> outstanding;
       for (const Version& v : versions) {
         if (v.value != seen) continue;
         if (v.writer >= 0 && v.accept >= cycle) continue;
         if (v.writer >= 0 && (v.writer >> 2) == group && v.accept > p.accept) continue;
         if (v.writer >= 0 && v.accept < group_floor[v.writer >> 2]) continue;
         if (v.ack != kNever && v.ack < floor) continue;
+        if (v.writer >= 0 && v.ack != kNever && !v.ok) continue;
+        if (v.writer >= 0 && v.ack == kNever) {
+          outstanding.push_back(v.serial);
+          continue;
+        }
         found = true;
         break;
+      }
+      // bytes of writes not yet answered stand until every such write is answered with an error
+      if (!found && !outstanding.empty()) {
+        found = true;
+        uint64_t claim_id = ++next_claim_;
+        ReadClaim& claim = claims_[claim_id];
+        claim.id = req.id;
+        claim.tag = req.tag;
+        claim.addr = req.addr + uint64_t(i);
+        claim.value = seen;
+        claim.answer = cycle;
+        claim.open = int(outstanding.size());
+        for (uint64_t serial : outstanding) claims_by_write_[serial].push_back(claim_id);
+        ++claims_made;
       }
     }
     ++bytes_checked;
@@ -309,6 +331,32 @@ void RefModel::finish_write(const Pending& p, const Response& rsp, uint64_t cycl
         v.ok = !rsp.error;
       }
   }
+  if (state.relaxed) {
+    claims_by_write_.erase(p.serial);
+    return;
+  }
+  settle_claims(p.serial, !rsp.error, cycle);
+}
+
+// An answered write settles the reads that returned its bytes before its answer: an OKAY answer
+// explains them, and an error leaves them to the other candidate writes.
+void RefModel::settle_claims(uint64_t serial, bool ok, uint64_t cycle) {
+  auto it = claims_by_write_.find(serial);
+  if (it == claims_by_write_.end()) return;
+  for (uint64_t claim_id : it->second) {
+    auto claim = claims_.find(claim_id);
+    if (claim == claims_.end()) continue;
+    if (!ok && --claim->second.open == 0) {
+      const ReadClaim& c = claim->second;
+      if (++claims_failed <= 4)
+        TB_ERROR("id %d tag %d: read answered @%llu returned %02x at byte %llx, the bytes of a write "
+                 "answered with an error @%llu",
+                 c.id, c.tag, (unsigned long long)c.answer, c.value, (unsigned long long)c.addr,
+                 (unsigned long long)cycle);
+    }
+    if (ok || claim->second.open == 0) claims_.erase(claim);
+  }
+  claims_by_write_.erase(it);
 }
 
 void RefModel::check_acquire(const Pending& p, const Response& rsp, uint64_t cycle) {
@@ -476,6 +524,8 @@ void RefModel::fwt_cleared(uint64_t cycle) {
 void RefModel::reset(uint64_t cycle) {
   (void)cycle;
   pending_.clear();
+  claims_.clear();
+  claims_by_write_.clear();
   ar_inflight_.clear();
   byte_written_aw_.clear();
   byte_b_error_.clear();

@@ -50,6 +50,17 @@ struct ArRecord {
   bool slverr = false;
 };
 
+// A read byte that only writes still outstanding at the read's answer explain. It fails once
+// every one of them is answered with an error.
+struct ReadClaim {
+  int id = 0;
+  int tag = 0;
+  uint64_t addr = 0;
+  uint8_t value = 0;
+  uint64_t answer = 0;
+  int open = 0;  // candidate writes not yet answered
+};
+
 struct CountedWrite {
   uint64_t accept = 0;
   uint64_t addr = 0;
@@ -113,6 +124,8 @@ class RefModel : public AxiListener {
   uint64_t bytes_unchecked = 0;
   uint64_t read_errors_seen = 0;
   uint64_t write_errors_seen = 0;
+  uint64_t claims_made = 0;  // read bytes that waited for the answer of their write
+  uint64_t claims_failed = 0;
   uint64_t acquires_checked = 0;
   uint64_t releases_checked = 0;
   uint64_t acquire_wait_cycles = 0;
@@ -147,6 +160,7 @@ class RefModel : public AxiListener {
   void check_acquire(const Pending& p, const Response& rsp, uint64_t cycle);
   void check_release(const Pending& p, const Response& rsp, uint64_t cycle);
   bool error_allowed(uint64_t line, uint64_t accept) const;
+  void settle_claims(uint64_t serial, bool ok, uint64_t cycle);
   static uint64_t remote_floor(const std::vector<Version>& versions, const uint64_t* acquire_accept,
                                int read_scope);
 
@@ -159,4 +173,7 @@ class RefModel : public AxiListener {
   std::unordered_map<uint64_t, uint64_t> byte_written_aw_;  // newest AW cycle per byte with a B
   std::unordered_map<uint64_t, uint64_t> byte_b_error_;  // last B error cycle per byte
   uint64_t serial_ = 0;
+  std::unordered_map<uint64_t, ReadClaim> claims_;
+  std::unordered_map<uint64_t, std::vector<uint64_t>> claims_by_write_;  // write serial to claims
+  uint64_t next_claim_ = 0;
 };
