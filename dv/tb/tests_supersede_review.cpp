@@ -169,7 +169,7 @@ BZM_TEST(supersede_wt_uncached_read) {
 
 // FILL ERROR UNDER A HANDOVER
 // SLVERR on N's fill (rounds 0 and 1) or on O's fill (rounds 2 and 3), with either fill
-// released first. W's bytes reach the line only by N's fill, so W takes the error of O or of N.
+// released first. W's bytes reach the line only by N's fill, so W takes N's status alone.
 // The DEVICE read takes N's error, and the writer's later read takes the poison of N's error.
 BZM_TEST(supersede_wt_fill_error) {
   standard_setup(h);
@@ -208,7 +208,7 @@ BZM_TEST(supersede_wt_fill_error) {
     h.mem->release_read_id(newer_first ? older : newer);
 
     std::snprintf(what, sizeof what, "round %d: handed-over write", round);
-    expect_error(result(h, kWriter, write), true, what);
+    expect_error(result(h, kWriter, write), error_on_newer, what);
     std::snprintf(what, sizeof what, "round %d: superseding DEVICE read", round);
     Response rsp = result(h, kReader, read);
     expect_error(rsp, error_on_newer, what);
@@ -218,6 +218,91 @@ BZM_TEST(supersede_wt_fill_error) {
     rsp = transact(h, kOpRead, kScopeDie, addr, ~0ull, kWriter);
     expect_error(rsp, error_on_newer, what);
     if (!error_on_newer) expect_bytes(rsp, kFirstBytes, data, what);
+    h.drain();
+  }
+}
+
+// ANSWER OF A HANDED-OVER WRITE
+// W allocates O, a DIE read R of W's sector joins O as a read target after W, and a DEVICE read
+// supersedes O with N, which carries W's bytes. SLVERR falls on O (rounds 0 and 1) or on N
+// (rounds 2 and 3), with either fill released first. W is answered OKAY exactly when N's fill
+// succeeds, and R, whose data holds W's bytes, is answered with an error in every round. Reads
+// of another group and of the writer then see W or get N's poison, and once the set is
+// evicted, memory holds W's bytes when W was answered OKAY and the old bytes when it was not.
+BZM_TEST(supersede_wt_answer_follows_fill) {
+  standard_setup(h);
+  h.response_stall = 0.0;
+  h.mem->config.snapshot = 1.0;
+  const int merger = 24, checker = 40;
+  for (int round = 0; round < 4 && !h.stop(); ++round) {
+    bool error_on_newer = round & 2;
+    bool newer_first = round & 1;
+    uint64_t line = line_of(kWbBase) + 420 + uint64_t(round);
+    h.model.track_line(line, false);
+    uint64_t addr = line_addr(line);
+    uint8_t before[kChunkBytes];
+    memory_chunk(h, addr, before);
+    uint8_t data[kChunkBytes];
+    for (int i = 0; i < kChunkBytes; ++i) data[i] = uint8_t(before[i] ^ uint8_t(h.rng.range(1, 255)));
+    char what[96];
+
+    if (!error_on_newer) h.mem->force_read_error(line, kRespSlvErr);
+    int write = post(h, kOpWrite, kScopeDie, addr, kFirstBytes, kWriter, data);
+    int older = wait_line_ar(h, line, 2000);
+    if (older < 0) {
+      TB_ERROR("round %d: the partial write allocated no entry", round);
+      break;
+    }
+    h.mem->hold_read_id(older);
+    h.run(5);
+    int merged = post(h, kOpRead, kScopeDie, addr, 0xFFFFFFFFull, merger);
+    if (wait_line_ar(h, line, 25) >= 0) TB_ERROR("round %d: the DIE read did not join the write's entry", round);
+    if (error_on_newer) h.mem->force_read_error(line, kRespSlvErr);
+    int read = post(h, kOpRead, kScopeDevice, addr, ~0ull, kReader);
+    int newer = wait_line_ar(h, line, 300);
+    if (newer < 0) {
+      TB_ERROR("round %d: the DEVICE read allocated no entry past the write's entry", round);
+      break;
+    }
+    h.mem->hold_read_id(newer);
+    h.run(20);
+    h.mem->release_read_id(newer_first ? newer : older);
+    h.run(600);
+    h.mem->release_read_id(newer_first ? older : newer);
+
+    std::snprintf(what, sizeof what, "round %d: handed-over write", round);
+    expect_error(result(h, kWriter, write), error_on_newer, what);
+    std::snprintf(what, sizeof what, "round %d: read target of the older entry after the write", round);
+    expect_error(result(h, merger, merged), true, what);
+    std::snprintf(what, sizeof what, "round %d: superseding DEVICE read", round);
+    Response rsp = result(h, kReader, read);
+    expect_error(rsp, error_on_newer, what);
+    if (!error_on_newer) expect_bytes(rsp, kFirstBytes, data, what);
+    h.run(50);
+    for (int reader : {checker, kWriter}) {
+      std::snprintf(what, sizeof what, "round %d: later read of requester %d", round, reader);
+      rsp = transact(h, kOpRead, kScopeDie, addr, ~0ull, reader);
+      expect_error(rsp, error_on_newer, what);
+      if (!error_on_newer) expect_bytes(rsp, kFirstBytes, data, what);
+    }
+
+    // the line leaves the cache: written back, or dropped with its poison
+    for (int k = 1; k <= 32 && !h.stop(); ++k) {
+      uint64_t other = line + uint64_t(k) * kSets;
+      h.model.track_line(other, false);
+      transact(h, kOpRead, kScopeDie, line_addr(other), ~0ull, checker);
+    }
+    h.drain();
+    int landed = 0;
+    for (int i = 0; i < 8; ++i) landed += h.mem->peek(addr + uint64_t(i)) == data[i];
+    if (error_on_newer && landed != 0)
+      TB_ERROR("round %d: %d bytes of the write answered with an error reached memory", round, landed);
+    if (!error_on_newer && landed != 8)
+      TB_ERROR("round %d: only %d of the 8 bytes of the write answered OKAY reached memory", round, landed);
+    std::snprintf(what, sizeof what, "round %d: read after the eviction", round);
+    rsp = transact(h, kOpRead, kScopeDie, addr, ~0ull, checker);
+    expect_error(rsp, false, what);
+    expect_bytes(rsp, kFirstBytes, error_on_newer ? before : data, what);
     h.drain();
   }
 }
