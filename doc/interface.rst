@@ -516,9 +516,9 @@ whether or not the line has write-back writes waiting in O as write targets.
   O's fill. When that fill succeeds, the write is answered OKAY and later
   reads see its bytes, also when O's fill returned SLVERR or DECERR. When that
   fill returns SLVERR or DECERR, the write is answered with an error and takes
-  no effect. Its sectors are then poisoned, so reads of them get an error
-  response until a full-sector write clears the poison, and an eviction drops
-  them.
+  no effect in the sectors that the fill carries. Those sectors are poisoned,
+  so reads of them get an error response until a full-sector write clears the
+  poison, and an eviction drops them.
 * SLVERR or DECERR on O gives every read target of O an error response and
   poisons nothing. SLVERR or DECERR on N gives every target of N an error
   response and poisons every sector N fetched, including the sectors holding
@@ -550,8 +550,10 @@ took write targets over by a supersede     bytes it carries also get an error re
                                            take no effect, and so do the read targets of
                                            those entries whose half line holds write-target
                                            bytes (see Superseding)
-a write answered with an error             no effect: no read answered OKAY returns its
-                                           bytes
+a write answered with an error             no effect in the sectors of the failed fill: no
+                                           read answered OKAY returns its bytes there; its
+                                           bytes in sectors that were valid in the line when
+                                           it was accepted took effect then and stay
 a write answered OKAY                      every read accepted after the answer and answered
                                            OKAY returns its bytes until another write
                                            overwrites them, except as in the next row

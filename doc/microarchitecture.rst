@@ -342,8 +342,11 @@ registered, so ``o_t2`` leaves registers.
   resource.
 * The walk issues one target a cycle on ``o_walk``, from the array for
   allocating entries that are not superseded and from the fill buffer otherwise.
-  The error bit is the entry's own error, and for a write target also its chain
-  error.
+  The error bit of a read target is the entry's own error, or its chain error
+  when a sector of the half it reads is in the entry's write-target mask. The
+  error bit of a write target of a superseded entry is its chain error alone,
+  because its bytes reach the line only by the successor's fill. Any other
+  write target takes the entry's own error.
   The entry is freed (``o_freed``) when its last target is accepted, and its way
   is unpinned then.
 
