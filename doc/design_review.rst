@@ -263,12 +263,20 @@ became valid and dirty in the line only at N's completion.
        beat and be answered while the older fill is stopped.
      - ``superseded_mid_fill``
 
-The review also left an open question. With SLVERR on O's fill, W is answered
-with an error although N carries its bytes into the line, which later reads
-return without error. No visibility rule is broken, because the data is the
-written value. With the fix W still takes O's error, and we have not decided
-whether an error response to a write must mean that it did not take effect.
-``supersede_wt_fill_error`` runs this case and expects the error on W.
+The review also left an open question. With SLVERR on O's fill, W was
+answered with an error although N carries its bytes into the line, which later
+reads returned without error. We have since settled that a write's answer must
+agree with its effect. A handed-over write target now takes the status of the
+fill that carries its bytes alone, so W is answered OKAY in this case, and with
+an error when N's fill fails, in which case its sectors are poisoned. A read
+target of O whose half holds write-target bytes takes N's error as well,
+because its data holds W's bytes. ``supersede_wt_fill_error`` and
+``supersede_wt_answer_follows_fill`` run both cases, and the scoreboard checks
+in every run that no read returns the bytes of a write answered with an error.
+That check also found a case outside superseding: a write that covers a valid
+sector and a sector it must fetch writes the valid sector at once, so a failed
+fill leaves the write answered with an error and its bytes in that sector. It
+is listed as a known issue with ``write_error_on_valid_sector``.
 
 The protocol model gained the hold as its ``WT_HOLD`` switch and an invariant
 that every acknowledged write is in the way, the write buffer or memory at

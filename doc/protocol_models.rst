@@ -108,6 +108,14 @@ took 591 seconds of exploration and passed only with ``MODEL_TIMEOUT=900``, and
 counts wall-clock seconds, so a routine run must be repeated on a quiet machine
 before it counts.
 
+The rule that a handed-over write target takes the status of the fill that
+carries its bytes (interface specification, section "Superseding") left both
+models unchanged. They leave out errors and poison, so every fill in them
+succeeds and the rule has nothing to decide there. The routine ``pipeline`` run
+was repeated on this tree and explored the same 1,591,833 states
+in 119 seconds with no error. The rule is checked in simulation instead, by
+``supersede_wt_answer_follows_fill`` and the scoreboard.
+
 ``WAIT_SUP=0 WAIT_WT=0`` tries the relaxation in which a write waits neither for
 the fill of a superseded entry nor for the write targets of a filled one. It
 stopped undecided at the time limit, so the slice keeps both waits.

@@ -297,6 +297,18 @@ counters has a point.
    * - SLVERR on a fill
      - ``bzm_axi_read.c_rresp_slverr``
      - ``err_fill_slverr16``, ``err_poison_drop``, ``poison_dirty_sectors`` and 2 other tests
+   * - SLVERR on the fill of a superseded entry that handed write targets over:
+       its write targets are answered OKAY with the successor's status
+     - ``bzm_mshr.c_write_ok_after_older_error``
+     - ``supersede_wt_answer_follows_fill``, ``supersede_wt_fill_error``, ``supersede_fill_error``
+   * - SLVERR on the fill that carries write-target bytes: a read target of the
+       superseded entry whose half holds them gets the error
+     - ``bzm_mshr.c_read_error_from_chain``
+     - ``supersede_wt_answer_follows_fill``
+   * - A write answered with an error has no effect in the sectors of the failed
+       fill, and a write answered OKAY is seen by later reads
+     - no point: the scoreboard checks it on every read
+     - every test with fill errors
    * - DECERR on a fill
      - ``bzm_axi_read.c_rresp_decerr``
      - ``err_fill_decerr_stream``, ``rand_errors``, ``reset_errors_traffic``
@@ -580,12 +592,20 @@ fail unless offsets 1, 2, 3 and 8 were reached.
   cycles after it. It must return the dirty bytes, and the eviction must write
   them back.
 * ``supersede_fill_error``: SLVERR is forced on the older or on the newer fill.
-  An error on the older fill fails only its targets and poisons nothing. An
-  error on the newer fill fails its target, leaves the older read targets
-  without error, and poisons the line until whole-sector writes clear it. The
-  older write target is answered with an error in both cases, and it and the
-  older read target only after the newer fill's last beat. CNT_RD_ERR rises
-  by one per round.
+  An error on the older fill fails only its read targets and poisons nothing.
+  An error on the newer fill fails its target, leaves the older read targets,
+  whose half holds no write-target bytes, without error, and poisons the line
+  until whole-sector writes clear it. The older write target takes the newer
+  fill's status, and it and the older read target are answered only after the
+  newer fill's last beat. CNT_RD_ERR rises by one per round.
+* ``supersede_wt_fill_error`` and ``supersede_wt_answer_follows_fill``: a
+  partial write W allocates the older entry O, a DEVICE read supersedes it
+  with N, and SLVERR falls on O or on N, with either fill released first. W
+  must be answered OKAY exactly when N's fill succeeds. In the second test a
+  DIE read of W's sector joins O after W and must get an error in every round,
+  later reads of another group and of the writer must see W or get N's poison,
+  and after the set is evicted memory must hold W's bytes when W was answered
+  OKAY and the old bytes when it was not.
 * ``supersede_case_p4``, ``supersede_case_p5`` and ``supersede_case_p6``: the
   three counterexamples of the pipeline model, with both orders of the two
   fills forced by holding their R beats. In P5 and P6 the write's WRITE_ACK
@@ -599,7 +619,7 @@ fail unless offsets 1, 2, 3 and 8 were reached.
   own fill and the line ends fresh with the newer data. It passes on the
   release before the change too, and was seen to fail with
   ``+corrupt_every=7``.
-* ``supersede_random_errors`` (seeds 1 to 3): every requester sends reads,
+* ``supersede_random_errors`` (seeds 1 to 5, 7, 8, 11 and 17): every requester sends reads,
   writes, acquires and releases at all three scopes to 12 write-back and
   write-through lines in two sets, with fills of 40 to 400 cycles out of
   order. At each AR the next AR of that line gets SLVERR with a chance of one
@@ -609,7 +629,38 @@ fail unless offsets 1, 2, 3 and 8 were reached.
   injected bursts. On the present release each seed gives about 87 overlapping
   fills and about 20 errors of each kind. The scoreboard accepts an error
   response on any line that has had a failed fill, so the precise error rules
-  are checked by ``supersede_fill_error``.
+  are checked by the directed tests, while the scoreboard's check of writes
+  answered with an error (see Scoreboard of writes below) runs on every seed.
+
+Scoreboard of writes. Every byte that a read returns must come from a
+version that the visibility rule allows, and a write answered with an error
+is no such version. It neither explains a read nor raises the lower bound of a
+later read of its group. When a byte matches only writes that are not yet
+answered, the scoreboard keeps the claim and fails the read once every one of
+those writes has been answered with an error. A write answered OKAY raises the
+lower bound of every read accepted after the answer, so such a read must
+return it or a newer value until another write overwrites it. Reads answered
+with an error are accepted on any line that has had a failed fill, so a write
+answered OKAY whose bytes are later poisoned is caught only when a read after
+the eviction returns older bytes. Each run prints the number of read bytes that
+waited for the answer of their write and how many of them failed.
+
+We checked that this check fails on the slice before the change, which
+answers W with an error when only O's fill fails. A copy of that release's RTL
+was built with the present testbench. ``supersede_wt_fill_error``,
+``supersede_fill_error`` and ``supersede_wt_answer_follows_fill`` failed on it
+with the scoreboard's own errors (a read that returned the bytes of a write
+answered with an error) besides the tests' expected status, and of seeds 1 to
+30 of ``supersede_random_errors`` seeds 4, 5, 7, 8, 11 and 17 failed on the
+scoreboard alone. Those seeds joined the regression list, and all 30 seeds pass
+on the present RTL.
+
+The same check fails ``write_error_on_valid_sector`` and seed 8 of
+``rand_errors``, on this release and the one before. A write-back write that
+covers a sector it must fetch and a sector that is already valid writes the
+valid sector at once, so when the fill fails it is answered with an error
+while reads return its bytes in the valid sector. Both runs are listed in
+``dv/tests/known_issues.list``.
 
 Request port (``dv/tb/tests_port.cpp``). While the harness holds
 ``i_req_valid`` high, the cycles in which a request is accepted are exactly the
