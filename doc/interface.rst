@@ -426,10 +426,13 @@ The outcome of every meeting seen at the ports:
 * A write from any group to a line whose earlier write waits in the replay queue
   is ordered after it; a read of that line from any group waits behind the queued
   write, so a write to a polled flag proceeds in bounded time.
-* A write to a sector whose fill is pending either joins the pending entry (a
-  write-back write, answered when the fill that carries its bytes into the
-  line completes, with that fill's status) or waits for the fill. A fill never
-  overwrites a byte written after its read was issued.
+* A write to a sector whose fill is pending either joins the pending entry or
+  waits for the fill. A write-back write joins the line's allocating entry as a
+  write target only when that entry fetches every sector the write touches and
+  none of them is valid in the line, so none of its bytes can be read before
+  the fill ends. It is answered when the fill that carries its bytes into the
+  line completes, with that fill's status. Every other such write waits. A
+  fill never overwrites a byte written after its read was issued.
 * A write to a sector that a pending read will read from the array waits for
   that read to be answered, so a read never returns its own requester's later
   write.
@@ -507,8 +510,9 @@ whether or not the line has write-back writes waiting in O as write targets.
   receive them as they were at N's point of order, and later writes to them do
   not wait for O.
 * A later write-back write to a sector that either entry fetches joins N as a
-  write target, unless a read target of N covers that sector, in which case
-  it waits as any write does for a pending read of its sector.
+  write target under the rule of "Where requests meet". It waits instead when
+  it also touches a valid sector or a sector that N does not fetch, or when a
+  read target of N covers one of its sectors.
 * An acquire ordered before N's point of order still waits for O's fill, and
   one ordered after it waits for both when both are of its scope or wider.
 * A write target of O takes its status from the fill that carries its bytes
@@ -516,7 +520,7 @@ whether or not the line has write-back writes waiting in O as write targets.
   O's fill. When that fill succeeds, the write is answered OKAY and later
   reads see its bytes, also when O's fill returned SLVERR or DECERR. When that
   fill returns SLVERR or DECERR, the write is answered with an error and takes
-  no effect in the sectors that the fill carries. Those sectors are poisoned,
+  no effect. Every sector it touches is fetched by that fill and is poisoned,
   so reads of them get an error response until a full-sector write clears the
   poison, and an eviction drops them.
 * SLVERR or DECERR on O gives every read target of O an error response and
@@ -550,13 +554,15 @@ took write targets over by a supersede     bytes it carries also get an error re
                                            take no effect, and so do the read targets of
                                            those entries whose half line holds write-target
                                            bytes (see Superseding)
-a write answered with an error             no effect in the sectors of the failed fill: no
-                                           read answered OKAY returns its bytes there; its
-                                           bytes in sectors that were valid in the line when
-                                           it was accepted took effect then and stay
+a write answered with an error             no effect: no read answered OKAY returns its
+                                           bytes, except as in the next row
+a write that allocates an entry on a       its bytes in the valid sectors take effect at
+present line and also covers a valid       once, so when the fill fails it is answered with
+sector                                     an error while those bytes stay (a known issue)
 a write answered OKAY                      every read accepted after the answer and answered
                                            OKAY returns its bytes until another write
-                                           overwrites them, except as in the next row
+                                           overwrites them, except its bytes in a poisoned
+                                           sector (next rows)
 read of a poisoned sector                  error response
 full-sector write to a poisoned sector     clears the poison
 partial write to a poisoned sector         answered OKAY; the sector stays poisoned, so reads
