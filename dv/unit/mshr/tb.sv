@@ -157,6 +157,8 @@ module tb;
   int redirects;  // held entries moved on to a newer successor
   int resumes;  // held entries pushed to the walk after their fill
   int chain_error_walks;  // write targets answered with a successor's error only
+  int own_error_ok_walks;  // handed-over write targets answered OKAY after their entry's error
+  int chain_error_reads;  // read targets answered with a successor's error
   int table_bypasses;
   int same_cycle_marks;
   int same_cycle_merges;
@@ -241,6 +243,16 @@ module tb;
 
   function automatic logic [SECTORS-1:0] halves_to_sectors(input logic [1:0] halves);
     return {{2{halves[1]}}, {2{halves[0]}}};
+  endfunction
+
+  // A write target of a superseded entry takes the successor chain's status alone. A read
+  // target takes its entry's, and the chain's when its half holds write-target bytes.
+  function automatic bit walk_status(input int e, input target_t target);
+    logic [1:0] half;
+    if (target.is_write) return m_superseded[e] ? m_chain_error[e] : m_error[e];
+    half = '0;
+    half[target.half] = 1'b1;
+    return m_error[e] || (m_chain_error[e] && (halves_to_sectors(half) & m_wt[e]) != '0);
   endfunction
 
   function automatic logic [1:0] remaining_halves(input int e);
@@ -393,6 +405,7 @@ module tb;
     a.copied = a.allocating ? '0 : SECTORS'($urandom) & ~a.fetch;
     is_write = a.allocating && $urandom_range(0, 99) < 20;
     a.wt_sectors = is_write ? a.fetch & SECTORS'($urandom) : '0;
+    if (is_write && a.wt_sectors == '0) a.wt_sectors = a.fetch;
     a.group = GROUP_W'($urandom);
     // An entry whose fill has begun is never superseded, so only a no-allocate
     // entry may join it on the line.
@@ -403,6 +416,15 @@ module tb;
       a.wt_sectors = '0;
     end
     a.supersede = a.allocating && writer_of(t2_line) >= 0;
+    // As in the request pipeline, only a read supersedes, and it takes the line's
+    // write-target mask.
+    if (a.supersede) begin
+      is_write = 0;
+      a.wt_sectors = '0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (on_line(e, t2_line)) a.wt_sectors |= m_wt[e];
+      end
+    end
     a.target = random_target(is_write);
   endfunction
 
@@ -436,6 +458,7 @@ module tb;
       plan_merge.entry = ENTRY_W'(write_entry);
       plan_merge.target = random_target(1'b1);
       plan_merge.wt_sectors = m_fetch[write_entry] & SECTORS'($urandom);
+      if (plan_merge.wt_sectors == '0) plan_merge.wt_sectors = m_fetch[write_entry];
     end else if (merge_entry >= 0 && $urandom_range(0, 99) >= alloc_pct) begin
       action = ACT_MERGE;
       plan_merge = '0;
@@ -703,11 +726,14 @@ module tb;
           fail("walk from_array differs");
         if (walk_ready && m_allocating[e] && m_superseded[e] && !walk.from_array)
           superseded_walks++;
-        if (walk.set != line_set(m_line[e]) || walk.way != m_way[e]
-            || walk.error != (m_error[e] || (m_chain_error[e] && walk.target.is_write)))
+        if (walk.set != line_set(m_line[e]) || walk.way != m_way[e] || walk.error != walk_status(e, walk.target))
           fail($sformatf("walk fields for entry %0d", e));
         if (walk_ready && walk.target.is_write && m_chain_error[e] && !m_error[e])
           chain_error_walks++;
+        if (walk_ready && walk.target.is_write && m_superseded[e] && m_error[e] && !m_chain_error[e])
+          own_error_ok_walks++;
+        if (walk_ready && !walk.target.is_write && m_chain_error[e] && !m_error[e] && walk.error)
+          chain_error_reads++;
       end else begin
         fail($sformatf("walk of entry %0d, which has no target waiting", e));
       end
@@ -1273,6 +1299,8 @@ module tb;
     redirects = 0;
     resumes = 0;
     chain_error_walks = 0;
+    own_error_ok_walks = 0;
+    chain_error_reads = 0;
     table_bypasses = 0;
     same_cycle_marks = 0;
     same_cycle_merges = 0;
@@ -1306,9 +1334,13 @@ module tb;
              superseded_beats, superseded_walks, first_beat_supersedes, table_bypasses);
     $display("handovers %0d, redirects %0d, held entries walked after their fill %0d, chain-error write targets %0d",
              handovers, redirects, resumes, chain_error_walks);
+    $display("handed-over write targets answered OKAY after their entry's error %0d, chain-error read targets %0d",
+             own_error_ok_walks, chain_error_reads);
     if (walked_targets != added_targets) fail("targets added and answered differ");
     if (handovers == 0) fail("no write-target handover was exercised");
     if (resumes == 0) fail("no held entry was parked and released");
+    if (own_error_ok_walks == 0) fail("no handed-over write target outlived its entry's fill error");
+    if (chain_error_reads == 0) fail("no read target took a successor's error");
     if (same_cycle_marks == 0) fail("no mark in a last-beat cycle was exercised");
     if (same_cycle_merges == 0) fail("no merge in a last-beat cycle was exercised");
     if (same_cycle_add_fetch == 0) fail("no add_fetch at issue was exercised");
