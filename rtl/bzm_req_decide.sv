@@ -260,6 +260,17 @@ module bzm_req_decide
   logic unused_started;
   assign unused_started = i_mshr_t2.writer_started;
 
+  // WRITE TARGETS
+  // A write joins the line's allocating entry only when that entry fetches every sector
+  // the write touches and none of them is valid. Bytes written into a valid sector would
+  // be seen at once, so a failed fill could no longer undo the write that it fails.
+  logic wt_join_ok;
+
+  assign wt_join_ok = i_mshr_t2.alloc_entry_valid && i_mshr_t2.writer_valid
+                   && i_mshr_t2.writer_entry == i_mshr_t2.alloc_entry
+                   && (need & ~i_mshr_t2.writer_fetch) == '0 && (need & valid) == '0
+                   && (need & i_mshr_t2.read_sectors) == '0;
+
   // DECISION
   always_comb begin
     outcome        = DO_NONE;
@@ -317,7 +328,7 @@ module bzm_req_decide
       end
     end else if (is_write) begin
       if (conflict != '0) begin
-        if (req.policy == POLICY_WB && i_mshr_t2.alloc_entry_valid && (need & i_mshr_t2.read_sectors) == '0) begin
+        if (req.policy == POLICY_WB && wt_join_ok) begin
           if (i_handover_busy) begin
             outcome   = DO_REQUEUE;
             wake.kind = WAKE_ORDER;
@@ -529,13 +540,6 @@ module bzm_req_decide
           o_mshr_merge.wt_sectors      = need;
           o_wr_done_valid              = 1'b1;
           o_evt_merge                  = 1'b1;
-          // Sectors the fill leaves alone are dirty from now on.
-          o_tag_write.valid            = 1'b1;
-          o_tag_write.way              = i_mshr_t2.alloc_way;
-          o_tag_write_ways             = WAYS'(1) << i_mshr_t2.alloc_way;
-          o_tag_write.data.dirty       = need & valid & ~i_mshr_t2.fill_sectors;
-          o_tag_write.mask.dirty       = need & valid & ~i_mshr_t2.fill_sectors;
-          o_tag_write.mask.poison      = full & valid & ~i_mshr_t2.fill_sectors;
         end
 
         DO_ALLOC_WRITE: begin
@@ -619,7 +623,7 @@ module bzm_req_decide
 
   // The T1 to T2 merge takes the way before the valid gate to keep the late valid
   // off its enables. Without a write the mask is zero, so the merge is unchanged.
-  assign o_tag_merge_ways = outcome == DO_WRITE_TARGET ? WAYS'(1) << i_mshr_t2.alloc_way : alloc_ways;
+  assign o_tag_merge_ways = alloc_ways;
 
 
   // FENCE
@@ -716,6 +720,11 @@ module bzm_req_decide
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_decide && i_handover_busy |-> !(o_dcmd_valid && o_dcmd.wt))
   else $error("bzm_req_decide: write target in the cycle after a mask handover");
+  a_write_target_unseen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mshr_merge_valid && o_mshr_merge.target.is_write |->
+    (need & valid) == '0 && (need & ~i_mshr_t2.writer_fetch) == '0)
+  else $error("bzm_req_decide: write target touches a valid sector or one its entry does not fetch");
   a_fetch_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mshr_alloc_valid |-> o_mshr_alloc.fetch != '0)
@@ -789,6 +798,10 @@ module bzm_req_decide
   c_write_waits_fill :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_decide && is_write && conflict != '0 && outcome == DO_REQUEUE && wake.kind == WAKE_NAMED);
+  c_write_waits_valid_sector :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_decide && is_write && req.policy == POLICY_WB && conflict != '0 && (need & valid) != '0
+      && i_mshr_t2.alloc_entry_valid && outcome == DO_REQUEUE);
 `endif
 
 endmodule
