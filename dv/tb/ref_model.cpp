@@ -236,7 +236,7 @@ void RefModel::check_read(const Pending& p, const Response& rsp, uint64_t cycle)
       for (const Version& v : versions) {
         if (v.writer < 0) continue;
         bool failed = v.ack != kNever && !v.ok;
-        bool answered = v.ok && v.ack < p.accept;
+        bool answered = v.ok && !v.on_poison && v.ack < p.accept;
         bool group_order = (v.writer >> 2) == group && v.accept < p.accept && !failed;
         if (!answered && !group_order) continue;
         floor = std::max(floor, v.accept);
@@ -322,13 +322,26 @@ void RefModel::finish_write(const Pending& p, const Response& rsp, uint64_t cycl
       TB_ERROR("id %d tag %d: write of %llx answered with error, no error was injected on the line",
                req.id, req.tag, (unsigned long long)req.addr);
   }
+  // A partial write into a poisoned sector is answered OKAY and dropped with the poison, and a
+  // whole-sector write clears the poison.
   int offset = int(req.addr & 64);
+  bool on_poison[kSectors] = {};
+  for (int sector = offset / kSectorBytes; sector < (offset + kChunkBytes) / kSectorBytes; ++sector) {
+    uint64_t sector_mask = 0xFFFFFFFFull << ((sector * kSectorBytes - offset));
+    if ((req.mask & sector_mask) == 0 || rsp.error) continue;
+    if ((req.mask & sector_mask) == sector_mask) {
+      if (state.poison_since[sector] < p.accept) state.poison_since[sector] = kNever;
+    } else if (state.poison_since[sector] != kNever && state.poison_since[sector] < cycle) {
+      on_poison[sector] = true;
+    }
+  }
   for (int i = 0; i < kChunkBytes; ++i) {
     if (!(req.mask >> i & 1)) continue;
     for (Version& v : state.bytes[offset + i])
       if (v.serial == p.serial) {
         v.ack = cycle;
         v.ok = !rsp.error;
+        v.on_poison = on_poison[(offset + i) / kSectorBytes];
       }
   }
   if (state.relaxed) {
@@ -424,6 +437,8 @@ void RefModel::on_ar(uint64_t cycle, int id, uint64_t addr, int beats, int scope
   auto record = std::make_shared<ArRecord>();
   record->id = id;
   record->line = line_of(addr);
+  record->first_sector = int((addr & 127) / kSectorBytes);
+  record->sectors = beats;
   record->scope = scope;
   record->cycle = cycle;
   ar_inflight_[id] = record;
@@ -442,7 +457,15 @@ void RefModel::on_r_beat(uint64_t cycle, int id, uint64_t addr, int resp, bool l
   }
   if (last) {
     it->second->done = cycle;
-    if (it->second->error) ++fill_error_bursts;
+    if (it->second->error) {
+      ++fill_error_bursts;
+      auto line = lines_.find(it->second->line);
+      if (line != lines_.end())
+        for (int k = 0; k < it->second->sectors && it->second->first_sector + k < kSectors; ++k) {
+          uint64_t& since = line->second.poison_since[it->second->first_sector + k];
+          since = std::min(since, cycle);
+        }
+    }
     if (it->second->slverr) {
       int reads = 0;
       for (const auto& entry : pending_) {
@@ -536,6 +559,7 @@ void RefModel::reset(uint64_t cycle) {
     state.relaxed = false;
     state.fwt_since = kNever;
     state.fwt_until = kNever;
+    for (uint64_t& since : state.poison_since) since = kNever;
     for (int b = 0; b < kLineBytes; ++b) {
       Version base;
       base.value = mem_->peek(line_addr(entry.first) + uint64_t(b));
@@ -563,7 +587,7 @@ void RefModel::prune(uint64_t cycle) {
     for (auto& versions : state.bytes) {
       uint64_t floor = 0;
       for (const Version& v : versions)
-        if (v.writer >= 0 && v.ok && v.ack < oldest_read) floor = std::max(floor, v.accept);
+        if (v.writer >= 0 && v.ok && !v.on_poison && v.ack < oldest_read) floor = std::max(floor, v.accept);
       if (floor == 0) continue;
       versions.erase(std::remove_if(versions.begin(), versions.end(),
                                     [&](const Version& v) { return v.ack != kNever && v.ack < floor; }),

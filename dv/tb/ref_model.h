@@ -27,6 +27,7 @@ struct Version {
   uint64_t accept = 0;  // acceptance (local) or write cycle (remote)
   uint64_t ack = 0;  // answer cycle, kNever while the write is outstanding
   bool ok = true;  // answered without error
+  bool on_poison = false;  // answered OKAY into a sector that a failed fill may have poisoned
   int release_scope = kScopeDie;  // remote writes only
   uint64_t serial = 0;
 };
@@ -37,12 +38,15 @@ struct LineState {
   bool relaxed = false;  // a write of the line was lost, so no lower bound is checked
   uint64_t fwt_since = kNever;
   uint64_t fwt_until = kNever;
+  uint64_t poison_since[kSectors] = {kNever, kNever, kNever, kNever};  // a failed fill fetched it
   std::vector<Version> bytes[kLineBytes];
 };
 
 struct ArRecord {
   int id = 0;
   uint64_t line = 0;
+  int first_sector = 0;
+  int sectors = 0;
   int scope = 0;
   uint64_t cycle = 0;
   uint64_t done = kNever;
