@@ -37,3 +37,59 @@ BZM_TEST(write_error_on_valid_sector) {
   expect_bytes(rsp, 0x00000000FFFFFFFFull, first, "read of sector 0 after the failed write");
   h.drain();
 }
+
+// WRITE ACROSS A FETCHED AND A VALID SECTOR
+// Sector 1 is valid and dirty. W0 allocates an entry that fetches sector 0, whose fill is held
+// and then fails. W covers bytes of sectors 0 and 1, so it must wait for the fill instead of
+// joining the entry, and a read of sector 1 queues behind it. After the failed fill W goes
+// ahead: its bytes in sector 0 fall on the poison, and those in sector 1 are seen by the
+// queued read and by later reads.
+BZM_TEST(write_target_spans_valid_sector) {
+  standard_setup(h);
+  h.response_stall = 0.0;
+  h.mem->config.snapshot = 1.0;
+  const int first_writer = 16, writer = 20, spanning_writer = 24, checker = 40;
+  uint64_t line = line_of(kWbBase) + 480;
+  h.model.track_line(line, false);
+  uint64_t addr = line_addr(line);
+  uint8_t whole[kChunkBytes], part[kChunkBytes], spanning[kChunkBytes];
+  random_chunk(h, whole);
+  random_chunk(h, part);
+  random_chunk(h, spanning);
+  for (int i = 0; i < kChunkBytes; ++i)
+    if (spanning[i] == whole[i]) spanning[i] = uint8_t(whole[i] + 1);
+
+  expect_error(transact(h, kOpWrite, kScopeDie, addr, 0xFFFFFFFF00000000ull, first_writer, whole), false,
+               "whole-sector write of sector 1");
+  h.mem->force_read_error(line, kRespSlvErr);
+  int first = post(h, kOpWrite, kScopeDie, addr, 0xFFull, writer, part);
+  int fill = wait_line_ar(h, line, 300);
+  if (fill < 0) {
+    TB_ERROR("the partial write of sector 0 fetched nothing");
+    return;
+  }
+  h.mem->hold_read_id(fill);
+  h.run(5);
+  const uint64_t span = 0x0000FFFFFFFF0000ull;  // bytes 16 to 47
+  int write = post(h, kOpWrite, kScopeDie, addr, span, spanning_writer, spanning);
+  h.run(40);
+  if (answered(h, spanning_writer, write)) TB_ERROR("the spanning write was answered before the fill ended");
+  int queued = post(h, kOpRead, kScopeDie, addr, 0xFFFFFFFF00000000ull, checker);
+  h.run(40);
+  if (answered(h, checker, queued)) TB_ERROR("the read of sector 1 passed the waiting write");
+
+  h.mem->release_read_id(fill);
+  expect_error(result(h, writer, first), true, "partial write of sector 0 with SLVERR on its fill");
+  expect_error(result(h, spanning_writer, write), false, "spanning write after the failed fill");
+  uint8_t expected[kChunkBytes];
+  for (int i = 0; i < kChunkBytes; ++i) expected[i] = (span >> i & 1) ? spanning[i] : whole[i];
+  Response rsp = result(h, checker, queued);
+  expect_error(rsp, false, "read of sector 1 queued behind the spanning write");
+  expect_bytes(rsp, 0xFFFFFFFF00000000ull, expected, "read of sector 1 queued behind the spanning write");
+  rsp = transact(h, kOpRead, kScopeDie, addr, 0xFFFFFFFF00000000ull, checker);
+  expect_error(rsp, false, "read of sector 1 after the spanning write");
+  expect_bytes(rsp, 0xFFFFFFFF00000000ull, expected, "read of sector 1 after the spanning write");
+  rsp = transact(h, kOpRead, kScopeDie, addr, 0xFFull, checker);
+  expect_error(rsp, true, "read of the poisoned sector 0");
+  h.drain();
+}
