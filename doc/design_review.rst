@@ -273,14 +273,58 @@ target of O whose half holds write-target bytes takes N's error as well,
 because its data holds W's bytes. ``supersede_wt_fill_error`` and
 ``supersede_wt_answer_follows_fill`` run both cases, and the scoreboard checks
 in every run that no read returns the bytes of a write answered with an error.
-That check also found a case outside superseding: a write that covers a valid
-sector and a sector it must fetch writes the valid sector at once, so a failed
-fill leaves the write answered with an error and its bytes in that sector. It
-is listed as a known issue with ``write_error_on_valid_sector``.
 
 The protocol model gained the hold as its ``WT_HOLD`` switch and an invariant
 that every acknowledged write is in the way, the write buffer or memory at
 every step. Errors are outside the model.
+
+Review of the write answer rule
+-------------------------------
+
+A further review worked through the rule that a write's answer agrees with its
+effect, against the RTL of the time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - W1
+     - Sector 1 of a line is valid and dirty. A partial write W0 of sector 0
+       allocates an entry whose fill will return SLVERR. A write W of bytes 16
+       to 47 joins that entry as a write target, and its bytes in sector 1 are
+       written and made dirty at T2. A read of sector 1 returns them, W is
+       answered with an error when the fill fails, and its bytes stay in the
+       line and reach memory at eviction.
+     - high
+     - A write joins a pending entry as a write target only when the entry
+       fetches every sector the write touches and none of them is valid.
+       Otherwise it waits for the fill. The same rule keeps a write target out
+       of a valid sector that a wider-scope entry fetches again, which hits
+       could read before the fill.
+     - ``write_target_spans_valid_sector``, ``rand_errors`` seed 8
+   * - W2
+     - A fill fails and poisons sector 0. A partial write of sector 0 is
+       answered OKAY, a read of its bytes gets an error, and an eviction drops
+       them, so a write told that it succeeded is never seen.
+     - medium
+     - Not changed. The exception is stated in the errors table of the
+       interface specification, and the scoreboard accepts it explicitly: a
+       partial write answered OKAY into a sector that a failed fill may have
+       poisoned does not bind later reads. Only a whole-sector write clears
+       the poison.
+     - ``err_poison_drop``, ``poison_dirty_sectors``
+
+The check also fails ``write_error_on_valid_sector``, which the fix of W1 does
+not reach. A write that allocates an entry on a present line writes the
+sectors it covers that are already valid at once, so when the fill of its
+other sector fails it is answered with an error while its bytes stay in the
+valid sector. Holding those bytes back until the fill would need the write
+data kept past T2, so the case is listed as a known issue.
 
 Protocol model counterexamples
 ------------------------------

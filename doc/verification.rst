@@ -305,10 +305,14 @@ counters has a point.
        superseded entry whose half holds them gets the error
      - ``bzm_mshr.c_read_error_from_chain``
      - ``supersede_wt_answer_follows_fill``
-   * - A write answered with an error has no effect in the sectors of the failed
-       fill, and a write answered OKAY is seen by later reads
+   * - A write answered with an error has no effect, and a write answered OKAY
+       is seen by later reads
      - no point: the scoreboard checks it on every read
      - every test with fill errors
+   * - A write that touches a valid sector waits for a pending fill of its line
+       instead of joining it
+     - ``bzm_req_decide.c_write_waits_valid_sector``
+     - ``write_target_spans_valid_sector``
    * - DECERR on a fill
      - ``bzm_axi_read.c_rresp_decerr``
      - ``err_fill_decerr_stream``, ``rand_errors``, ``reset_errors_traffic``
@@ -655,12 +659,27 @@ answered with an error) besides the tests' expected status, and of seeds 1 to
 scoreboard alone. Those seeds joined the regression list, and all 30 seeds pass
 on the present RTL.
 
-The same check fails ``write_error_on_valid_sector`` and seed 8 of
-``rand_errors``, on this release and the one before. A write-back write that
-covers a sector it must fetch and a sector that is already valid writes the
-valid sector at once, so when the fill fails it is answered with an error
-while reads return its bytes in the valid sector. Both runs are listed in
-``dv/tests/known_issues.list``.
+The same check failed seed 8 of ``rand_errors``, where a write joined a
+pending entry for one sector and wrote another, dirty sector at once, and a
+read returned those bytes before the fill failed. A write now joins a pending
+entry only when the entry fetches every sector the write touches and none of
+them is valid, and otherwise waits, so seed 8 passes and joined the
+regression list. ``write_target_spans_valid_sector`` runs that case directly:
+the spanning write must wait for the held fill, a read of the valid sector
+queues behind it, and after the failed fill the write is answered OKAY and
+seen in the valid sector while its bytes in the fetched sector fall on the
+poison. ``write_error_on_valid_sector`` still fails the check: a write that
+allocates an entry on a present line writes the sectors it covers that are
+already valid at once, so when the fill of its other sector fails it is
+answered with an error while reads return its bytes in the valid sector. It
+is listed in ``dv/tests/known_issues.list``.
+
+The scoreboard knows which sectors a failed fill may have poisoned (every
+sector of a burst with an error, until a whole-sector write answered OKAY
+after it). A partial write answered OKAY into such a sector is dropped with the
+poison by design, so it does not raise the lower bound of later reads. This
+is lenient where a later fill clears the poison, which the scoreboard does not
+follow.
 
 Request port (``dv/tb/tests_port.cpp``). While the harness holds
 ``i_req_valid`` high, the cycles in which a request is accepted are exactly the
