@@ -98,10 +98,12 @@ T2 outcomes:
   queue on ``WAKE_ORDER`` instead (``handover_busy_r`` in ``bzm_req``).
 * Write to sectors that a pending entry will fill or whose read targets will read
   from the array: in a write-back region, when an open allocating entry of the
-  line exists and no read target covers the sectors, the write becomes a write
-  target of that entry (its bytes are written into the way at T2 and recorded in
-  the write-target mask, and it is answered by the walk). Otherwise it waits for
-  the entry (``WAKE_NAMED``).
+  line fetches every sector the write touches, none of them is valid and no
+  read target covers them, the write becomes a write target of that entry (its
+  bytes are written into the way at T2 and recorded in the write-target mask,
+  and it is answered by the walk). Otherwise it waits for the entry
+  (``WAKE_NAMED``), because bytes written into a valid sector could be read
+  before a fill that may fail.
 * Write-back write otherwise: a write into valid sectors is performed at T2 and
   answered there. Invalid sectors written whole are validated without a fetch.
   Invalid sectors written in part allocate an entry with the write as its first
