@@ -116,6 +116,14 @@ was repeated on this tree and explored the same 1,591,833 states
 in 119 seconds with no error. The rule is checked in simulation instead, by
 ``supersede_wt_answer_follows_fill`` and the scoreboard.
 
+The pipeline model follows the RTL in letting a write join the line's writer
+as a write target only when the writer fetches every sector the write touches
+and none of them is valid. With and without that condition the routine run
+explores the same 1,591,833 states (117 and 120 seconds, no error), because in
+the model a write of line 1 touches sector 0 alone and never meets a fill of a
+valid sector 0. The model therefore does not exercise the condition, and
+``write_target_spans_valid_sector`` covers it in simulation.
+
 ``WAIT_SUP=0 WAIT_WT=0`` tries the relaxation in which a write waits neither for
 the fill of a superseded entry nor for the write targets of a filled one. It
 stopped undecided at the time limit, so the slice keeps both waits.

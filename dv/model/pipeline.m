@@ -592,9 +592,11 @@ begin
   endfor;
 
   if l = 1 then
-    -- write-back: join the line's writer as a write target, or wait
+    -- write-back: join the line's writer as a write target, or wait. Bytes
+    -- of a write target must not be readable before the writer's fill.
     if blk then
-      if !rdhit & writer(l, x) then
+      if !rdhit & writer(l, x) &
+         forall s: sect_t do !rq[r].m[s] | (ent[x].fetch[s] & !(ours & view.vld[s])) endforall then
         nextv[l] := nextv[l] + 1;
         rq[r].ver := nextv[l];
         for s: sect_t do
