@@ -267,7 +267,6 @@ module bzm_req_decide
   logic wt_join_ok;
 
   assign wt_join_ok = i_mshr_t2.alloc_entry_valid && i_mshr_t2.writer_valid
-                   && i_mshr_t2.writer_entry == i_mshr_t2.alloc_entry
                    && (need & ~i_mshr_t2.writer_fetch) == '0 && (need & valid) == '0
                    && (need & i_mshr_t2.read_sectors) == '0;
 
@@ -720,6 +719,11 @@ module bzm_req_decide
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_decide && i_handover_busy |-> !(o_dcmd_valid && o_dcmd.wt))
   else $error("bzm_req_decide: write target in the cycle after a mask handover");
+  a_open_entry_is_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_decide && i_mshr_t2.alloc_entry_valid && i_mshr_t2.writer_valid |->
+    i_mshr_t2.writer_entry == i_mshr_t2.alloc_entry)
+  else $error("bzm_req_decide: the open allocating entry of the line is not its writer");
   a_write_target_unseen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mshr_merge_valid && o_mshr_merge.target.is_write |->
