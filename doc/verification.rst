@@ -668,7 +668,11 @@ regression list. ``write_target_spans_valid_sector`` runs that case directly:
 the spanning write must wait for the held fill, a read of the valid sector
 queues behind it, and after the failed fill the write is answered OKAY and
 seen in the valid sector while its bytes in the fetched sector fall on the
-poison. ``write_error_on_valid_sector`` still fails the check: a write that
+poison. On a copy of the RTL without the join rule, both
+``write_target_spans_valid_sector`` and seed 8 of ``rand_errors`` fail with the
+scoreboard's error for a read that returned the bytes of a write answered with
+an error, and both pass on this tree, also on the simulator build.
+``write_error_on_valid_sector`` still fails the check: a write that
 allocates an entry on a present line writes the sectors it covers that are
 already valid at once, so when the fill of its other sector fails it is
 answered with an error while reads return its bytes in the valid sector. It
