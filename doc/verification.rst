@@ -656,8 +656,8 @@ was built with the present testbench. ``supersede_wt_fill_error``,
 with the scoreboard's own errors (a read that returned the bytes of a write
 answered with an error) besides the tests' expected status, and of seeds 1 to
 30 of ``supersede_random_errors`` seeds 4, 5, 7, 8, 11 and 17 failed on the
-scoreboard alone. Those seeds joined the regression list, and all 30 seeds pass
-on the present RTL.
+scoreboard alone. Those seeds joined the regression list. On the present RTL
+all 30 seeds pass, and so do seeds 1 to 24 of ``rand_errors``.
 
 The same check failed seed 8 of ``rand_errors``, where a write joined a
 pending entry for one sector and wrote another, dirty sector at once, and a
