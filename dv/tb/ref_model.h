@@ -27,6 +27,7 @@ struct Version {
   uint64_t accept = 0;  // acceptance (local) or write cycle (remote)
   uint64_t ack = 0;  // answer cycle, kNever while the write is outstanding
   bool ok = true;  // answered without error
+  bool on_poison = false;  // answered OKAY into a sector that a failed fill may have poisoned
   int release_scope = kScopeDie;  // remote writes only
   uint64_t serial = 0;
 };
@@ -37,17 +38,31 @@ struct LineState {
   bool relaxed = false;  // a write of the line was lost, so no lower bound is checked
   uint64_t fwt_since = kNever;
   uint64_t fwt_until = kNever;
+  uint64_t poison_since[kSectors] = {kNever, kNever, kNever, kNever};  // a failed fill fetched it
   std::vector<Version> bytes[kLineBytes];
 };
 
 struct ArRecord {
   int id = 0;
   uint64_t line = 0;
+  int first_sector = 0;
+  int sectors = 0;
   int scope = 0;
   uint64_t cycle = 0;
   uint64_t done = kNever;
   bool error = false;
   bool slverr = false;
+};
+
+// A read byte that only writes still outstanding at the read's answer explain. It fails once
+// every one of them is answered with an error.
+struct ReadClaim {
+  int id = 0;
+  int tag = 0;
+  uint64_t addr = 0;
+  uint8_t value = 0;
+  uint64_t answer = 0;
+  int open = 0;  // candidate writes not yet answered
 };
 
 struct CountedWrite {
@@ -113,6 +128,8 @@ class RefModel : public AxiListener {
   uint64_t bytes_unchecked = 0;
   uint64_t read_errors_seen = 0;
   uint64_t write_errors_seen = 0;
+  uint64_t claims_made = 0;  // read bytes that waited for the answer of their write
+  uint64_t claims_failed = 0;
   uint64_t acquires_checked = 0;
   uint64_t releases_checked = 0;
   uint64_t acquire_wait_cycles = 0;
@@ -147,6 +164,7 @@ class RefModel : public AxiListener {
   void check_acquire(const Pending& p, const Response& rsp, uint64_t cycle);
   void check_release(const Pending& p, const Response& rsp, uint64_t cycle);
   bool error_allowed(uint64_t line, uint64_t accept) const;
+  void settle_claims(uint64_t serial, bool ok, uint64_t cycle);
   static uint64_t remote_floor(const std::vector<Version>& versions, const uint64_t* acquire_accept,
                                int read_scope);
 
@@ -159,4 +177,7 @@ class RefModel : public AxiListener {
   std::unordered_map<uint64_t, uint64_t> byte_written_aw_;  // newest AW cycle per byte with a B
   std::unordered_map<uint64_t, uint64_t> byte_b_error_;  // last B error cycle per byte
   uint64_t serial_ = 0;
+  std::unordered_map<uint64_t, ReadClaim> claims_;
+  std::unordered_map<uint64_t, std::vector<uint64_t>> claims_by_write_;  // write serial to claims
+  uint64_t next_claim_ = 0;
 };

@@ -1,0 +1,95 @@
+#include <cstdio>
+
+#include "tests.h"
+#include "traffic.h"
+
+// WRITE ANSWERED WITH AN ERROR ACROSS A VALID SECTOR
+// A whole-sector write makes sector 0 of a missing line valid and dirty. A partial write W then
+// covers bytes of sector 0 and of the invalid sector 1, so it allocates an entry that fetches
+// sector 1, and SLVERR is forced on that fill. W is answered with an error, so no later read
+// may return its bytes in sector 0, where the earlier write's bytes must stay.
+BZM_TEST(write_error_on_valid_sector) {
+  standard_setup(h);
+  h.response_stall = 0.0;
+  h.mem->config.snapshot = 1.0;
+  const int writer = 16, checker = 40;
+  uint64_t line = line_of(kWbBase) + 460;
+  h.model.track_line(line, false);
+  uint64_t addr = line_addr(line);
+  uint8_t first[kChunkBytes], second[kChunkBytes];
+  random_chunk(h, first);
+  random_chunk(h, second);
+  for (int i = 0; i < kChunkBytes; ++i)
+    if (second[i] == first[i]) second[i] = uint8_t(first[i] + 1);
+
+  uint64_t ars = h.mem->ar_count;
+  expect_error(transact(h, kOpWrite, kScopeDie, addr, 0x00000000FFFFFFFFull, writer, first), false,
+               "whole-sector write of sector 0");
+  if (h.mem->ar_count != ars) TB_ERROR("the whole-sector write of a missing line read the line");
+
+  h.mem->force_read_error(line, kRespSlvErr);
+  Response rsp = transact(h, kOpWrite, kScopeDie, addr, 0x000000FF000000FFull, writer, second);
+  expect_error(rsp, true, "partial write across sectors 0 and 1 with SLVERR on the fill");
+  if (h.mem->ar_count == ars) TB_ERROR("the partial write fetched nothing");
+
+  rsp = transact(h, kOpRead, kScopeDie, addr, 0x00000000FFFFFFFFull, checker);
+  expect_error(rsp, false, "read of sector 0 after the failed write");
+  expect_bytes(rsp, 0x00000000FFFFFFFFull, first, "read of sector 0 after the failed write");
+  h.drain();
+}
+
+// WRITE ACROSS A FETCHED AND A VALID SECTOR
+// Sector 1 is valid and dirty. W0 allocates an entry that fetches sector 0, whose fill is held
+// and then fails. W covers bytes of sectors 0 and 1, so it must wait for the fill instead of
+// joining the entry, and a read of sector 1 queues behind it. After the failed fill W goes
+// ahead: its bytes in sector 0 fall on the poison, and those in sector 1 are seen by the
+// queued read and by later reads.
+BZM_TEST(write_target_spans_valid_sector) {
+  standard_setup(h);
+  h.response_stall = 0.0;
+  h.mem->config.snapshot = 1.0;
+  const int first_writer = 16, writer = 20, spanning_writer = 24, checker = 40;
+  uint64_t line = line_of(kWbBase) + 480;
+  h.model.track_line(line, false);
+  uint64_t addr = line_addr(line);
+  uint8_t whole[kChunkBytes], part[kChunkBytes], spanning[kChunkBytes];
+  random_chunk(h, whole);
+  random_chunk(h, part);
+  random_chunk(h, spanning);
+  for (int i = 0; i < kChunkBytes; ++i)
+    if (spanning[i] == whole[i]) spanning[i] = uint8_t(whole[i] + 1);
+
+  expect_error(transact(h, kOpWrite, kScopeDie, addr, 0xFFFFFFFF00000000ull, first_writer, whole), false,
+               "whole-sector write of sector 1");
+  h.mem->force_read_error(line, kRespSlvErr);
+  int first = post(h, kOpWrite, kScopeDie, addr, 0xFFull, writer, part);
+  int fill = wait_line_ar(h, line, 300);
+  if (fill < 0) {
+    TB_ERROR("the partial write of sector 0 fetched nothing");
+    return;
+  }
+  h.mem->hold_read_id(fill);
+  h.run(5);
+  const uint64_t span = 0x0000FFFFFFFF0000ull;  // bytes 16 to 47
+  int write = post(h, kOpWrite, kScopeDie, addr, span, spanning_writer, spanning);
+  h.run(40);
+  if (answered(h, spanning_writer, write)) TB_ERROR("the spanning write was answered before the fill ended");
+  int queued = post(h, kOpRead, kScopeDie, addr, 0xFFFFFFFF00000000ull, checker);
+  h.run(40);
+  if (answered(h, checker, queued)) TB_ERROR("the read of sector 1 passed the waiting write");
+
+  h.mem->release_read_id(fill);
+  expect_error(result(h, writer, first), true, "partial write of sector 0 with SLVERR on its fill");
+  expect_error(result(h, spanning_writer, write), false, "spanning write after the failed fill");
+  uint8_t expected[kChunkBytes];
+  for (int i = 0; i < kChunkBytes; ++i) expected[i] = (span >> i & 1) ? spanning[i] : whole[i];
+  Response rsp = result(h, checker, queued);
+  expect_error(rsp, false, "read of sector 1 queued behind the spanning write");
+  expect_bytes(rsp, 0xFFFFFFFF00000000ull, expected, "read of sector 1 queued behind the spanning write");
+  rsp = transact(h, kOpRead, kScopeDie, addr, 0xFFFFFFFF00000000ull, checker);
+  expect_error(rsp, false, "read of sector 1 after the spanning write");
+  expect_bytes(rsp, 0xFFFFFFFF00000000ull, expected, "read of sector 1 after the spanning write");
+  rsp = transact(h, kOpRead, kScopeDie, addr, 0xFFull, checker);
+  expect_error(rsp, true, "read of the poisoned sector 0");
+  h.drain();
+}
