@@ -453,10 +453,13 @@ The outcome of every meeting seen at the ports:
 * A write from any group to a line whose earlier write waits in the replay queue
   is ordered after it; a read of that line from any group waits behind the queued
   write, so a write to a polled flag proceeds in bounded time.
-* A write to a sector whose fill is pending either joins the pending entry (a
-  write-back write, answered when the fill completes, with the fill's error) or
-  waits for the fill. A fill never overwrites a byte written after its read was
-  issued.
+* A write to a sector whose fill is pending either joins the pending entry or
+  waits for the fill. A write-back write joins the line's allocating entry as a
+  write target only when that entry fetches every sector the write touches and
+  none of them is valid in the line, so none of its bytes can be read before
+  the fill ends. It is answered when the fill that carries its bytes into the
+  line completes, with that fill's status. Every other such write waits. A
+  fill never overwrites a byte written after its read was issued.
 * A write to a sector that a pending read will read from the array waits for
   that read to be answered, so a read never returns its own requester's later
   write.
@@ -534,17 +537,27 @@ whether or not the line has write-back writes waiting in O as write targets.
   receive them as they were at N's point of order, and later writes to them do
   not wait for O.
 * A later write-back write to a sector that either entry fetches joins N as a
-  write target, unless a read target of N covers that sector, in which case
-  it waits as any write does for a pending read of its sector.
+  write target under the rule of "Where requests meet". It waits instead when
+  it also touches a valid sector or a sector that N does not fetch, or when a
+  read target of N covers one of its sectors.
 * An acquire ordered before N's point of order still waits for O's fill, and
   one ordered after it waits for both when both are of its scope or wider.
-* SLVERR or DECERR on O gives every target of O an error response and poisons
-  nothing. SLVERR or DECERR on N gives every target of N an error response and
-  poisons every sector N fetched, including the sectors holding write-target
-  bytes of O. A write target of O is answered with an error when O's fill or
-  the fill of the entry that carries its bytes into the line (N, or the
-  newest entry of a chain of supersedes) returned an error. A read target of O
-  takes O's status alone, because its data comes from O's fill.
+* A write target of O takes its status from the fill that carries its bytes
+  into the line (N, or the newest entry of a chain of supersedes), never from
+  O's fill. When that fill succeeds, the write is answered OKAY and later
+  reads see its bytes, also when O's fill returned SLVERR or DECERR. When that
+  fill returns SLVERR or DECERR, the write is answered with an error and takes
+  no effect. Every sector it touches is fetched by that fill and is poisoned,
+  so reads of them get an error response until a full-sector write clears the
+  poison, and an eviction drops them.
+* SLVERR or DECERR on O gives every read target of O an error response and
+  poisons nothing. SLVERR or DECERR on N gives every target of N an error
+  response and poisons every sector N fetched, including the sectors holding
+  write-target bytes of O.
+* A read target of O takes O's status, because its data comes from O's fill.
+  It also gets an error response when the fill that carries the write-target
+  bytes returned an error and the half line it reads has a sector holding
+  write-target bytes, because its data then holds bytes of a failed write.
 * A third entry that supersedes N takes over N in the same way, and with it
   the write-target bytes that N took over from O.
 
@@ -560,11 +573,28 @@ read or write with an empty mask           the op's own response with error; no 
 SLVERR or DECERR on a fill                 every target of the entry gets an error response;
                                            sectors brought by an allocating fill are poisoned;
                                            ERR_STATUS.RD_ERR, CNT_RD_ERR
+the same on the fill of a superseded       its read targets get an error response; its write
+entry that handed write targets over       targets do not, and take the status of the fill
+                                           that carries their bytes (see Superseding)
 the same on the fill of an entry that      the write targets of every superseded entry whose
-took write targets over by a supersede     bytes it carries also get an error response
-                                           (see Superseding)
+took write targets over by a supersede     bytes it carries also get an error response and
+                                           take no effect, and so do the read targets of
+                                           those entries whose half line holds write-target
+                                           bytes (see Superseding)
+a write answered with an error             no effect: no read answered OKAY returns its
+                                           bytes, except as in the next row
+a write that allocates an entry on a       its bytes in the valid sectors take effect at
+present line and also covers a valid       once, so when the fill fails it is answered with
+sector                                     an error while those bytes stay (a known issue)
+a write answered OKAY                      every read accepted after the answer and answered
+                                           OKAY returns its bytes until another write
+                                           overwrites them, except its bytes in a poisoned
+                                           sector (next rows)
 read of a poisoned sector                  error response
 full-sector write to a poisoned sector     clears the poison
+partial write to a poisoned sector         answered OKAY; the sector stays poisoned, so reads
+                                           of it get an error response and an eviction drops
+                                           the written bytes
 eviction of a poisoned dirty sector        the sector is dropped; ERR_STATUS.POISON_DROP,
                                            CNT_POISON_DROP
 BRESP error                                ERR_STATUS.WR_ERR, CNT_WR_ERR, the line enters the

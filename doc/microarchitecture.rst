@@ -98,10 +98,12 @@ T2 outcomes:
   queue on ``WAKE_ORDER`` instead (``handover_busy_r`` in ``bzm_req``).
 * Write to sectors that a pending entry will fill or whose read targets will read
   from the array: in a write-back region, when an open allocating entry of the
-  line exists and no read target covers the sectors, the write becomes a write
-  target of that entry (its bytes are written into the way at T2 and recorded in
-  the write-target mask, and it is answered by the walk). Otherwise it waits for
-  the entry (``WAKE_NAMED``).
+  line fetches every sector the write touches, none of them is valid and no
+  read target covers them, the write becomes a write target of that entry (its
+  bytes are written into the way at T2 and recorded in the write-target mask,
+  and it is answered by the walk). Otherwise it waits for the entry
+  (``WAKE_NAMED``), because bytes written into a valid sector could be read
+  before a fill that may fail.
 * Write-back write otherwise: a write into valid sectors is performed at T2 and
   answered there. Invalid sectors written whole are validated without a fetch.
   Invalid sectors written in part allocate an entry with the write as its first
@@ -345,8 +347,11 @@ registered, so ``o_t2`` leaves registers.
   resource.
 * The walk issues one target a cycle on ``o_walk``, from the array for
   allocating entries that are not superseded and from the fill buffer otherwise.
-  The error bit is the entry's own error, and for a write target also its chain
-  error.
+  The error bit of a read target is the entry's own error, or its chain error
+  when a sector of the half it reads is in the entry's write-target mask. The
+  error bit of a write target of a superseded entry is its chain error alone,
+  because its bytes reach the line only by the successor's fill. Any other
+  write target takes the entry's own error.
   The entry is freed (``o_freed``) when its last target is accepted, and its way
   is unpinned then.
 
