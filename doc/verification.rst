@@ -836,14 +836,16 @@ test                           check
 =============================  ===============================================================
 
 Each test was seen to fail on the slice without the change it covers. The drop
-tests fail there because op 4 is an unknown op. ``werr_handover_status`` fails
-in the rounds where only the older fill fails, and ``write_spans_valid_sector``
-fails because the write joins the pending entry and its bytes stay in the valid
-sector although it is answered with error. ``acquire_in_visit_hold`` fails on
-the slice as built, with the acquire unanswered 300 cycles after its acceptance.
-``acquire_during_walk`` fails on it too, with 137 of 512 acquires late during
-the walk (worst 84 cycles, seed 1) against at most 5 cycles before it. Both are
-listed as known issues.
+tests fail there because op 4 is an unknown op, and they are listed as known
+issues until the drop is in the slice. ``werr_handover_status`` failed before
+the write answer change in the rounds where only the older fill fails, and
+``write_spans_valid_sector`` failed because the write joined the pending entry
+and its bytes stayed in the valid sector although it was answered with error.
+Both pass with the change on seeds 1 to 4. ``acquire_in_visit_hold`` fails on
+the slice as built, with the acquire unanswered 300 cycles after its
+acceptance. ``acquire_during_walk`` fails on it too, with 137, 158 and 148 of
+512 acquires late during the walk on seeds 1 to 3 (worst 84 cycles) against at
+most 5 cycles before it. Both are listed as known issues.
 
 The replay service bound is counted in cycles in which S0 is open to a replay,
 which the ports do not show, and whether T2 sends a request back cannot be
