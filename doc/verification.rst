@@ -801,39 +801,39 @@ These directed tests are written from the interface specification's sections
 design review's cases. They drive the ports only and check the answers, the AXI
 traffic and memory themselves, besides the scoreboard.
 
-=============================  ===============================================================
-test                           check
-=============================  ===============================================================
-``drop_pending_fill``          a drop from another group waits for the pending fill that
-                               carries a write target into its sector, writes the sector back
-                               before its answer, and leaves no dirty copy that an eviction
-                               could write over a later remote write
-``drop_write_through_b``       a drop of a valid write-through sector is not answered before
-                               the B of an earlier write of it, and a read behind the drop
-                               issues its AR only after that B and returns the write
-``drop_read_behind_writeback`` reads of a dropped dirty sector, from the dropper's group and
-                               another, are not answered and read no memory before the B of
-                               the drop's write-back, then return the bytes from a new fill
-``drop_poisoned_write``        a drop of a poisoned sector (a partial write into it, or a
-                               write whose fill failed) sends no AW and has no error, the
-                               first case counts a poison drop, and a read after it returns
-                               memory without the written bytes
-``drop_behind_read_target``    a drop waits for a read that takes the dropped sector from the
-                               array, which still returns the written sector
-``werr_handover_status``       one or three write targets handed over to a superseding entry
-                               stay unanswered until its fill ends and take its status, with
-                               SLVERR on the older fill, the newer fill or both, and later
-                               reads and memory after an eviction agree with that status
-``write_spans_valid_sector``   a write across a fetched and a valid sector whose fill fails
-                               is not answered before the fill, and its bytes in the valid
-                               sector are seen exactly when it is answered OKAY
-``acquire_in_visit_hold``      an acquire accepted while the clean walk holds S0 for a write
-                               buffer entry is answered within 8 cycles, and likewise without
-                               the walk
-``acquire_during_walk``        DEVICE and SYSTEM acquires 0 to 6 cycles apart, with no fill
-                               pending, are answered within 8 cycles of acceptance before and
-                               during a clean walk of 512 dirty lines with scrubber visits
-=============================  ===============================================================
+===============================  ===============================================================
+test                             check
+===============================  ===============================================================
+``drop_pending_fill``            a drop from another group waits for the pending fill that
+                                 carries a write target into its sector, writes the sector back
+                                 before its answer, and leaves no dirty copy that an eviction
+                                 could write over a later remote write
+``drop_write_through_b``         a drop of a valid write-through sector is not answered before
+                                 the B of an earlier write of it, and a read behind the drop
+                                 issues its AR only after that B and returns the write
+``drop_read_behind_writeback``  reads of a dropped dirty sector, from the dropper's group and
+                                 another, are not answered and read no memory before the B of
+                                 the drop's write-back, then return the bytes from a new fill
+``drop_poisoned_write``          a drop of a poisoned sector (a partial write into it, or a
+                                 write whose fill failed) sends no AW and has no error, the
+                                 first case counts a poison drop, and a read after it returns
+                                 memory without the written bytes
+``drop_behind_read_target``      a drop waits for a read that takes the dropped sector from the
+                                 array, which still returns the written sector
+``werr_handover_status``         one or three write targets handed over to a superseding entry
+                                 stay unanswered until its fill ends and take its status, with
+                                 SLVERR on the older fill, the newer fill or both, and later
+                                 reads and memory after an eviction agree with that status
+``write_spans_valid_sector``     a write across a fetched and a valid sector whose fill fails
+                                 is not answered before the fill, and its bytes in the valid
+                                 sector are seen exactly when it is answered OKAY
+``acquire_in_visit_hold``        an acquire accepted while the clean walk holds S0 for a write
+                                 buffer entry is answered within 8 cycles, and likewise without
+                                 the walk
+``acquire_during_walk``          DEVICE and SYSTEM acquires 0 to 6 cycles apart, with no fill
+                                 pending, are answered within 8 cycles of acceptance before and
+                                 during a clean walk of 512 dirty lines with scrubber visits
+===============================  ===============================================================
 
 Each test was seen to fail on the slice without the change it covers. The drop
 tests fail there because op 4 is an unknown op, and they are listed as known
