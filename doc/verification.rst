@@ -811,7 +811,7 @@ test                             check
 ``drop_write_through_b``         a drop of a valid write-through sector is not answered before
                                  the B of an earlier write of it, and a read behind the drop
                                  issues its AR only after that B and returns the write
-``drop_read_behind_writeback``  reads of a dropped dirty sector, from the dropper's group and
+``drop_read_behind_writeback``   reads of a dropped dirty sector, from the dropper's group and
                                  another, are not answered and read no memory before the B of
                                  the drop's write-back, then return the bytes from a new fill
 ``drop_poisoned_write``          a drop of a poisoned sector (a partial write into it, or a
