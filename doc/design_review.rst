@@ -358,7 +358,8 @@ for a write buffer entry, and found no fault there.
        clean visit. A due scrubber visit still goes first, so at most one
        visit delays the acquire. A stream of nothing but fences now delays the
        walk for as long as it lasts, which the walk bound does not count.
-     - ``port_acquire_in_visit_hold``, ``port_acquire_scrub_and_clean_visit``
+     - ``port_acquire_in_visit_hold``, ``port_acquire_scrub_and_clean_visit``,
+       ``acquire_in_visit_hold``, ``acquire_during_walk``
    * - Q2
      - An APB access whose setup phase falls in reset has its access phase
        held by PREADY from cycle 0 to cycle 1. The assertion that every access

@@ -872,11 +872,13 @@ issues until the drop is in the slice. ``werr_handover_status`` failed before
 the write answer change in the rounds where only the older fill fails, and
 ``write_spans_valid_sector`` failed because the write joined the pending entry
 and its bytes stayed in the valid sector although it was answered with error.
-Both pass with the change on seeds 1 to 4. ``acquire_in_visit_hold`` fails on
-the slice as built, with the acquire unanswered 300 cycles after its
-acceptance. ``acquire_during_walk`` fails on it too, with 137, 158 and 148 of
-512 acquires late during the walk on seeds 1 to 3 (worst 84 cycles) against at
-most 5 cycles before it. Both are listed as known issues.
+Both pass with the change on seeds 1 to 4. ``acquire_in_visit_hold`` failed
+before fences passed the clean walk's hold, with the acquire unanswered 300
+cycles after its acceptance. ``acquire_during_walk`` failed there too, with 137,
+158 and 148 of 512 acquires late during the walk on seeds 1 to 3 (worst 84
+cycles) against at most 5 cycles before it. Both pass with the change on seeds
+1 to 4, and the slowest acquire during the walk is then answered after 6
+cycles.
 
 The replay service bound is counted in cycles in which S0 is open to a replay,
 which the ports do not show, and whether T2 sends a request back cannot be
