@@ -313,6 +313,28 @@ taken. The fix keeps the write's valid off the merge:
 
 With it ``bzm_req`` passes by 15.3 ps (see the latest run above).
 
+Fences ahead of clean visits
+----------------------------
+
+A fence at the head of the port stage passes the clean walk's hold and enters S0
+ahead of a clean visit. This adds the scrubber or clean decode of the offered
+visit and the fence terms to the visit select of S0. It was measured with
+``make synth SYNTH_THREADS=2`` against the tree without it, in two pairs of runs,
+the second after other units had changed.
+
+======  =================================  =================================
+pair    ``bzm_req`` without (ps)            ``bzm_req`` with (ps)
+======  =================================  =================================
+first   -248.2, TNS -7,886, 162 endpoints  -187.0, TNS -30,202, 414 endpoints
+second  -169.8, TNS -3,880, 40 endpoints   -108.0, TNS -3,036, 47 endpoints
+======  =================================  =================================
+
+The worst endpoint is in the T2 tag entries in all four runs. Units whose RTL
+is the same within a pair moved by up to 312 ps (``bzm_wb`` -117.2 and +195.0
+ps in the second pair), so the difference in ``bzm_req`` lies within the
+movement between netlists. The layout estimate met the clock with 11 and 27 ps
+to spare in the first pair and with 5 and 34 ps in the second.
+
 Running it
 ----------
 
