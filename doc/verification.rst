@@ -754,9 +754,40 @@ the acceptance cycles.
 * ``port_reset_after_accept``: a read, two writes and an acquire accepted 0 to
   3 cycles before reset must leave no answer, AXI transfer or cache data behind.
 
-The harness drives ``i_req_valid`` and APB low during reset, so a request held
-valid through reset and an APB access whose setup phase falls in reset are not
-tested.
+Acquires around set visits and an APB access across reset
+(``dv/tb/tests_port_review.cpp``):
+
+* ``port_acquire_in_visit_hold``: every write buffer entry is held by a
+  write-through write whose B memory holds back, and region 6 leaves
+  write-back with a dirty line in set 0, so the walk waits for an entry. A read
+  hit offered then must stay unanswered while the Bs are held, and a DIE, a
+  DEVICE and a SYSTEM acquire offered behind it must each be answered within 8
+  cycles of acceptance. CLEAN_BUSY must read 1 during the wait and clear after
+  the Bs are released.
+* ``port_acquire_scrub_and_clean_visit``: in each of 48 rounds a walk is
+  restarted, wide acquires bring the acquire epoch to one short of a multiple
+  of 128, and the acquire that makes a scrubber visit due is followed after 0
+  to 7 idle cycles by a DIE acquire. No fill is pending, so each of the 6,192
+  acquires must be answered within 8 cycles of acceptance. Which visit stood
+  in S0 ahead of an acquire cannot be seen at the ports, so the offsets are
+  swept. The test fails unless CLEAN_BUSY reads 1 after at least half of the
+  rounds.
+* ``apb_setup_in_reset``: the setup phase of an access is driven in the last 1
+  to 4 reset cycles and its access phase from cycle 0. PREADY must be low in
+  cycle 0 and high in cycle 1, with PSLVERR low. Reads of ID and FAIR_PERIOD
+  must return zero, and writes of IRQ_ENABLE, CTRL and REGION_CTRL(5) must
+  leave the register at its reset value.
+
+On the tree before fences passed the clean walk's hold, seed 1 of
+``port_acquire_in_visit_hold`` fails with its first acquire answered 372 cycles
+after acceptance and the other two not accepted while the Bs are held. Seed 1
+of ``port_acquire_scrub_and_clean_visit`` fails there with acquires answered up
+to 11 cycles after acceptance, and ``apb_setup_in_reset`` stops on the APB
+assertion in cycle 1. All three pass on this tree with seeds 1 to 3, where the
+slowest acquire of the second test is answered after 8 cycles.
+
+The harness drives ``i_req_valid`` low during reset, so a request held valid
+through reset is not tested.
 
 Clean walk bound (``clean_walk_bound``, ``dv/tb/tests_walk.cpp``, seeds 1 and
 2). Every set holds twelve dirty lines of a write-back region and four clean
@@ -841,11 +872,13 @@ issues until the drop is in the slice. ``werr_handover_status`` failed before
 the write answer change in the rounds where only the older fill fails, and
 ``write_spans_valid_sector`` failed because the write joined the pending entry
 and its bytes stayed in the valid sector although it was answered with error.
-Both pass with the change on seeds 1 to 4. ``acquire_in_visit_hold`` fails on
-the slice as built, with the acquire unanswered 300 cycles after its
-acceptance. ``acquire_during_walk`` fails on it too, with 137, 158 and 148 of
-512 acquires late during the walk on seeds 1 to 3 (worst 84 cycles) against at
-most 5 cycles before it. Both are listed as known issues.
+Both pass with the change on seeds 1 to 4. ``acquire_in_visit_hold`` failed
+before fences passed the clean walk's hold, with the acquire unanswered 300
+cycles after its acceptance. ``acquire_during_walk`` failed there too, with 137,
+158 and 148 of 512 acquires late during the walk on seeds 1 to 3 (worst 84
+cycles) against at most 5 cycles before it. Both pass with the change on seeds
+1 to 4, and the slowest acquire during the walk is then answered after 6
+cycles.
 
 The replay service bound is counted in cycles in which S0 is open to a replay,
 which the ports do not show, and whether T2 sends a request back cannot be
