@@ -45,17 +45,18 @@ signal             width  meaning
 =================  =====  ===========================================================
 ``i_req_valid``    1      a request is offered
 ``o_req_ready``    1      the slice takes it in this cycle
-``i_req_op``       3      0 READ, 1 WRITE, 2 ACQUIRE, 3 RELEASE; 4 to 7 are unknown ops
+``i_req_op``       3      0 READ, 1 WRITE, 2 ACQUIRE, 3 RELEASE, 4 DROP; 5 to 7 are
+                          unknown ops
 ``i_req_scope``    2      0 DIE, 1 DEVICE, 2 SYSTEM; 3 is reserved
 ``i_req_addr``     48     byte address of a 64-byte chunk; bits 5:0 are ignored, bit 6
                           selects the half of the line
-``i_req_mask``     64     byte mask over the chunk (reads and writes)
+``i_req_mask``     64     byte mask over the chunk (reads, writes and drops)
 ``i_req_data``     512    write data, byte i in bits 8i+7:8i
 ``i_req_id``       6      requester id; the group is ``id[5:2]``
 ``i_req_tag``      8      transaction tag, returned with the response
 =================  =====  ===========================================================
 
-Acquires and releases ignore the address, mask and data.
+Acquires and releases ignore the address, mask and data. Drops ignore the data.
 
 Response port
 ~~~~~~~~~~~~~
@@ -162,6 +163,47 @@ or uncached write means it is in the slice's write buffer and ordered before any
 later access to its line from this slice; it reaches memory later, and a release
 waits for that.
 
+Drops
+~~~~~
+
+A DROP removes the slice's copy of the sectors it names, so that the next access
+to them is served from memory. A sector is named when at least one byte of it is
+set in the request's mask over the 64-byte chunk, so a drop names one or both
+sectors of the half that address bit 6 selects. A drop with an empty mask is an
+error, as for reads and writes. The scope of a drop has no effect, except that
+the reserved scope is an error.
+
+A drop is ordered at T2 like a write (see Where requests meet) and then:
+
+* Every named sector that is valid and dirty and not poisoned is written to
+  memory through the write buffer, as at an eviction. The AW carries the line's
+  scope on AWUSER, and the burst covers the written sectors only.
+* Every named sector becomes invalid, and loses its dirty and poison bits. A
+  poisoned dirty sector is dropped without a write and counted as at an eviction
+  (ERR_STATUS.POISON_DROP, CNT_POISON_DROP). The drop itself is not answered
+  with error for it.
+* When no valid sector of the line is left and no MSHR entry of the line is
+  pending, the line leaves its way. Otherwise the line keeps its way, its other
+  sectors, its scope and its epoch.
+* Named sectors that are not valid, and a line that is not present, need
+  nothing more. A drop never allocates a way or an MSHR entry and never reads
+  memory.
+
+A drop is answered with WRITE_ACK once every write of its line that reached the
+write buffer before the drop was ordered has had its B, and its own write has
+had its B. Such writes are the write-through, streaming and uncached writes, the
+evictions, the clean walk's write-backs and the earlier drops of the line. A
+drop with nothing to write and no such write outstanding is answered without
+any AXI traffic. The answer carries an error only when the drop's own write had
+a BRESP error, which is also handled as any BRESP error (see Errors). The data
+of a WRITE_ACK is zero.
+
+A drop acts in the same way under every policy, because the cache is looked up
+whatever the policy. In a streaming or uncached region it removes sectors left
+behind by an earlier policy. A drop needs a free write buffer entry when it is
+ordered, also when it has nothing to write, and holds that entry until its
+answer has been taken at the response port.
+
 Acquires and releases
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -176,11 +218,12 @@ conservative mode an acquire closes and waits for every pending fill.
 
 A RELEASE from requester r at any scope is answered once every write that r had
 issued before the release was accepted is performed (write-back) or acknowledged
-downstream (write-through, streaming, uncached). Writes accepted after the
+downstream (write-through, streaming, uncached), and every drop that r had
+issued before it has been answered. Writes and drops accepted after the
 release are never counted for it, so their errors go to a later release. A
-release whose counted writes include one that ended with a BRESP error is
-answered with error. Releases of one requester are answered in the order they
-were accepted.
+release whose counted writes and drops include one that ended with a BRESP
+error is answered with error. Releases of one requester are answered in the
+order they were accepted.
 
 A requester can have up to three releases outstanding (accepted and not yet
 answered). A fourth release of that requester is accepted but waits in the port
@@ -327,9 +370,9 @@ then runs in three steps:
    valid with its data, scope and epoch. A poisoned dirty sector is dropped and
    counted as at an eviction (ERR_STATUS.POISON_DROP, CNT_POISON_DROP).
 3. Completion. CLEAN_BUSY clears in the cycle after the last B of the walk's
-   write-backs and of the evictions allocated up to the walk's last visit,
-   because an eviction writes back the dirty sectors of its line as the walk
-   would. The change is complete when CLEAN_BUSY reads 0, and remote agents may
+   write-backs and of the evictions and drop write-backs allocated up to the
+   walk's last visit, because they write back the dirty sectors of their line
+   as the walk would. The change is complete when CLEAN_BUSY reads 0, and remote agents may
    write the region only from then on.
 
 Requests are accepted and served throughout the walk:
@@ -412,6 +455,9 @@ these rules:
   DEVICE reads.
 * It is never a value written after the read's response, nor one written by the
   requester's own writes issued after the read.
+* It is no older than a remote write that had its B before a drop of the byte's
+  sector was accepted, when the read was accepted after that drop was answered.
+  The read is then served from memory or from a fill issued after the drop.
 
 Where requests meet
 -------------------
@@ -465,7 +511,29 @@ The outcome of every meeting seen at the ports:
   full and the line was not entered, a read that reaches issue after the B is
   issued as usual.
 * A fence and an earlier request of its requester: the fence does not wait for
-  reads; the release waits for writes as above.
+  reads; the release waits for writes and drops as above.
+* A drop is ordered as a write. It follows every earlier request of its line
+  and group and every earlier queued write or drop of its line from any group,
+  and a later request of its line from any group waits behind a queued drop.
+* A drop whose named sectors are fetched by a pending MSHR entry of the line,
+  will be read from the array by a read target of a pending entry, or hold
+  write-target bytes of a pending entry, waits in the replay queue until that
+  entry is freed, and is then ordered again. This includes superseded entries
+  that have not taken their last beat and entries that handed their write
+  targets over. Pending entries of the line that touch none of the named
+  sectors neither delay the drop nor are changed by it, and their fills leave
+  the named sectors invalid.
+* A read ordered after a drop finds the named sectors invalid. Its downstream
+  read waits for the B of the drop's write, as for any write of its line, so it
+  returns the written-back bytes or a later value. A write ordered after a drop
+  is performed on the line as it is left by the drop.
+* A drop and a read, write or drop of another group that is not yet ordered can
+  take effect in either order, as for any two requests of different groups.
+* A drop that meets a line in the failed-write table is carried out as usual
+  and leaves the table alone. Reads that miss on the line still get an error.
+* A drop never waits for the clean walk or the epoch scrubber. A walk visit that
+  finds the line's dirty sectors gone writes back nothing for them, and a drop
+  write-back is counted for the walk's completion as an eviction is.
 
 Superseding
 ~~~~~~~~~~~
@@ -527,9 +595,9 @@ Errors
 =========================================  ====================================================
 event                                      outcome
 =========================================  ====================================================
-unknown op (4 to 7)                        READ_DATA response with error; no other effect
+unknown op (5 to 7)                        READ_DATA response with error; no other effect
 reserved scope (3)                         the op's own response with error; no other effect
-read or write with an empty mask           the op's own response with error; no other effect
+read, write or drop with an empty mask     the op's own response with error; no other effect
 SLVERR or DECERR on a fill                 every target of the entry gets an error response;
                                            sectors brought by an allocating fill are poisoned;
                                            ERR_STATUS.RD_ERR, CNT_RD_ERR
@@ -544,6 +612,11 @@ BRESP error                                ERR_STATUS.WR_ERR, CNT_WR_ERR, the li
                                            failed-write table (or ERR_STATUS.FWT_FULL when the
                                            16-line table is full); a release waiting on the
                                            write is answered with error
+the same on a drop's own write             the drop's WRITE_ACK carries the error, and so does
+                                           a release that counts the drop
+drop of a poisoned dirty sector            the sector is dropped without a write; ERR_STATUS.
+                                           POISON_DROP, CNT_POISON_DROP; the drop is answered
+                                           without error
 BRESP error with reads waiting on it       each such read entry completes as a failed fill
                                            without a downstream read: every target gets an
                                            error response, and an allocating entry poisons
@@ -658,8 +731,8 @@ CNT_RD_ERR           the slice completes the fill of a read burst that had SLVER
                      or DECERR on any beat (one event per burst, a few cycles after
                      its last R beat).
 CNT_WR_ERR           a B response with SLVERR or DECERR is transferred.
-CNT_POISON_DROP      an eviction or a clean-walk visit drops one or more poisoned
-                     dirty sectors of its line (one event per line).
+CNT_POISON_DROP      an eviction, a clean-walk visit or a DROP drops one or more
+                     poisoned dirty sectors of its line (one event per line).
 CNT_ALLOC(g)         an MSHR entry is allocated for a request of group g: a read
                      miss under any policy, or a write-back write that must fetch
                      the rest of a partly written sector. Merges, write targets,

@@ -109,6 +109,18 @@ T2 outcomes:
 * Write-through, streaming and uncached writes: a write buffer entry receives the
   bytes and the write is answered at T2. The array is updated where the sector
   is valid. Streaming and uncached writes never allocate.
+* Drop: a named sector that a pending entry fetches, that read targets will
+  read from the array, or that holds write-target bytes (``fill_sectors``,
+  ``read_sectors``, ``wt_sectors``) sends the drop to the replay queue on
+  ``WAKE_NAMED`` for ``line_entry``, as for a write. Without a free write buffer
+  entry it waits on ``WAKE_WB``. Otherwise the drop always allocates a write
+  buffer entry with the drop flag, its id, tag and colour, and the named sectors
+  that are dirty and not poisoned as its sectors (none is allowed). Those
+  sectors are captured by a ``DCMD_NONE`` command with ``victim``, as for the
+  clean walk. One tag write clears the valid, dirty and poison bits of the
+  named sectors, and also the line-valid bit when no other sector is valid and
+  no entry of the line is pending (``line_pending``). The answer comes from the
+  write buffer, not from T2.
 * Acquire and release: passed to ``bzm_scope`` on ``t2_fence``; the result says
   whether it was taken or must be replayed on a wake condition.
 
@@ -132,8 +144,8 @@ S0 takes the offered request only while the replay queue has room for it and
 every request in S0 to T2, the data unit has room for their data commands
 (``dcmd_room``), for a write, a write data buffer slot is free, and for a
 release, its requester has room for another outstanding release (``rel_room``).
-Writes are counted for releases and releases take their colour when S0 takes
-them (``wr_accept``, ``rel_accept``). The stage keeps the acceptance order of
+Writes and drops are counted for releases and releases take their colour when
+S0 takes them (``wr_accept``, ``rel_accept``). The stage keeps the acceptance order of
 writes and releases, so a release still counts exactly the writes of its
 requester accepted before it. The clean walk counts writes at acceptance
 instead, with the drain generation they carry.
@@ -233,7 +245,8 @@ Clean walk:
   one. An eviction carries the dirty sectors of its line as the walk would, and
   the line it evicted may have been dirty at an address that left write-back.
   Later evictions are of lines in sets the walk has passed, so they are left
-  out.
+  out. A drop that writes back dirty sectors joins the same vector as an
+  eviction. A drop with nothing to write has no B and is left out.
 * Walk time. ``a_walk_bounded`` counts the four steps of each visit that the
   bound counts (entering T1, leaving T1, the T2 decision and the cycle that moves
   the walk) and fails at 32,768. Every other cycle of the walk is one the bound
@@ -357,8 +370,11 @@ Fence engine (bzm_scope)
   ``req.colour``. ``wr_done_t2`` (write-back writes, performed at T2) and
   ``wr_done_b`` (write-through, streaming and uncached writes, on B) count down
   the colour the write carries, and a B error sets that colour's error flag.
-* The three write events (``wr_accept`` with the current colour, ``wr_done_t2``
-  and ``wr_done_b``) are registered and reach the counters one cycle later, so
+* A drop counts against the current colour at S0 like a write, and counts down
+  when its answer is taken at the response port (``wr_done_drop``, with the
+  error of its own write). Its B, if any, is not reported as ``wr_done_b``.
+* The four write events (``wr_accept`` with the current colour, ``wr_done_t2``,
+  ``wr_done_b`` and ``wr_done_drop``) are registered and reach the counters one cycle later, so
   no request port or T2 path ends in a counter adder. A count is zero for the
   release tests when it is zero with the registered events applied, which is
   the count the counter will hold next. Releases therefore see every write
@@ -397,7 +413,8 @@ Replay queue and admission (bzm_fair)
   re-arms it with a new wake condition in the same age position. New requests
   that must wait are pushed by ``rq_update`` with ``replay`` clear.
 * A slot may replay when its wake condition holds and no older slot of the same
-  line is of its group or is a write. The oldest such slot is offered on
+  line is of its group or is a write. A drop counts as a write here and in
+  ``o_t2_order_block``. The oldest such slot is offered on
   ``o_replay``.
 * ``rq_update`` is registered and applied to the slots one cycle later, so no
   slot state waits on the T2 decision. ``o_free`` counts the registered update,
@@ -497,7 +514,8 @@ Data path (bzm_data)
   cycle after its own reads the word being written.
 * Walk: write targets are answered with ``WRITE_ACK``, read targets with the
   half read from the way or from the fill buffer slot, with the entry's error.
-* Responses: fence acknowledgments first, then the other sources.
+* Responses: fence acknowledgments first, then drop answers from the write
+  buffer, then the other sources.
 
 Write buffer and AXI master (bzm_wb, bzm_axi)
 ---------------------------------------------
@@ -529,6 +547,22 @@ Writes:
   in the cycle of the B has pinned it by then. A write's B is reported to the
   fence engine. A BRESP error is counted, sets the error status and enters the
   line into the failed-write table, which ``o_t2_fwt_hit`` checks for T2 reads.
+
+Drops:
+
+* A drop entry is allocated like a write, with the drop flag, the requester's
+  tag and possibly no sectors. An entry with sectors is captured by the drop's
+  victim capture and sends its AW as any entry does. An entry without sectors
+  counts as captured at once and sends no AW. It completes, in place of a B, in
+  the first cycle it could send an AW, that is once no older entry of its line
+  is waiting for its B.
+* A completed drop entry offers its answer (WRITE_ACK with the error of its B)
+  to the response port, behind fence acknowledgments, and is freed in the cycle
+  after the answer is taken. The answer handshake also reports ``wr_done_drop``
+  to the fence engine. Entries wait for the response port instead of a queue,
+  so answers cannot overflow.
+* A drop entry is not an eviction, so a read of its line waits for its B and is
+  never served from it.
 
 Reads:
 

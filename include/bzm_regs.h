@@ -99,6 +99,7 @@
 #define BZM_OP_WRITE                   1u
 #define BZM_OP_ACQUIRE                 2u
 #define BZM_OP_RELEASE                 3u
+#define BZM_OP_DROP                    4u
 
 #define BZM_RSP_READ_DATA              0u
 #define BZM_RSP_WRITE_ACK              1u
