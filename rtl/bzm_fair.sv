@@ -51,7 +51,7 @@ module bzm_fair
     logic is_release;
     logic line_held;
     logic release_held;
-    is_write     = req.op == OP_WRITE;
+    is_write     = op_ordered_as_write(req.op);
     is_line_op   = (req.op == OP_READ || is_write) && !req.bad;
     is_release   = req.op == OP_RELEASE && !req.bad;
     line_held    = req.line == lookup.line && (id_group(req.id) == lookup.group || is_write);
@@ -197,7 +197,7 @@ module bzm_fair
   assign rearm = update_r.valid && update_r.replay && update_r.requeue;
   assign release_slot = update_r.valid && update_r.replay && !update_r.requeue;
 
-  assign update_write = update_r.req.op == OP_WRITE;
+  assign update_write = op_ordered_as_write(update_r.req.op);
   assign update_line_op = (update_r.req.op == OP_READ || update_write) && !update_r.req.bad;
   assign update_release = update_r.req.op == OP_RELEASE && !update_r.req.bad;
   assign update_group = id_group(update_r.req.id);

@@ -75,8 +75,9 @@ package bzm_pkg;
     OP_READ    = 3'd0,
     OP_WRITE   = 3'd1,
     OP_ACQUIRE = 3'd2,
-    OP_RELEASE = 3'd3
-  } op_e;  // codes 4 to 7 are unknown ops
+    OP_RELEASE = 3'd3,
+    OP_DROP    = 3'd4
+  } op_e;  // codes 5 to 7 are unknown ops
 
   typedef enum logic [1:0] {
     SCOPE_DIE    = 2'd0,
@@ -356,12 +357,14 @@ package bzm_pkg;
 
   // WRITE BUFFER
   typedef struct packed {
-    logic                evict;  // dirty sectors of a victim, else a write
-    logic [LINE_W-1:0]   line;
-    scope_e              scope;
-    logic [REQ_ID_W-1:0] id;
-    colour_t             colour;
-    logic [SECTORS-1:0]  sectors;
+    logic                 evict;  // dirty sectors of a victim, else a write
+    logic                 drop;  // a drop, answered by the write buffer
+    logic [LINE_W-1:0]    line;
+    scope_e               scope;
+    logic [REQ_ID_W-1:0]  id;
+    logic [TXN_TAG_W-1:0] tag;  // drops only
+    colour_t              colour;
+    logic [SECTORS-1:0]   sectors;  // none for a drop with nothing to write
   } wb_alloc_t;
 
   typedef struct packed {
@@ -490,6 +493,11 @@ package bzm_pkg;
       end
     end
     return result;
+  endfunction
+
+  // drops take part in line order as writes do
+  function automatic logic op_ordered_as_write(input logic [2:0] op);
+    return op == OP_WRITE || op == OP_DROP;
   endfunction
 
   function automatic logic scope_covers(input scope_e have, input scope_e want);

@@ -383,7 +383,8 @@ module bzm_req
   assign visit_t1_advance = advance && t1_valid_r;
   assign visit_t1_clean   = t1_visit_r && t1_visit_info_r.clean;
   assign visit_decide     = decide && t2_visit_r;
-  assign request_evict    = decide_wb_alloc_valid && decide_wb_alloc.evict;
+  assign request_evict    = decide_wb_alloc_valid &&
+                            (decide_wb_alloc.evict || decide_wb_alloc.sectors != '0);
 
   bzm_req_visit u_visit (
       .i_clk                (i_clk),
@@ -480,12 +481,13 @@ module bzm_req
   assign lookup_req        = early_hold ? t2_r.req : t1_r.req;
 
   always_comb begin
-    o_lookup.valid    = lookup_valid && !lookup_req.bad && (lookup_req.op == OP_READ || lookup_req.op == OP_WRITE);
+    o_lookup.valid    = lookup_valid && !lookup_req.bad &&
+                        (lookup_req.op == OP_READ || op_ordered_as_write(lookup_req.op));
     o_lookup.line = lookup_req.line;
     o_lookup.scope = lookup_req.scope;
     o_lookup.sectors = chunk_sectors(lookup_req.half, lookup_req.mask);
     o_lookup.group = id_group(lookup_req.id);
-    o_lookup.is_write = lookup_req.op == OP_WRITE;
+    o_lookup.is_write = op_ordered_as_write(lookup_req.op);
     o_lookup.is_read = lookup_req.op == OP_READ;
     o_lookup.is_release = lookup_valid && !lookup_req.bad && lookup_req.op == OP_RELEASE;
     o_lookup.id = lookup_req.id;

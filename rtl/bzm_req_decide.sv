@@ -69,7 +69,8 @@ module bzm_req_decide
     DO_WRITE_TARGET,
     DO_ALLOC_WRITE,  // write-back partial write to invalid sectors, fetch and merge
     DO_VALIDATE,  // write-back full-sector write into a new victim way, no fetch
-    DO_THROUGH  // write-through, streaming or uncached write
+    DO_THROUGH,  // write-through, streaming or uncached write
+    DO_DROP  // named sectors leave the line, dirty ones through the write buffer
   } outcome_e;
 
   function automatic logic [WAY_W-1:0] encode_way(input logic [WAYS-1:0] onehot);
@@ -100,6 +101,7 @@ module bzm_req_decide
   logic                     is_read;
   logic                     is_write;
   logic                     is_fence;
+  logic                     is_drop;
   logic       [  SET_W-1:0] set;
   logic       [SECTORS-1:0] need;
   logic       [SECTORS-1:0] full;
@@ -145,6 +147,11 @@ module bzm_req_decide
   logic       [SECTORS-1:0] conflict;
   logic       [SECTORS-1:0] partial_invalid;
 
+  // DROP
+  logic       [SECTORS-1:0] drop_write;  // named sectors written back
+  logic       [SECTORS-1:0] drop_clear;  // named sectors that lose their copy
+  logic                     drop_line;  // the line leaves its way
+
   // SUPERSEDING
   logic                     supersede;
   logic                     handover;
@@ -161,6 +168,7 @@ module bzm_req_decide
   assign is_read    = req.op == OP_READ && !req.bad;
   assign is_write   = req.op == OP_WRITE && !req.bad;
   assign is_fence   = (req.op == OP_ACQUIRE || req.op == OP_RELEASE) && !req.bad;
+  assign is_drop    = req.op == OP_DROP && !req.bad;
   assign set        = line_set(req.line);
   assign need       = chunk_sectors(req.half, req.mask);
   assign full       = chunk_full_sectors(req.half, req.mask);
@@ -243,6 +251,11 @@ module bzm_req_decide
   assign target_ok = i_target_free_count != '0;
   assign conflict = need & (i_mshr_t2.fill_sectors | i_mshr_t2.read_sectors | i_mshr_t2.wt_sectors);
   assign partial_invalid = need & ~valid & ~full;
+
+  // DROP
+  assign drop_write = need & dirty & ~poison;
+  assign drop_clear = need & valid;
+  assign drop_line  = present && (valid & ~need) == '0 && !i_mshr_t2.line_pending;
 
   // SUPERSEDING
   // A new allocating entry takes over the array writes of the line's unfilled
@@ -366,6 +379,17 @@ module bzm_req_decide
       end else begin
         outcome = DO_ALLOC_WRITE;
       end
+    end else if (is_drop) begin
+      if (conflict != '0) begin
+        outcome    = DO_REQUEUE;
+        wake.kind  = WAKE_NAMED;
+        wake.entry = i_mshr_t2.line_entry;
+      end else if (i_wb_free_count == '0) begin
+        outcome   = DO_REQUEUE;
+        wake.kind = WAKE_WB;
+      end else begin
+        outcome = DO_DROP;
+      end
     end
   end
 
@@ -388,7 +412,8 @@ module bzm_req_decide
     o_dcmd.mask              = req.mask;
     o_dcmd.entry             = i_mshr_free_entry;
     o_dcmd.wb                = i_wb_free_idx;
-    o_dcmd.rsp_op            = req.op[2] ? RSP_READ_DATA : rsp_op_e'(req.op[1:0]);
+    o_dcmd.rsp_op            = req.op == OP_DROP ? RSP_WRITE_ACK :
+                               req.op[2] ? RSP_READ_DATA : rsp_op_e'(req.op[1:0]);
     o_dcmd.id                = req.id;
     o_dcmd.tag               = req.tag;
 
@@ -608,6 +633,30 @@ module bzm_req_decide
           o_tag_write.mask.poison = full & poison;
         end
 
+        DO_DROP: begin
+          o_wb_alloc_valid   = 1'b1;
+          o_wb_alloc.evict   = 1'b0;
+          o_wb_alloc.drop    = 1'b1;
+          o_wb_alloc.line    = req.line;
+          o_wb_alloc.scope   = present ? line.scope : req.scope;
+          o_wb_alloc.tag     = req.tag;
+          o_wb_alloc.colour  = req.colour;
+          o_wb_alloc.sectors = drop_write;
+          o_evt_poison_drop  = (need & dirty & poison) != '0;
+          if (drop_write != '0) begin
+            o_dcmd_valid          = 1'b1;
+            o_dcmd.victim         = 1'b1;
+            o_dcmd.victim_sectors = drop_write;
+          end
+          if (drop_clear != '0 || drop_line) begin
+            o_tag_write.valid            = 1'b1;
+            o_tag_write.mask.valid       = drop_clear;
+            o_tag_write.mask.dirty       = drop_clear;
+            o_tag_write.mask.poison      = drop_clear;
+            o_tag_write.mask.line_valid  = drop_line;
+          end
+        end
+
         default: begin
         end
       endcase
@@ -716,6 +765,26 @@ module bzm_req_decide
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_decide && i_handover_busy |-> !(o_dcmd_valid && o_dcmd.wt))
   else $error("bzm_req_decide: write target in the cycle after a mask handover");
+  a_drop_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_decide && outcome == DO_DROP |->
+    !o_mshr_alloc_valid && !o_mshr_merge_valid && !o_wr_done_valid && !o_dcmd.rsp &&
+    o_wb_alloc_valid && o_wb_alloc.drop && (need & (i_mshr_t2.fill_sectors |
+    i_mshr_t2.read_sectors | i_mshr_t2.wt_sectors)) == '0)
+  else $error("bzm_req_decide: drop taken past a pending entry of its sectors or with other commands");
+  a_drop_writes_dirty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_decide && outcome == DO_DROP |->
+    (o_wb_alloc.sectors == (need & dirty & ~poison)) &&
+    (o_wb_alloc.sectors == '0 || o_dcmd_valid && o_dcmd.victim && o_dcmd.way == hit_way &&
+     o_dcmd.victim_sectors == o_wb_alloc.sectors))
+  else $error("bzm_req_decide: drop write-back does not hold the named dirty sectors");
+  a_drop_clears :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_decide && outcome == DO_DROP && (need & valid) != '0 |->
+    o_tag_write.valid && o_tag_write.way == hit_way && o_tag_write.data.valid == '0 &&
+    o_tag_write.mask.valid == (need & valid) && o_tag_write.mask.dirty == (need & valid))
+  else $error("bzm_req_decide: drop leaves a named sector valid");
   a_fetch_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mshr_alloc_valid |-> o_mshr_alloc.fetch != '0)
@@ -786,6 +855,22 @@ module bzm_req_decide
   c_write_joins_fill :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_decide && outcome == DO_WRITE_TARGET && (need & ~full) != '0);
+  c_drop_dirty :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_decide && outcome == DO_DROP && (need & dirty & ~poison) != '0);
+  c_drop_clean :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_decide && outcome == DO_DROP && (need & valid) != '0 && (need & dirty) == '0);
+  c_drop_absent :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_decide && outcome == DO_DROP && !present);
+  c_drop_line_leaves :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_decide && outcome == DO_DROP && drop_line);
+  c_drop_poison :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_decide && outcome == DO_DROP && (need & dirty & poison) != '0);
+  c_drop_waits_entry :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_decide && is_drop && outcome == DO_REQUEUE && wake.kind == WAKE_NAMED);
   c_write_waits_fill :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_decide && is_write && conflict != '0 && outcome == DO_REQUEUE && wake.kind == WAKE_NAMED);

@@ -61,6 +61,7 @@ module bzm_req_front
   // UPSTREAM DECODE
   logic                      port_fence;
   logic                      port_write;
+  logic                      port_drop;
   logic                      port_release;
   logic                      port_bad;
   replay_t                   port_entry;
@@ -81,6 +82,7 @@ module bzm_req_front
   assign port_fence = i_req.op == OP_ACQUIRE || i_req.op == OP_RELEASE;
   assign port_bad = i_req.bad;
   assign port_write = i_req.op == OP_WRITE && !port_bad;
+  assign port_drop = i_req.op == OP_DROP && !port_bad;
   assign port_release = i_req.op == OP_RELEASE && !port_bad;
 
   always_comb begin
@@ -175,7 +177,7 @@ module bzm_req_front
   assign o_wdb_wr.idx       = wdb_slot;
   assign o_wdb_wr.data      = i_req_data;
   assign o_wdb_wr.mask      = i_req.mask;
-  assign o_wr_accept_valid  = port_take && port_write;
+  assign o_wr_accept_valid  = port_take && (port_write || port_drop);
   assign o_wr_accept_id     = i_req.id;
   assign o_rel_accept_valid = port_take && port_release;
   assign o_rel_accept_id    = i_req.id;

@@ -58,8 +58,9 @@ module bzm_req_port
   assign accept = i_req_valid && room_r;
   assign free = valid_r[0];
 
-  assign bad = i_req_op > OP_RELEASE || i_req_scope == 2'd3 ||
-               ((i_req_op == OP_READ || i_req_op == OP_WRITE) && i_req_mask == '0);
+  assign bad = i_req_op > OP_DROP || i_req_scope == 2'd3 ||
+               ((i_req_op == OP_READ || i_req_op == OP_WRITE || i_req_op == OP_DROP) &&
+                i_req_mask == '0);
 
   // The policy and drain generation are those of the acceptance cycle, so register
   // writes keep their timing against the port whatever the request waits here.

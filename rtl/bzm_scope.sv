@@ -17,6 +17,8 @@ module bzm_scope
   input  write_done_t                         i_wr_done_t2,
   input  logic                                i_wr_done_b_valid,
   input  write_done_t                         i_wr_done_b,
+  input  logic                                i_wr_done_drop_valid,
+  input  write_done_t                         i_wr_done_drop,
   input  logic                                i_t2_fence_valid,
   input  fence_req_t                          i_t2_fence,
   output fence_result_t                       o_t2_fence_result,
@@ -77,6 +79,7 @@ module bzm_scope
   write_event_t accept_r;  // counted in the cycle after the event
   write_event_t done_t2_r;
   write_event_t done_b_r;
+  write_event_t done_drop_r;
   logic [WCOUNT_W-1:0] wcount_r[REQUESTER_COUNT][COLOURS];
   logic [WCOUNT_W-1:0] wcount_nxt[REQUESTER_COUNT][COLOURS];
   logic [COLOURS-1:0] werror_r[REQUESTER_COUNT];
@@ -84,6 +87,7 @@ module bzm_scope
   logic [COLOURS-1:0] accept_hit[REQUESTER_COUNT];
   logic [COLOURS-1:0] done_t2_hit[REQUESTER_COUNT];
   logic [COLOURS-1:0] done_b_hit[REQUESTER_COUNT];
+  logic [COLOURS-1:0] done_drop_hit[REQUESTER_COUNT];
   logic [COLOURS-1:0] werror_nxt[REQUESTER_COUNT];
 
   // UNFILLED ENTRY COUNTS
@@ -183,12 +187,10 @@ module bzm_scope
   always_comb begin
     for (int r = 0; r < REQUESTER_COUNT; r++) begin
       for (int c = 0; c < COLOURS; c++) begin
-        case ({accept_hit[r][c], done_t2_hit[r][c], done_b_hit[r][c]})
-          3'b100:                 wzero[r][c] = wcount_r[r][c] == '1;
-          3'b010, 3'b001, 3'b111: wzero[r][c] = wcount_r[r][c] == WCOUNT_W'(1);
-          3'b011:                 wzero[r][c] = wcount_r[r][c] == WCOUNT_W'(2);
-          default:                wzero[r][c] = wcount_r[r][c] == '0;
-        endcase
+        // The net decrement is one of five constants, so this stays a compare.
+        wzero[r][c] = wcount_r[r][c] == WCOUNT_W'(WCOUNT_W'(done_t2_hit[r][c])
+                    + WCOUNT_W'(done_b_hit[r][c]) + WCOUNT_W'(done_drop_hit[r][c])
+                    - WCOUNT_W'(accept_hit[r][c]));
       end
     end
   end
@@ -279,10 +281,12 @@ module bzm_scope
       accept_r.valid  <= 1'b0;
       done_t2_r.valid <= 1'b0;
       done_b_r.valid  <= 1'b0;
+      done_drop_r.valid <= 1'b0;
     end else begin
       accept_r.valid  <= i_wr_accept_valid;
       done_t2_r.valid <= i_wr_done_t2_valid;
       done_b_r.valid  <= i_wr_done_b_valid;
+      done_drop_r.valid <= i_wr_done_drop_valid;
     end
   end
 
@@ -293,6 +297,8 @@ module bzm_scope
     done_t2_r.colour <= i_wr_done_t2.colour;
     done_b_r.id      <= i_wr_done_b.id;
     done_b_r.colour  <= i_wr_done_b.colour;
+    done_drop_r.id     <= i_wr_done_drop.id;
+    done_drop_r.colour <= i_wr_done_drop.colour;
   end
 
   always_comb begin
@@ -304,6 +310,8 @@ module bzm_scope
                          && done_t2_r.colour == COLOUR_W'(c);
         done_b_hit[r][c]  = done_b_r.valid && done_b_r.id == REQ_ID_W'(r)
                          && done_b_r.colour == COLOUR_W'(c);
+        done_drop_hit[r][c] = done_drop_r.valid && done_drop_r.id == REQ_ID_W'(r)
+                           && done_drop_r.colour == COLOUR_W'(c);
       end
     end
   end
@@ -318,7 +326,8 @@ module bzm_scope
     for (int r = 0; r < REQUESTER_COUNT; r++) begin
       for (int c = 0; c < COLOURS; c++) begin
         wcount_nxt[r][c] = wcount_r[r][c] + WCOUNT_W'(accept_hit[r][c])
-                         - WCOUNT_W'(done_t2_hit[r][c]) - WCOUNT_W'(done_b_hit[r][c]);
+                         - WCOUNT_W'(done_t2_hit[r][c]) - WCOUNT_W'(done_b_hit[r][c])
+                         - WCOUNT_W'(done_drop_hit[r][c]);
       end
       rel_out_nxt[r] = rel_out_r[r]
           + REL_CNT_W'(i_rel_accept_valid && i_rel_accept_id == REQ_ID_W'(r))
@@ -359,6 +368,9 @@ module bzm_scope
     end
     if (i_wr_done_b_valid && i_wr_done_b.error) begin
       werror_nxt[i_wr_done_b.id][i_wr_done_b.colour] = 1'b1;
+    end
+    if (i_wr_done_drop_valid && i_wr_done_drop.error) begin
+      werror_nxt[i_wr_done_drop.id][i_wr_done_drop.colour] = 1'b1;
     end
   end
 
@@ -524,7 +536,7 @@ module bzm_scope
     for (genvar c = 0; c < COLOURS; c++) begin : g_colour
       a_no_underflow :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          32'(done_t2_hit[r][c]) + 32'(done_b_hit[r][c])
+          32'(done_t2_hit[r][c]) + 32'(done_b_hit[r][c]) + 32'(done_drop_hit[r][c])
           <= 32'(wcount_r[r][c]))
       else $error("bzm_scope: write count of requester %0d colour %0d underflows", r, c);
 

@@ -157,6 +157,14 @@ module bzm_top
   logic                    fence_rsp_valid;
   rsp_head_t               fence_rsp;
   logic                    fence_rsp_ready;
+  logic                    answer_valid;  // fence acknowledgment or drop answer
+  rsp_head_t               answer;
+  logic                    answer_ready;
+  logic                    drop_rsp_valid;
+  rsp_head_t               drop_rsp;
+  logic                    drop_rsp_ready;
+  logic                    drop_done_valid;
+  write_done_t             drop_done;
 
   // PIPELINE AND WRITE BUFFER
   logic                    t2_fwt_hit;
@@ -378,6 +386,8 @@ module bzm_top
     .i_wr_done_t2        (wr_done_t2),
     .i_wr_done_b_valid   (wr_done_b_valid),
     .i_wr_done_b         (wr_done_b),
+    .i_wr_done_drop_valid(drop_done_valid),
+    .i_wr_done_drop      (drop_done),
     .i_t2_fence_valid    (t2_fence_valid),
     .i_t2_fence          (t2_fence),
     .o_t2_fence_result   (t2_fence_result),
@@ -448,9 +458,9 @@ module bzm_top
     .o_wbd_wr           (wbd_wr),
     .o_wb_capture_valid (wb_capture_valid),
     .o_wb_capture_idx   (wb_capture_idx),
-    .i_fence_rsp_valid  (fence_rsp_valid),
-    .i_fence_rsp        (fence_rsp),
-    .o_fence_rsp_ready  (fence_rsp_ready),
+    .i_fence_rsp_valid  (answer_valid),
+    .i_fence_rsp        (answer),
+    .o_fence_rsp_ready  (answer_ready),
     .o_rsp_valid        (o_rsp_valid),
     .i_rsp_ready        (i_rsp_ready),
     .o_rsp_op           (o_rsp_op),
@@ -459,6 +469,12 @@ module bzm_top
     .o_rsp_data         (o_rsp_data),
     .o_rsp_error        (o_rsp_error)
   );
+
+  // ANSWERS BESIDE THE RESPONSE QUEUE
+  assign answer_valid    = fence_rsp_valid || drop_rsp_valid;
+  assign answer          = fence_rsp_valid ? fence_rsp : drop_rsp;
+  assign fence_rsp_ready = answer_ready;
+  assign drop_rsp_ready  = answer_ready && !fence_rsp_valid;
 
   bzm_wb u_wb (
     .i_clk              (i_clk),
@@ -504,6 +520,11 @@ module bzm_top
     .i_pin_idx          (wb_pin_idx),
     .o_wr_done_valid    (wr_done_b_valid),
     .o_wr_done          (wr_done_b),
+    .o_drop_rsp_valid   (drop_rsp_valid),
+    .o_drop_rsp         (drop_rsp),
+    .i_drop_rsp_ready   (drop_rsp_ready),
+    .o_drop_done_valid  (drop_done_valid),
+    .o_drop_done        (drop_done),
     .o_wr_fail_valid    (wr_fail_valid),
     .o_wr_fail_line     (wr_fail_line),
     .o_evt_wr_error     (evt_wr_error),

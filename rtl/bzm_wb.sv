@@ -45,6 +45,11 @@ module bzm_wb
   input  logic           [        WB_W-1:0] i_pin_idx,
   output logic                              o_wr_done_valid,
   output write_done_t                       o_wr_done,
+  output logic                              o_drop_rsp_valid,
+  output rsp_head_t                         o_drop_rsp,
+  input  logic                              i_drop_rsp_ready,
+  output logic                              o_drop_done_valid,
+  output write_done_t                       o_drop_done,
   output logic                              o_wr_fail_valid,
   output logic           [      LINE_W-1:0] o_wr_fail_line,
   output logic                              o_evt_wr_error,
@@ -73,6 +78,9 @@ module bzm_wb
   logic [WB_ENTRIES-1:0] ahead_nxt[WB_ENTRIES];
   logic [WB_ENTRIES-1:0] fresh_r;  // allocated in the previous cycle
   logic [WB_ENTRIES-1:0] evict_r;
+  logic [WB_ENTRIES-1:0] drop_r;
+  logic [WB_ENTRIES-1:0] error_r;  // BRESP error, kept for a drop's answer
+  logic [TXN_TAG_W-1:0] tag_r[WB_ENTRIES];
   colour_t colour_r[WB_ENTRIES];
   logic [LINE_W-1:0] line_r[WB_ENTRIES];
   scope_e scope_r[WB_ENTRIES];
@@ -84,6 +92,11 @@ module bzm_wb
   logic [WB_ENTRIES-1:0] fresh_line_hit;
   logic [WB_ENTRIES-1:0] freeing;
   logic [WB_W-1:0] alloc_idx;
+  logic [WB_ENTRIES-1:0] empty;  // a drop with nothing to write
+  logic [WB_ENTRIES-1:0] empty_done;
+  logic [WB_ENTRIES-1:0] answer_ready;
+  logic [WB_ENTRIES-1:0] answer_take;
+  logic [WB_W-1:0] answer_idx;
 
   // FREE ENTRIES
   always_comb begin
@@ -100,12 +113,42 @@ module bzm_wb
   assign live         = valid_r & ~b_done_r;
 
   // An entry is freed the cycle after its B, so that a forward that starts in
-  // the cycle of the B has pinned it by then.
+  // the cycle of the B has pinned it by then. A drop stays until its answer is
+  // taken, which bounds the answers waiting for the response port.
   always_comb begin
     for (int j = 0; j < WB_ENTRIES; j++) begin
-      freeing[j] = valid_r[j] && b_done_r[j] && !(i_pin_valid && i_pin_idx == WB_W'(j));
+      freeing[j] = valid_r[j] && b_done_r[j] && !(i_pin_valid && i_pin_idx == WB_W'(j))
+                   && (!drop_r[j] || answer_take[j]);
     end
   end
+
+  // DROP COMPLETION
+  // A drop without sectors completes where it could send its AW, once every older
+  // write of its line has had its B.
+  always_comb begin
+    for (int i = 0; i < WB_ENTRIES; i++) begin
+      empty[i]      = drop_r[i] && sectors_r[i] == '0;
+      empty_done[i] = live[i] && empty[i] && !fresh_r[i] && !(|(ahead_r[i] & live));
+      answer_ready[i] = valid_r[i] && drop_r[i] && b_done_r[i];
+    end
+    answer_idx = '0;
+    for (int i = WB_ENTRIES - 1; i >= 0; i--) begin
+      if (answer_ready[i]) begin
+        answer_idx = WB_W'(i);
+      end
+    end
+    answer_take = i_drop_rsp_ready && answer_ready != '0 ? WB_ENTRIES'(1) << answer_idx : '0;
+  end
+
+  assign o_drop_rsp_valid   = |answer_ready;
+  assign o_drop_rsp.op      = RSP_WRITE_ACK;
+  assign o_drop_rsp.id      = id_r[answer_idx];
+  assign o_drop_rsp.tag     = tag_r[answer_idx];
+  assign o_drop_rsp.error   = error_r[answer_idx];
+  assign o_drop_done_valid  = |answer_take;
+  assign o_drop_done.id     = id_r[answer_idx];
+  assign o_drop_done.colour = colour_r[answer_idx];
+  assign o_drop_done.error  = error_r[answer_idx];
 
   // AGE ORDER
   // The allocation comes late from T2, so it is kept out of the order matrices.
@@ -146,10 +189,11 @@ module bzm_wb
     if (i_b_valid) begin
       b_done_nxt[i_b_idx] = 1'b1;
     end
+    b_done_nxt = b_done_nxt | empty_done;
 
     if (i_alloc_valid) begin
       valid_nxt[alloc_idx]    = 1'b1;
-      captured_nxt[alloc_idx] = 1'b0;
+      captured_nxt[alloc_idx] = i_alloc.sectors == '0;
       aw_sent_nxt[alloc_idx]  = 1'b0;
       b_done_nxt[alloc_idx]   = 1'b0;
     end
@@ -177,6 +221,21 @@ module bzm_wb
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_r  <= '0;
+      error_r <= '0;
+    end else begin
+      if (i_b_valid) begin
+        error_r[i_b_idx] <= i_b_error;
+      end
+      if (i_alloc_valid) begin
+        drop_r[alloc_idx]  <= i_alloc.drop;
+        error_r[alloc_idx] <= 1'b0;
+      end
+    end
+  end
+
   // Payload fields are only read while the entry is valid.
   always_ff @(posedge i_clk) begin
     if (i_alloc_valid) begin
@@ -185,6 +244,7 @@ module bzm_wb
       line_r[alloc_idx]    <= i_alloc.line;
       scope_r[alloc_idx]   <= i_alloc.scope;
       id_r[alloc_idx]      <= i_alloc.id;
+      tag_r[alloc_idx]     <= i_alloc.tag;
       sectors_r[alloc_idx] <= i_alloc.sectors;
     end
   end
@@ -196,7 +256,7 @@ module bzm_wb
 
   always_comb begin
     for (int i = 0; i < WB_ENTRIES; i++) begin
-      aw_ready[i] = live[i] && captured_r[i] && !aw_sent_r[i] && !fresh_r[i]
+      aw_ready[i] = live[i] && captured_r[i] && !aw_sent_r[i] && !fresh_r[i] && !empty[i]
                     && !(|(ahead_r[i] & live));
     end
     for (int i = 0; i < WB_ENTRIES; i++) begin
@@ -328,7 +388,7 @@ module bzm_wb
   logic [LINE_W-1:0] b_line;
 
   assign b_line           = line_r[i_b_idx];
-  assign o_wr_done_valid  = i_b_valid && !evict_r[i_b_idx];
+  assign o_wr_done_valid  = i_b_valid && !evict_r[i_b_idx] && !drop_r[i_b_idx];
   assign o_wr_done.id     = id_r[i_b_idx];
   assign o_wr_done.colour = colour_r[i_b_idx];
   assign o_wr_done.error  = i_b_error;
@@ -422,8 +482,31 @@ module bzm_wb
     i_alloc_valid |-> o_free_count != '0 && !valid_r[o_free_idx])
   else $error("bzm_wb: allocation with no free entry");
   a_alloc_sectors :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> i_alloc.sectors != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_valid |-> i_alloc.sectors != '0 || i_alloc.drop)
   else $error("bzm_wb: allocation holds no sector");
+  a_drop_not_evict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !(i_alloc.drop && i_alloc.evict))
+  else $error("bzm_wb: drop allocated as an eviction");
+  a_empty_no_aw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_aw_req_valid |-> !empty[o_aw_req_idx])
+  else $error("bzm_wb: AW for a drop with nothing to write");
+  a_empty_no_b :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> !empty[i_b_idx])
+  else $error("bzm_wb: B for a drop with nothing to write");
+  a_drop_answer_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_drop_rsp_valid |-> !(|(ahead_r[answer_idx] & live)))
+  else $error("bzm_wb: drop answered before an older write of its line has its B");
+  a_drop_answer_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_drop_rsp_valid && !i_drop_rsp_ready |=> o_drop_rsp_valid)
+  else $error("bzm_wb: drop answer withdrawn before it was taken");
+  a_drop_freed_once_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_drop_done_valid |=> !valid_r[$past(answer_idx)] || fresh_r[$past(answer_idx)])
+  else $error("bzm_wb: drop entry kept after its answer");
   a_data_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wbd_wr_valid |-> valid_r[i_wbd_wr.idx] && !captured_r[i_wbd_wr.idx])
@@ -467,6 +550,15 @@ module bzm_wb
   else $error("bzm_wb: failed-write table count beyond its size");
 
   // COVER POINTS
+  c_drop_empty_done :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |empty_done);
+  c_drop_empty_waits :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    |(live & empty & ~fresh_r & ~empty_done));
+  c_drop_answer_stalled :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_drop_rsp_valid && !i_drop_rsp_ready);
+  c_drop_b_error :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid && i_b_error && drop_r[i_b_idx]);
   c_wb_full :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) &valid_r);
   c_wb_full_forward :
