@@ -1,8 +1,8 @@
 #include "common.h"
 
 const char* op_name(int op) {
-  static const char* names[] = {"READ", "WRITE", "ACQUIRE", "RELEASE"};
-  return (op >= 0 && op < 4) ? names[op] : "UNKNOWN";
+  static const char* names[] = {"READ", "WRITE", "ACQUIRE", "RELEASE", "DROP"};
+  return (op >= 0 && op <= kOpDrop) ? names[op] : "UNKNOWN";
 }
 
 const char* scope_name(int scope) {

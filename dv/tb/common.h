@@ -24,7 +24,7 @@ constexpr int kFwtEntries = 16;
 constexpr int kRegions = 8;
 constexpr int kInitCycles = 256;
 
-enum Op { kOpRead = 0, kOpWrite = 1, kOpAcquire = 2, kOpRelease = 3 };
+enum Op { kOpRead = 0, kOpWrite = 1, kOpAcquire = 2, kOpRelease = 3, kOpDrop = 4 };
 enum Scope { kScopeDie = 0, kScopeDevice = 1, kScopeSystem = 2, kScopeReserved = 3 };
 enum RspOp { kRspReadData = 0, kRspWriteAck = 1, kRspAcquireAck = 2, kRspReleaseAck = 3 };
 enum Policy { kPolicyWb = 0, kPolicyWt = 1, kPolicyStream = 2, kPolicyUc = 3 };

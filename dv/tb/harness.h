@@ -24,6 +24,7 @@ struct Options {
   bool stop_on_error = false;  // end the test at the first error
   int trace_id = -1;  // print every request and answer of this requester
   uint64_t trace_line = kNever;  // print every request to this line and its answer
+  int drop_mix = 0;  // weight of drops in generated traffic whose mix sets none
 };
 
 class Harness {

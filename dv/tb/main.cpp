@@ -42,6 +42,7 @@ int main(int argc, char** argv) {
   options.stop_on_error = plusarg(argc, argv, "stop_on_error", value);
   if (plusarg(argc, argv, "trace_id", value)) options.trace_id = std::atoi(value.c_str());
   if (plusarg(argc, argv, "trace_line", value)) options.trace_line = std::strtoull(value.c_str(), nullptr, 0);
+  if (plusarg(argc, argv, "drop_mix", value)) options.drop_mix = std::atoi(value.c_str());
   if (plusarg(argc, argv, "max_errors", value)) Log::get().set_max_errors(std::atoi(value.c_str()));
 
   auto it = test_registry().find(options.test);
@@ -58,12 +59,13 @@ int main(int argc, char** argv) {
     if (plusarg(argc, argv, "snapshot", value)) harness.mem->config.snapshot = std::atof(value.c_str());
     it->second(harness);
     if (!harness.hung) harness.model.end_of_test_checks();
-    std::printf("checked: %llu responses, %llu read bytes (%llu unchecked), %llu acquires, %llu releases; "
-                "%llu cycles\n",
+    std::printf("checked: %llu responses, %llu read bytes (%llu unchecked), %llu acquires, %llu releases, "
+                "%llu drops; %llu cycles\n",
                 (unsigned long long)harness.model.responses, (unsigned long long)harness.model.bytes_checked,
                 (unsigned long long)harness.model.bytes_unchecked,
                 (unsigned long long)harness.model.acquires_checked,
-                (unsigned long long)harness.model.releases_checked, (unsigned long long)harness.cycle);
+                (unsigned long long)harness.model.releases_checked,
+                (unsigned long long)harness.model.drops_checked, (unsigned long long)harness.cycle);
     if (harness.model.responses == 0) TB_ERROR("the test checked no response");
     failed = harness.failed();
   }

@@ -93,9 +93,9 @@ void RefModel::track_line(uint64_t line, bool remote) {
 }
 
 bool RefModel::bad_request(const Request& req) const {
-  if (req.op > kOpRelease) return true;
+  if (req.op > kOpDrop) return true;
   if (req.scope == kScopeReserved) return true;
-  if ((req.op == kOpRead || req.op == kOpWrite) && req.mask == 0) return true;
+  if ((req.op == kOpRead || req.op == kOpWrite || req.op == kOpDrop) && req.mask == 0) return true;
   return false;
 }
 
@@ -150,9 +150,13 @@ void RefModel::on_accept(const Request& req, uint64_t cycle) {
   } else if (!p.bad && req.op == kOpRelease) {
     for (const CountedWrite& w : requester.counted)
       if (!w.uncertain) p.writes.push_back(w);
+    p.drops = requester.drops;
     requester.releases.push_back(req.tag);
+  } else if (!p.bad && req.op == kOpDrop) {
+    p.serial = ++serial_;
+    requester.drops.push_back(p.serial);
   }
-  if (!p.bad && (req.op == kOpRead || req.op == kOpWrite) && !tracked(line))
+  if (!p.bad && (req.op == kOpRead || req.op == kOpWrite || req.op == kOpDrop) && !tracked(line))
     TB_ERROR("request to line %llx outside the test's address pool", (unsigned long long)line);
   pending_.emplace(k, std::move(p));
 }
@@ -170,7 +174,7 @@ void RefModel::on_response(const Response& rsp, uint64_t cycle) {
   pending_.erase(it);
   const Request& req = p.req;
 
-  int expected_op = req.op > kOpRelease ? kRspReadData : req.op;
+  int expected_op = req.op == kOpDrop ? kRspWriteAck : req.op > kOpRelease ? kRspReadData : req.op;
   if (rsp.op != kRspReadData)
     for (int i = 0; i < kChunkBytes; ++i)
       if (rsp.data[i]) {
@@ -195,6 +199,7 @@ void RefModel::on_response(const Response& rsp, uint64_t cycle) {
     case kOpWrite: finish_write(p, rsp, cycle); break;
     case kOpAcquire: check_acquire(p, rsp, cycle); break;
     case kOpRelease: check_release(p, rsp, cycle); break;
+    case kOpDrop: check_drop(p, rsp, cycle); break;
     default: break;
   }
 }
@@ -225,6 +230,12 @@ void RefModel::check_read(const Pending& p, const Response& rsp, uint64_t cycle)
     bool found = false;
     if (state.remote) {
       uint64_t floor = remote_floor(versions, p.acquire_accept, req.scope);
+      // a drop of the sector answered before the read binds it to the remote writes before the drop
+      int sector = (offset + i) / kSectorBytes;
+      for (const DropRecord& d : state.drops)
+        if ((d.sectors >> sector & 1) && d.answer < p.accept)
+          for (const Version& v : versions)
+            if (v.writer == -2 && v.accept < d.accept) floor = std::max(floor, v.accept);
       for (const Version& v : versions)
         if (v.value == seen && v.accept >= floor && v.accept < cycle) found = true;
     } else {
@@ -359,6 +370,14 @@ void RefModel::check_release(const Pending& p, const Response& rsp, uint64_t cyc
       }
     }
   }
+  for (uint64_t serial : p.drops) {
+    auto drop = drops_answered_.find(serial);
+    if (drop == drops_answered_.end()) {
+      TB_ERROR("id %d tag %d: release answered before an earlier drop of its requester", req.id, req.tag);
+      continue;
+    }
+    if (drop->second) write_failed = true;
+  }
   if (rsp.error && !write_failed)
     TB_ERROR("id %d tag %d: release answered with error, none of its writes failed", req.id, req.tag);
 
@@ -367,6 +386,64 @@ void RefModel::check_release(const Pending& p, const Response& rsp, uint64_t cyc
   counted.erase(std::remove_if(counted.begin(), counted.end(),
                                [&](const CountedWrite& w) { return w.accept < p.accept; }),
                 counted.end());
+}
+
+// The drop's sectors must be in memory as the visibility rule bounds a read accepted with the
+// drop, because every earlier write of the line has had its B and the dirty bytes were written.
+void RefModel::check_drop(const Pending& p, const Response& rsp, uint64_t cycle) {
+  const Request& req = p.req;
+  ++drops_checked;
+  RequesterState& requester = requesters_[req.id];
+  requester.drops.erase(std::remove(requester.drops.begin(), requester.drops.end(), p.serial),
+                        requester.drops.end());
+  drops_answered_[p.serial] = rsp.error;
+  uint64_t line = line_of(req.addr);
+  auto lit = lines_.find(line);
+  if (lit == lines_.end()) return;
+  LineState& state = lit->second;
+  int offset = int(req.addr & 64);
+  int sectors = 0;
+  for (int half_sector = 0; half_sector < 2; ++half_sector)
+    if ((req.mask >> (32 * half_sector)) & 0xFFFFFFFFull) sectors |= 1 << (offset / kSectorBytes + half_sector);
+  DropRecord record;
+  record.accept = p.accept;
+  record.answer = cycle;
+  record.sectors = sectors;
+  state.drops.push_back(record);
+  if (state.drops.size() > 16) state.drops.erase(state.drops.begin());
+  if (rsp.error) {
+    ++write_errors_seen;
+    if (!error_allowed(line, p.accept))
+      TB_ERROR("id %d tag %d: drop of %llx answered with error, no error was injected on the line",
+               req.id, req.tag, (unsigned long long)req.addr);
+    return;
+  }
+  if (state.remote || state.relaxed || state.err_possible) return;
+
+  int failures = 0;
+  int group = req.id >> 2;
+  for (int b = 0; b < kLineBytes; ++b) {
+    if (!(sectors >> (b / kSectorBytes) & 1)) continue;
+    const std::vector<Version>& versions = state.bytes[b];
+    uint8_t seen = mem_->peek(line_addr(line) + uint64_t(b));
+    uint64_t floor = 0;
+    for (const Version& v : versions) {
+      if (v.writer < 0) continue;
+      bool answered = v.ok && v.ack < p.accept;
+      bool group_order = (v.writer >> 2) == group && v.accept < p.accept;
+      if (answered || group_order) floor = std::max(floor, v.accept);
+    }
+    bool found = false;
+    for (const Version& v : versions)
+      if (v.value == seen && (v.writer < 0 || v.accept < cycle) && (v.ack == kNever || v.ack >= floor))
+        found = true;
+    ++bytes_checked;
+    if (!found && ++failures <= 2)
+      TB_ERROR("id %d tag %d: drop of %llx (accepted @%llu) answered with memory byte %llx at %02x, "
+               "older than the writes ordered before the drop",
+               req.id, req.tag, (unsigned long long)req.addr, (unsigned long long)p.accept,
+               (unsigned long long)(line_addr(line) + uint64_t(b)), seen);
+  }
 }
 
 // AXI EVENTS
@@ -480,12 +557,14 @@ void RefModel::reset(uint64_t cycle) {
   byte_written_aw_.clear();
   byte_b_error_.clear();
   for (auto& requester : requesters_) requester = RequesterState();
+  drops_answered_.clear();
   for (auto& entry : lines_) {
     LineState& state = entry.second;
     state.err_possible = false;
     state.relaxed = false;
     state.fwt_since = kNever;
     state.fwt_until = kNever;
+    state.drops.clear();
     for (int b = 0; b < kLineBytes; ++b) {
       Version base;
       base.value = mem_->peek(line_addr(entry.first) + uint64_t(b));

@@ -31,6 +31,13 @@ struct Version {
   uint64_t serial = 0;
 };
 
+// A drop answered at `answer`, accepted at `accept`, of the sectors in `sectors`.
+struct DropRecord {
+  uint64_t accept = 0;
+  uint64_t answer = 0;
+  int sectors = 0;
+};
+
 struct LineState {
   bool remote = false;  // written by the remote writers only
   bool err_possible = false;  // a fill of the line returned an error
@@ -38,6 +45,7 @@ struct LineState {
   uint64_t fwt_since = kNever;
   uint64_t fwt_until = kNever;
   std::vector<Version> bytes[kLineBytes];
+  std::vector<DropRecord> drops;
 };
 
 struct ArRecord {
@@ -115,6 +123,7 @@ class RefModel : public AxiListener {
   uint64_t write_errors_seen = 0;
   uint64_t acquires_checked = 0;
   uint64_t releases_checked = 0;
+  uint64_t drops_checked = 0;
   uint64_t acquire_wait_cycles = 0;
   bool check_release_order = true;
   uint64_t last_mode_change = 0;
@@ -133,11 +142,13 @@ class RefModel : public AxiListener {
     std::vector<std::shared_ptr<ArRecord>> waits;
     bool wait_all = false;  // conservative mode or a DIE acquire
     std::vector<CountedWrite> writes;
+    std::vector<uint64_t> drops;  // release: serials of the requester's unanswered drops
   };
   struct RequesterState {
     uint64_t acquire_accept[3] = {0, 0, 0};  // last answered acquire per scope
     std::vector<CountedWrite> counted;
     std::vector<int> releases;  // outstanding release tags in acceptance order
+    std::vector<uint64_t> drops;  // serials of accepted, unanswered drops
   };
 
   static int key(int id, int tag) { return (id << 8) | tag; }
@@ -146,6 +157,7 @@ class RefModel : public AxiListener {
   void finish_write(const Pending& p, const Response& rsp, uint64_t cycle);
   void check_acquire(const Pending& p, const Response& rsp, uint64_t cycle);
   void check_release(const Pending& p, const Response& rsp, uint64_t cycle);
+  void check_drop(const Pending& p, const Response& rsp, uint64_t cycle);
   bool error_allowed(uint64_t line, uint64_t accept) const;
   static uint64_t remote_floor(const std::vector<Version>& versions, const uint64_t* acquire_accept,
                                int read_scope);
@@ -159,4 +171,5 @@ class RefModel : public AxiListener {
   std::unordered_map<uint64_t, uint64_t> byte_written_aw_;  // newest AW cycle per byte with a B
   std::unordered_map<uint64_t, uint64_t> byte_b_error_;  // last B error cycle per byte
   uint64_t serial_ = 0;
+  std::unordered_map<uint64_t, bool> drops_answered_;  // serial to error
 };

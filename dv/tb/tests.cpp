@@ -190,12 +190,12 @@ BZM_TEST(bad_requests) {
   Response before = transact(h, kOpRead, kScopeDie, addr, ~0ull, 0);
   expect_error(before, false, "first read");
 
-  for (int op = 4; op < 8; ++op) {
+  for (int op = kOpDrop + 1; op < 8; ++op) {
     Response rsp = transact(h, op, kScopeDie, addr, ~0ull, 1);
     expect_error(rsp, true, "unknown op");
     if (rsp.op != kRspReadData) TB_ERROR("unknown op %d answered with op %d, expected READ_DATA", op, rsp.op);
   }
-  for (int op = 0; op < 4; ++op) {
+  for (int op = 0; op <= kOpDrop; ++op) {
     Response rsp = transact(h, op, kScopeReserved, addr, ~0ull, 2);
     expect_error(rsp, true, "reserved scope");
   }
@@ -203,6 +203,8 @@ BZM_TEST(bad_requests) {
   expect_error(empty_read, true, "read with empty mask");
   Response empty_write = transact(h, kOpWrite, kScopeDie, addr, 0, 3);
   expect_error(empty_write, true, "write with empty mask");
+  Response empty_drop = transact(h, kOpDrop, kScopeDie, addr, 0, 3);
+  expect_error(empty_drop, true, "drop with empty mask");
   Response bad_write = transact(h, kOpWrite, kScopeReserved, addr, ~0ull, 4);
   expect_error(bad_write, true, "write with reserved scope");
   Response unknown_write = transact(h, 5, kScopeDie, addr, ~0ull, 4);

@@ -75,15 +75,16 @@ bool RandomTraffic::next(Request& req) {
   int tag = h_.alloc_tag(id);
   if (tag < 0) return false;
 
-  int total = mix_.read + mix_.write + mix_.acquire + mix_.release;
+  int total = mix_.read + mix_.write + mix_.acquire + mix_.release + mix_.drop;
   int roll = h_.rng.range(0, total - 1);
-  int op = roll < mix_.read                              ? kOpRead
-           : roll < mix_.read + mix_.write               ? kOpWrite
-           : roll < mix_.read + mix_.write + mix_.acquire ? kOpAcquire
-                                                          : kOpRelease;
+  int op = roll < mix_.read                                              ? kOpRead
+           : roll < mix_.read + mix_.write                               ? kOpWrite
+           : roll < mix_.read + mix_.write + mix_.acquire                 ? kOpAcquire
+           : roll < mix_.read + mix_.write + mix_.acquire + mix_.release ? kOpRelease
+                                                                          : kOpDrop;
   int scope = h_.rng.range(0, mix_.scope_max);
   uint64_t line;
-  if (op == kOpRead && !pool_.remote.empty() && (pool_.local.empty() || h_.rng.chance(0.3)))
+  if ((op == kOpRead || op == kOpDrop) && !pool_.remote.empty() && (pool_.local.empty() || h_.rng.chance(0.3)))
     line = h_.rng.pick(pool_.remote);
   else
     line = pool_.local.empty() ? h_.rng.pick(pool_.remote) : h_.rng.pick(pool_.local);
@@ -103,7 +104,7 @@ bool RandomTraffic::next(Request& req) {
   // malformed requests
   if (h_.rng.chance(mix_.bad)) {
     switch (h_.rng.range(0, 2)) {
-      case 0: req.op = h_.rng.range(4, 7); break;
+      case 0: req.op = h_.rng.range(kOpDrop + 1, 7); break;
       case 1: req.scope = kScopeReserved; break;
       default:
         req.op = h_.rng.chance(0.5) ? kOpRead : kOpWrite;

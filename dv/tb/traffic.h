@@ -28,6 +28,7 @@ struct TrafficMix {
   int write = 35;
   int acquire = 10;
   int release = 10;
+  int drop = 0;  // 0 takes +drop_mix
   double bad = 0.02;
   double partial = 0.5;  // writes with a partial mask
   int max_outstanding = 4;
@@ -38,7 +39,9 @@ struct TrafficMix {
 
 class RandomTraffic {
  public:
-  RandomTraffic(Harness& h, const Pool& pool, const TrafficMix& mix) : h_(h), pool_(pool), mix_(mix) {}
+  RandomTraffic(Harness& h, const Pool& pool, const TrafficMix& mix) : h_(h), pool_(pool), mix_(mix) {
+    if (mix_.drop == 0) mix_.drop = h.options.drop_mix;
+  }
   bool next(Request& req);
   void attach() {
     h_.generator = [this](Request& req) { return next(req); };

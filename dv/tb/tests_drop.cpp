@@ -1,0 +1,125 @@
+#include "harness.h"
+#include "tests.h"
+#include "traffic.h"
+
+// DROP OF A DIRTY SECTOR
+// The drop names sector 0 by one byte. Its answer comes once memory holds the sector, sector 1
+// stays dirty in the slice, and a later read of sector 0 misses and returns the written-back bytes.
+BZM_TEST(drop_dirty_sector) {
+  standard_setup(h);
+  uint64_t line = line_of(kWbBase) + 5;
+  h.model.track_line(line, false);
+  uint64_t addr = line_addr(line);
+  uint8_t before[kChunkBytes];
+  memory_chunk(h, addr, before);
+
+  uint8_t data[kChunkBytes];
+  random_chunk(h, data);
+  for (int i = 0; i < kChunkBytes; ++i)
+    if (data[i] == before[i]) data[i] = uint8_t(before[i] ^ 0x5A);
+  Response write = transact(h, kOpWrite, kScopeDie, addr, ~0ull, 2, data);
+  expect_error(write, false, "write-back write");
+  uint64_t aw_before = h.mem->aw_count;
+
+  Response drop = transact(h, kOpDrop, kScopeDie, addr, 1ull << 7, 3);
+  expect_error(drop, false, "drop of a dirty sector");
+  if (drop.op != kRspWriteAck) TB_ERROR("drop answered with op %d, expected WRITE_ACK", drop.op);
+  if (h.mem->aw_count != aw_before + 1)
+    TB_ERROR("drop of one dirty sector made %llu AXI writes, expected 1",
+             (unsigned long long)(h.mem->aw_count - aw_before));
+  uint8_t after[kChunkBytes];
+  memory_chunk(h, addr, after);
+  for (int i = 0; i < kChunkBytes; ++i) {
+    uint8_t expected = i < kSectorBytes ? data[i] : before[i];
+    if (after[i] != expected) {
+      TB_ERROR("memory byte %d is %02x after the drop's answer, expected %02x (%s)", i, after[i], expected,
+               i < kSectorBytes ? "written back" : "still dirty in the slice");
+      break;
+    }
+  }
+
+  int tag = post(h, kOpRead, kScopeDie, addr, 0xFFFFFFFFull, 4);
+  if (wait_line_ar(h, line) < 0) TB_ERROR("read after the drop was not served from memory");
+  Response read = result(h, 4, tag);
+  expect_error(read, false, "read after the drop");
+  expect_bytes(read, 0xFFFFFFFFull, data, "read of the dropped sector");
+
+  uint64_t ar_seen = h.mem->ar_count;
+  Response dirty = transact(h, kOpRead, kScopeDie, addr, 0xFFFFFFFF00000000ull, 5);
+  expect_bytes(dirty, 0xFFFFFFFF00000000ull, data, "read of the sector left dirty");
+  if (h.mem->ar_count != ar_seen) TB_ERROR("read of the sector left dirty went to memory");
+  h.drain();
+}
+
+// DROP OF A CLEAN COPY OF A REMOTE LINE
+// A DIE read keeps being served from the slice after a remote write until the drop, and the
+// first read after the drop's answer returns the remote bytes.
+BZM_TEST(drop_remote_refetch) {
+  standard_setup(h);
+  uint64_t line = line_of(kWtBase) + 9;
+  h.model.track_line(line, true);
+  uint64_t addr = line_addr(line) + 64;
+
+  Response first = transact(h, kOpRead, kScopeDie, addr, ~0ull, 6);
+  expect_error(first, false, "first read");
+  uint8_t written[kLineBytes];
+  remote_line(h, line, kScopeDevice, written);
+  Response stale = transact(h, kOpRead, kScopeDie, addr, ~0ull, 6);
+  expect_bytes(stale, ~0ull, first.data, "DIE read served from the slice before the drop");
+
+  uint64_t aw_before = h.mem->aw_count;
+  Response drop = transact(h, kOpDrop, kScopeDie, addr, ~0ull, 7);
+  expect_error(drop, false, "drop of a clean line");
+  if (h.mem->aw_count != aw_before) TB_ERROR("drop of a clean line wrote to memory");
+
+  Response fresh = transact(h, kOpRead, kScopeDie, addr, ~0ull, 6);
+  expect_bytes(fresh, ~0ull, written + 64, "read after the drop");
+  h.drain();
+}
+
+// DROP OF A LINE THAT IS NOT PRESENT
+// No AXI traffic, and the answer follows the B of an earlier write-through write of the line.
+BZM_TEST(drop_absent_line) {
+  standard_setup(h);
+  uint64_t line = line_of(kWtBase) + 11;
+  h.model.track_line(line, false);
+  uint64_t addr = line_addr(line);
+  uint64_t ar_before = h.mem->ar_count;
+  uint64_t aw_before = h.mem->aw_count;
+  Response drop = transact(h, kOpDrop, kScopeDevice, addr, ~0ull, 8);
+  expect_error(drop, false, "drop of an absent line");
+  if (h.mem->ar_count != ar_before || h.mem->aw_count != aw_before)
+    TB_ERROR("drop of an absent line made AXI traffic");
+
+  h.mem->hold_write_line(line);
+  uint8_t data[kChunkBytes];
+  random_chunk(h, data);
+  Response write = transact(h, kOpWrite, kScopeDie, addr + 64, 0xFF00ull, 9, data);
+  expect_error(write, false, "write-through write");
+  int tag = post(h, kOpDrop, kScopeDie, addr, 1, 10);
+  h.run(300);
+  if (answered(h, 10, tag)) TB_ERROR("drop answered while an earlier write of its line waits for its B");
+  h.mem->release_write_line(line);
+  Response late = result(h, 10, tag);
+  expect_error(late, false, "drop after the write's B");
+  if (h.mem->aw_count != aw_before + 1) TB_ERROR("drop with nothing to write made an AXI write");
+  h.drain();
+}
+
+// DROPS UNDER RANDOM TRAFFIC
+// Every policy, with remote lines, errors off. The mix is also reachable by +drop_mix in any
+// random test.
+BZM_TEST(rand_drop) {
+  standard_setup(h);
+  Pool pool;
+  add_lines(h, pool, kWbBase, 12, 4, false);
+  add_lines(h, pool, kWtBase, 12, 4, false, 8);
+  add_lines(h, pool, kUcBase, 8, 4, false, 12);
+  add_lines(h, pool, kStreamBase, 8, 4, true, 16);
+  TrafficMix mix;
+  mix.drop = 10;
+  RandomTraffic traffic(h, pool, mix);
+  traffic.attach();
+  run_traffic(h, pool, 20000, 0.01);
+  if (h.model.drops_checked == 0) TB_ERROR("no drop was answered");
+}
