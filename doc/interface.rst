@@ -182,8 +182,7 @@ A drop is ordered at T2 like a write (see Where requests meet) and then:
   poisoned dirty sector is dropped without a write and counted as at an eviction
   (ERR_STATUS.POISON_DROP, CNT_POISON_DROP). The drop itself is not answered
   with error for it.
-* When no valid sector of the line is left and no MSHR entry of the line is
-  pending, the line leaves its way. Otherwise the line keeps its way, its other
+* When no valid sector of the line is left, the line leaves its way. Otherwise the line keeps its way, its other
   sectors, its scope and its epoch.
 * Named sectors that are not valid, and a line that is not present, need
   nothing more. A drop never allocates a way or an MSHR entry and never reads
@@ -515,14 +514,15 @@ The outcome of every meeting seen at the ports:
 * A drop is ordered as a write. It follows every earlier request of its line
   and group and every earlier queued write or drop of its line from any group,
   and a later request of its line from any group waits behind a queued drop.
-* A drop whose named sectors are fetched by a pending MSHR entry of the line,
-  will be read from the array by a read target of a pending entry, or hold
-  write-target bytes of a pending entry, waits in the replay queue until that
-  entry is freed, and is then ordered again. This includes superseded entries
-  that have not taken their last beat and entries that handed their write
-  targets over. Pending entries of the line that touch none of the named
-  sectors neither delay the drop nor are changed by it, and their fills leave
-  the named sectors invalid.
+* A drop waits in the replay queue while any MSHR entry of its line is pending
+  (allocated and not yet freed), and is ordered again once that entry is
+  freed. This covers entries that fetch a named sector, read targets that
+  will read one from the array, write-target bytes, superseded entries and
+  entries that handed their write targets over. It also covers no-allocate
+  entries that copied a named sector at allocation, because a later read
+  could otherwise merge into such an entry and take the copy. While the drop
+  waits, later requests of its line wait behind it (above), so the line's
+  entries drain.
 * A read ordered after a drop finds the named sectors invalid. Its downstream
   read waits for the B of the drop's write, as for any write of its line, so it
   returns the written-back bytes or a later value. A write ordered after a drop

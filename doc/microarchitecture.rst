@@ -109,17 +109,17 @@ T2 outcomes:
 * Write-through, streaming and uncached writes: a write buffer entry receives the
   bytes and the write is answered at T2. The array is updated where the sector
   is valid. Streaming and uncached writes never allocate.
-* Drop: a named sector that a pending entry fetches, that read targets will
-  read from the array, or that holds write-target bytes (``fill_sectors``,
-  ``read_sectors``, ``wt_sectors``) sends the drop to the replay queue on
-  ``WAKE_NAMED`` for ``line_entry``, as for a write. Without a free write buffer
+* Drop: any pending entry of the line (``line_pending``) sends the drop to the
+  replay queue on ``WAKE_NAMED`` for ``line_entry``. Waiting only for the
+  entries of the named sectors is not enough, because a no-allocate entry
+  holds copies of sectors it does not fetch and a later read can merge into
+  it. Without a free write buffer
   entry it waits on ``WAKE_WB``. Otherwise the drop always allocates a write
   buffer entry with the drop flag, its id, tag and colour, and the named sectors
   that are dirty and not poisoned as its sectors (none is allowed). Those
   sectors are captured by a ``DCMD_NONE`` command with ``victim``, as for the
   clean walk. One tag write clears the valid, dirty and poison bits of the
-  named sectors, and also the line-valid bit when no other sector is valid and
-  no entry of the line is pending (``line_pending``). The answer comes from the
+  named sectors, and also the line-valid bit when no other sector is valid. The answer comes from the
   write buffer, not from T2.
 * Acquire and release: passed to ``bzm_scope`` on ``t2_fence``; the result says
   whether it was taken or must be replayed on a wake condition.

@@ -384,7 +384,7 @@ module bzm_req
   assign visit_t1_clean   = t1_visit_r && t1_visit_info_r.clean;
   assign visit_decide     = decide && t2_visit_r;
   assign request_evict    = decide_wb_alloc_valid &&
-                            (decide_wb_alloc.evict || decide_wb_alloc.sectors != '0);
+                            (decide_wb_alloc.evict || decide_wb_alloc.drop && decide_wb_alloc.sectors != '0);
 
   bzm_req_visit u_visit (
       .i_clk                (i_clk),

@@ -255,7 +255,7 @@ module bzm_req_decide
   // DROP
   assign drop_write = need & dirty & ~poison;
   assign drop_clear = need & valid;
-  assign drop_line  = present && (valid & ~need) == '0 && !i_mshr_t2.line_pending;
+  assign drop_line  = present && (valid & ~need) == '0;
 
   // SUPERSEDING
   // A new allocating entry takes over the array writes of the line's unfilled
@@ -380,7 +380,10 @@ module bzm_req_decide
         outcome = DO_ALLOC_WRITE;
       end
     end else if (is_drop) begin
-      if (conflict != '0) begin
+      // Every pending entry of the line is waited for, not only those of the named
+      // sectors, because a no-allocate entry holds copies of sectors it does not
+      // fetch and a later read could merge into it.
+      if (i_mshr_t2.line_pending) begin
         outcome    = DO_REQUEUE;
         wake.kind  = WAKE_NAMED;
         wake.entry = i_mshr_t2.line_entry;
@@ -769,9 +772,9 @@ module bzm_req_decide
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_decide && outcome == DO_DROP |->
     !o_mshr_alloc_valid && !o_mshr_merge_valid && !o_wr_done_valid && !o_dcmd.rsp &&
-    o_wb_alloc_valid && o_wb_alloc.drop && (need & (i_mshr_t2.fill_sectors |
-    i_mshr_t2.read_sectors | i_mshr_t2.wt_sectors)) == '0)
-  else $error("bzm_req_decide: drop taken past a pending entry of its sectors or with other commands");
+    o_wb_alloc_valid && o_wb_alloc.drop && !i_mshr_t2.line_pending &&
+    !(present && i_mshr_t2.pinned_ways[hit_way]))
+  else $error("bzm_req_decide: drop taken past a pending entry of its line or with other commands");
   a_drop_writes_dirty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_decide && outcome == DO_DROP |->

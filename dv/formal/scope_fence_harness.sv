@@ -68,6 +68,8 @@ module scope_fence_harness
     .i_wr_done_t2      (i_wr_done_t2),
     .i_wr_done_b_valid (i_wr_done_b_valid),
     .i_wr_done_b       (i_wr_done_b),
+    .i_wr_done_drop_valid(1'b0),
+    .i_wr_done_drop    ('0),
     .i_t2_fence_valid  (i_t2_fence_valid),
     .i_t2_fence        (i_t2_fence),
     .o_t2_fence_result (t2_result),

@@ -105,6 +105,11 @@ module wb_order_harness
     .i_pin_idx      (i_pin_idx),
     .o_wr_done_valid(wr_done_valid),
     .o_wr_done      (wr_done),
+    .o_drop_rsp_valid(),
+    .o_drop_rsp     (),
+    .i_drop_rsp_ready(1'b1),
+    .o_drop_done_valid(),
+    .o_drop_done    (),
     .o_wr_fail_valid(wr_fail_valid),
     .o_wr_fail_line (wr_fail_line),
     .o_evt_wr_error (evt_wr_error),
@@ -219,6 +224,8 @@ module wb_order_harness
     if (rst_n_r) begin
       assume (!i_alloc_valid || (free_count != '0 && i_alloc.sectors != '0));
       assume (!i_alloc_valid || i_alloc.scope != scope_e'(2'd3));
+      // Drops are left out of this proof.
+      assume (!i_alloc_valid || !i_alloc.drop);
       assume (!i_capture_valid || (held_r[i_capture_idx] && !captured_r[i_capture_idx]));
       assume (!i_pin_valid || (held_r[i_pin_idx] && evict_r[i_pin_idx]));
       assume (!i_b_valid || sent_r[i_b_idx]);

@@ -18,6 +18,9 @@
 --   * Remote writes never race a local write of the same line that is still
 --     on its way to memory; that race has no defined outcome.
 --   * Policy changes: only write-back to write-through, once, on the data line.
+--   * Drops name whole sectors, take the drop's write buffer entry and its
+--     answer in one step, and count for releases until that step. Poisoned
+--     sectors and the line leaving its way are not modelled.
 
 const
   NREQ: 2;
@@ -47,6 +50,8 @@ const
   POLICY_CHANGES: 1;   -- policy changes per run
   OVERTAKE_MAX: 1;     -- reads accepted after a queued write that may allocate past it
   READ_AT_ACQ: 1;      -- 0: an acquire at S covers reads at any scope >= the release's
+  DROPS: 1;            -- 0: no drops are issued
+  DROP_WAIT_LINE: 1;   -- 0: a drop waits only for entries that fetch, read or hold its sectors
 
 type
   scope_t: 0..2;
@@ -64,7 +69,7 @@ type
   wcnt_t: 0..NWB;
   ovt_t: 0..2;
 
-  op_t: enum { RD, WR, ACQ, REL };
+  op_t: enum { RD, WR, ACQ, REL, DRP };
   pol_t: enum { WB, WT, ST, UC };
   mask_t: array [sect_t] of boolean;
   vals_t: array [sect_t] of ver_t;
@@ -76,7 +81,8 @@ type
     R_QUEUED,    -- in the replay queue
     R_TARGET,    -- a target of an MSHR entry
     R_FENCE,     -- acquire waiting on its counter
-    R_RELWAIT    -- release waiting for its writes
+    R_RELWAIT,   -- release waiting for its writes
+    R_DROPWAIT   -- drop waiting for its write buffer entry
   };
 
   wake_t: enum { W_ENTRY, W_NAMED, W_WB, W_WRITE };
@@ -97,7 +103,8 @@ type
     synced: array [scope_t] of boolean;  -- ghost: acquired after the release
     after: array [req_t] of boolean;     -- ghost: accepted after that request
     ovt: ovt_t;        -- ghost: newer reads that allocated past this write
-    wcnt: wcnt_t;      -- counted writes not yet complete
+    wcnt: wcnt_t;      -- counted writes and drops not yet complete
+    dfl: vals_t;       -- ghost, drop: oldest version memory may hold at its answer
     rdata: vals_t;     -- read response
   end;
 
@@ -141,6 +148,7 @@ type
     counted: boolean;
     req: req_t;
     behind: boolean;   -- an older write of the line is still live
+    drop: boolean;     -- the entry answers a drop
   end;
 
   pch_t: enum { P_NONE, P_DRAIN, P_WALK, P_WAITB, P_DONE };
@@ -156,6 +164,7 @@ var
   mem: array [line_t] of vals_t;
   nextv: array [line_t] of ver_t;
   acked: array [line_t] of vals_t;   -- ghost: newest acknowledged write
+  dlb: array [line_t] of vals_t;     -- ghost: lower bound of reads after an answered drop
   G: epoch_t;
   pol: array [line_t] of pol_t;
   pch: pch_t;                         -- policy change in progress
@@ -233,6 +242,14 @@ begin
   if o = ACQ & rq[r].after_rel then
     rq[r].synced[rq[r].sc] := true;
   endif;
+  if o = DRP then
+    for s: sect_t do
+      if rq[r].m[s] then
+        assert mem[rq[r].ln][s] >= rq[r].dfl[s] "drop answered before memory holds the line's writes";
+        if dlb[rq[r].ln][s] < rq[r].dfl[s] then dlb[rq[r].ln][s] := rq[r].dfl[s]; endif;
+      endif;
+    endfor;
+  endif;
   rq[r].ph := R_IDLE;
   undefine rq[r].op;
   undefine rq[r].sc;
@@ -248,6 +265,7 @@ begin
   undefine rq[r].after;
   undefine rq[r].ovt;
   undefine rq[r].rdata;
+  undefine rq[r].dfl;
 end;
 
 procedure queue(r: req_t; w: wake_t);
@@ -638,6 +656,7 @@ begin
     endfor;
     wb[w].counted := true;
     wb[w].req := r;
+    wb[w].drop := false;
     wb[w].behind := exists x: wb_t do x != w & wb[x].v & wb[x].ln = l endexists;
     rq[r].wcnt := rq[r].wcnt + 1;
     if NA_CLOSE = 1 then
@@ -649,6 +668,76 @@ begin
     endif;
   endif;
   respond(r, WR);
+end;
+
+-- the entry a drop waits for, if any
+function drop_blocker(r: req_t; var e: ent_t): boolean;
+begin
+  for x: ent_t do
+    if ent[x].v & ent[x].ln = rq[r].ln then
+      if DROP_WAIT_LINE = 1 then
+        e := x; return true;
+      endif;
+      if !filled(x) & overlap(ent[x].fetch, rq[r].m) | overlap(ent[x].wt, rq[r].m) then
+        e := x; return true;
+      endif;
+      if ent[x].alloc & !ent[x].sup &
+         exists t: tidx_t do
+           t < ent[x].nt & rq[ent[x].tgt[t]].op = RD & overlap(rq[ent[x].tgt[t]].m, rq[r].m)
+         endexists then
+        e := x; return true;
+      endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+procedure do_drop(r: req_t);
+var l: line_t;
+    e: ent_t;
+    w: wb_t;
+begin
+  l := rq[r].ln;
+  if drop_blocker(r, e) then
+    queue_named(r, e);
+    return;
+  endif;
+  if !free_wb() then
+    queue(r, W_WB);
+    return;
+  endif;
+  for x: wb_t do
+    if !wb[x].v then w := x; endif;
+  endfor;
+  wb[w].v := true;
+  wb[w].ln := l;
+  for s: sect_t do
+    wb[w].m[s] := rq[r].m[s] & cache[l].pres & cache[l].vld[s] & cache[l].dty[s];
+    if wb[w].m[s] then wb[w].val[s] := cache[l].val[s]; else undefine wb[w].val[s]; endif;
+  endfor;
+  wb[w].counted := true;
+  wb[w].req := r;
+  wb[w].drop := true;
+  wb[w].behind := exists x: wb_t do x != w & wb[x].v & wb[x].ln = l endexists;
+  rq[r].wcnt := rq[r].wcnt + 1;
+  if cache[l].pres then
+    for s: sect_t do
+      if rq[r].m[s] then
+        cache[l].vld[s] := false;
+        cache[l].dty[s] := false;
+        undefine cache[l].val[s];
+      endif;
+    endfor;
+    if !exists s: sect_t do cache[l].vld[s] endexists &
+       !exists x: ent_t do ent[x].v & ent[x].ln = l & ent[x].alloc endexists then
+      undefine cache[l];
+      cache[l].pres := false;
+    endif;
+  endif;
+  rq[r].ph := R_DROPWAIT;
+  undefine rq[r].wake;
+  undefine rq[r].went;
+  undefine rq[r].wreq;
 end;
 
 procedure do_acquire(r: req_t);
@@ -696,6 +785,7 @@ begin
   case WR: do_write(r);
   case ACQ: do_acquire(r);
   case REL: do_release(r);
+  case DRP: do_drop(r);
   endswitch;
 end;
 
@@ -730,6 +820,7 @@ begin
     for s: sect_t do
       mem[l][s] := 0;
       acked[l][s] := 0;
+      dlb[l][s] := 0;
     endfor;
     nextv[l] := 0;
   endfor;
@@ -772,7 +863,8 @@ ruleset r: req_t; o: op_t; sc: scope_t; l: line_t; m0: boolean; m1: boolean do
     rq[r].ph = R_IDLE & left > 0 &
     !exists x: req_t do rq[x].ph = R_QUEUED & wake_ready(x) endexists &
     (m0 | m1) & (l = 0 | m0 & !m1 & CONFIG != 4) &
-    (o = RD | o = WR | ((l = 0) & m0 & !m1)) &
+    (o = RD | o = WR | o = DRP | ((l = 0) & m0 & !m1)) &
+    (o != DRP | DROPS = 1 & sc = DIE) &
     (o != WR | sc = DIE) &
     (o != REL | sc = DIE) &
     (o != ACQ | sc = DIE | G + acq_pending() < GMAX)
@@ -797,7 +889,7 @@ ruleset r: req_t; o: op_t; sc: scope_t; l: line_t; m0: boolean; m1: boolean do
       undefine rq[r].m;
       undefine rq[r].pol;
     endif;
-    if o = WR then
+    if o = WR | o = DRP then
       undefine rq[r].sc;
     endif;
     -- ghost bounds of a read
@@ -806,6 +898,7 @@ ruleset r: req_t; o: op_t; sc: scope_t; l: line_t; m0: boolean; m1: boolean do
       for s: sect_t do
         if m0 & s = 0 | m1 & s = 1 then
           rq[r].lb[s] := acked[l][s];
+          if rq[r].lb[s] < dlb[l][s] then rq[r].lb[s] := dlb[l][s]; endif;
           if l = 0 & rw_pc = 2 then
             for a: scope_t do
               if rq[r].synced[a] & (READ_AT_ACQ = 1 & sc >= a | READ_AT_ACQ = 0 & sc >= rw_sc) &
@@ -814,6 +907,16 @@ ruleset r: req_t; o: op_t; sc: scope_t; l: line_t; m0: boolean; m1: boolean do
               endif;
             endfor;
           endif;
+        endif;
+      endfor;
+    endif;
+    -- a drop's answer bounds memory by the acknowledged writes and the remote release
+    undefine rq[r].dfl;
+    if o = DRP then
+      for s: sect_t do
+        if m0 & s = 0 | m1 & s = 1 then
+          rq[r].dfl[s] := acked[l][s];
+          if l = 0 & rw_pc = 2 & rq[r].dfl[s] < rw_ver then rq[r].dfl[s] := rw_ver; endif;
         endif;
       endfor;
     endif;
@@ -965,6 +1068,10 @@ ruleset w: wb_t do
     if wb[w].counted then
       rq[wb[w].req].wcnt := rq[wb[w].req].wcnt - 1;
     endif;
+    if wb[w].drop then
+      assert rq[wb[w].req].ph = R_DROPWAIT "drop entry of a requester that waits for none";
+      respond(wb[w].req, DRP);
+    endif;
     clear_wb(w);
     for x: wb_t do
       if wb[x].v & wb[x].ln = l then wb[x].behind := false; endif;
@@ -993,6 +1100,7 @@ ruleset l: line_t do
         if wb[w].m[s] then wb[w].val[s] := cache[l].val[s]; else undefine wb[w].val[s]; endif;
       endfor;
       wb[w].counted := false;
+      wb[w].drop := false;
       undefine wb[w].req;
       wb[w].behind := exists x: wb_t do x != w & wb[x].v & wb[x].ln = l endexists;
       endif;
@@ -1047,6 +1155,7 @@ begin
         cache[l].dty[s] := false;
       endfor;
       wb[w].counted := false;
+      wb[w].drop := false;
       undefine wb[w].req;
       wb[w].behind := exists x: wb_t do x != w & wb[x].v & wb[x].ln = l endexists;
       endif;

@@ -56,6 +56,8 @@ module tb;
       .i_wr_done_t2      (wr_done_t2),
       .i_wr_done_b_valid (wr_done_b_valid),
       .i_wr_done_b       (wr_done_b),
+      .i_wr_done_drop_valid(1'b0),
+      .i_wr_done_drop    ('0),
       .i_t2_fence_valid  (t2_fence_valid),
       .i_t2_fence        (t2_fence),
       .o_t2_fence_result (t2_fence_result),
