@@ -173,7 +173,9 @@ sectors of the half that address bit 6 selects. A drop with an empty mask is an
 error, as for reads and writes. The scope of a drop has no effect, except that
 the reserved scope is an error.
 
-A drop is ordered at T2 like a write (see Where requests meet) and then:
+A drop is ordered like a write (see Where requests meet). Its point of order
+is the T2 pass at which no MSHR entry of its line is pending. Before that it
+waits in the replay queue and has no effect. At its point of order:
 
 * Every named sector that is valid and dirty and not poisoned is written to
   memory through the write buffer, as at an eviction. The AW carries the line's
@@ -194,8 +196,9 @@ had its B. Such writes are the write-through, streaming and uncached writes, the
 evictions, the clean walk's write-backs and the earlier drops of the line. A
 drop with nothing to write and no such write outstanding is answered without
 any AXI traffic. The answer carries an error only when the drop's own write had
-a BRESP error, which is also handled as any BRESP error (see Errors). The data
-of a WRITE_ACK is zero.
+a BRESP error, which is also handled as any BRESP error (see Errors). Errors of
+the earlier writes it waits for are not reported to the drop; they go to the
+releases that count those writes. The data of a WRITE_ACK is zero.
 
 A drop acts in the same way under every policy, because the cache is looked up
 whatever the policy. In a streaming or uncached region it removes sectors left

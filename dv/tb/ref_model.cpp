@@ -378,6 +378,8 @@ void RefModel::check_release(const Pending& p, const Response& rsp, uint64_t cyc
     }
     if (drop->second) write_failed = true;
   }
+  auto& drops = requester.drops;
+  for (uint64_t serial : p.drops) drops.erase(std::remove(drops.begin(), drops.end(), serial), drops.end());
   if (rsp.error && !write_failed)
     TB_ERROR("id %d tag %d: release answered with error, none of its writes failed", req.id, req.tag);
 
@@ -393,9 +395,6 @@ void RefModel::check_release(const Pending& p, const Response& rsp, uint64_t cyc
 void RefModel::check_drop(const Pending& p, const Response& rsp, uint64_t cycle) {
   const Request& req = p.req;
   ++drops_checked;
-  RequesterState& requester = requesters_[req.id];
-  requester.drops.erase(std::remove(requester.drops.begin(), requester.drops.end(), p.serial),
-                        requester.drops.end());
   drops_answered_[p.serial] = rsp.error;
   uint64_t line = line_of(req.addr);
   auto lit = lines_.find(line);

@@ -142,13 +142,13 @@ class RefModel : public AxiListener {
     std::vector<std::shared_ptr<ArRecord>> waits;
     bool wait_all = false;  // conservative mode or a DIE acquire
     std::vector<CountedWrite> writes;
-    std::vector<uint64_t> drops;  // release: serials of the requester's unanswered drops
+    std::vector<uint64_t> drops;  // release: serials of the drops it counts
   };
   struct RequesterState {
     uint64_t acquire_accept[3] = {0, 0, 0};  // last answered acquire per scope
     std::vector<CountedWrite> counted;
     std::vector<int> releases;  // outstanding release tags in acceptance order
-    std::vector<uint64_t> drops;  // serials of accepted, unanswered drops
+    std::vector<uint64_t> drops;  // serials of drops that no release has counted yet
   };
 
   static int key(int id, int tag) { return (id << 8) | tag; }

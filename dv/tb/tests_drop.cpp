@@ -123,3 +123,52 @@ BZM_TEST(rand_drop) {
   run_traffic(h, pool, 20000, 0.01);
   if (h.model.drops_checked == 0) TB_ERROR("no drop was answered");
 }
+
+// DROP OF A POISONED DIRTY SECTOR
+// The sector goes without a write and is counted as a poison drop, and the drop has no error.
+BZM_TEST(drop_poisoned_sector) {
+  standard_setup(h);
+  uint64_t line = line_of(kWbBase) + 21;
+  h.model.track_line(line, false);
+  h.mem->force_read_error(line, kRespSlvErr);
+  Response failed = transact(h, kOpRead, kScopeDie, line_addr(line), ~0ull, 1);
+  expect_error(failed, true, "read of a failed fill");
+  h.model.line_state(line).relaxed = true;  // the partial write below is dropped by design
+  transact(h, kOpWrite, kScopeDie, line_addr(line), 0xFF, 2);
+  uint64_t aw = h.mem->aw_count;
+  Response drop = transact(h, kOpDrop, kScopeDie, line_addr(line), 0xFF, 3);
+  expect_error(drop, false, "drop of a poisoned dirty sector");
+  if (h.mem->aw_count != aw) TB_ERROR("the poisoned sector was written downstream by the drop");
+  h.run(4);
+  uint32_t drops = h.apb_read(kRegCntPoisonDrop);
+  if (drops != 1) TB_ERROR("CNT_POISON_DROP %u, expected 1", drops);
+  if (!(h.apb_read(kRegErrStatus) & kErrPoisonDrop)) TB_ERROR("ERR_STATUS lacks POISON_DROP");
+  Response again = transact(h, kOpRead, kScopeDie, line_addr(line), 0xFF, 4);
+  expect_error(again, false, "read of the sector after the drop");
+  uint8_t memory[kChunkBytes];
+  memory_chunk(h, line_addr(line), memory);
+  expect_bytes(again, 0xFF, memory, "read of the dropped poisoned sector");
+  h.drain();
+}
+
+// BRESP ERROR ON A DROP'S WRITE
+// The drop is answered with error, the error is counted, the line enters the failed-write
+// table, and the requester's next release reports it.
+BZM_TEST(drop_write_error) {
+  standard_setup(h);
+  uint64_t line = line_of(kWbBase) + 23;
+  h.model.track_line(line, false);
+  transact(h, kOpWrite, kScopeDie, line_addr(line) + 64, ~0ull, 5);
+  h.mem->force_write_error(line, kRespSlvErr);
+  Response drop = transact(h, kOpDrop, kScopeDie, line_addr(line) + 64, 1ull << 40, 5);
+  expect_error(drop, true, "drop whose write had a BRESP error");
+  h.run(4);
+  if (h.apb_read(kRegCntWrErr) != 1) TB_ERROR("CNT_WR_ERR is not 1 after the drop's failed write");
+  if (!(h.apb_read(kRegErrStatus) & kErrWr)) TB_ERROR("ERR_STATUS lacks WR_ERR");
+  if ((h.apb_read(kRegFwtCtrl) & 0x1F) != 1) TB_ERROR("the line is not in the failed-write table");
+  Response release = transact(h, kOpRelease, kScopeDevice, 0, 0, 5);
+  expect_error(release, true, "release after a failed drop");
+  Response other = transact(h, kOpRelease, kScopeDevice, 0, 0, 6);
+  expect_error(other, false, "release of another requester");
+  h.drain();
+}
