@@ -196,6 +196,69 @@ Second review
      - ``read_waits_on_failed_write``, ``evicted_line_reads_fail``,
        ``queued_read_after_failed_write``, ``forwarded_read_failed_write``
 
+Review of the sector drop
+-------------------------
+
+The drop (op 4) was reviewed as a plan, before its RTL. Each row is settled in
+the interface specification, section "Drops" and "Where requests meet".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - D1
+     - A read R1 allocates entry E, which fetches the line's invalid sectors
+       and will read a valid dirty sector from the array at its walk. A drop of
+       that sector waits for no entry, because none fetches it. A later read
+       supersedes E, and R1 is answered from E's fill buffer line, which never
+       received the dropped sector. The same holds for write-target sectors.
+     - high
+     - A drop waits while any MSHR entry of its line is pending, which covers
+       fetches, read targets, write targets, superseded entries and
+       no-allocate entries that copied a sector.
+     - assertion ``bzm_req_decide.a_drop_alone`` in every run; message model
+       runs of ``make model``
+   * - D2
+     - A drop that took its effect at its first T2 and only delayed its answer
+       would find a sector still invalid while a fill with a write target is
+       pending. The fill then leaves the sector valid and dirty after the
+       answer, and its later eviction overwrites memory that far atomics have
+       changed.
+     - high
+     - The drop's point of order is the T2 pass at which no entry of its line
+       is pending. Before it the drop waits in the replay queue with no
+       effect, and only the wait for B follows it.
+     - assertion ``bzm_req_decide.a_drop_alone``; ``rand_drop``
+   * - D3
+     - A drop writes back a dirty sector at an address that has left
+       write-back, so the clean walk finds nothing there. CLEAN_BUSY could fall
+       while the drop's write still waits for its B, and the stale sector would
+       then overwrite a remote agent's write.
+     - medium
+     - A drop's write-back is recorded with the evictions of requests, and the
+       walk's completion waits for its B.
+     - not yet covered by a directed test
+   * - D4
+     - A dirty sector can also be poisoned. Written back by a drop, it would
+       take a write answered with error to memory.
+     - medium
+     - A poisoned dirty sector is dropped without a write and counted as at an
+       eviction.
+     - ``drop_poisoned_sector``
+   * - D5
+     - The drop's answer when its own write gets SLVERR was unspecified, so a
+       requester could go on to far atomics on memory that lacks the bytes.
+     - medium
+     - The drop is answered with error, and the requester's next release also
+       reports it. Errors of earlier writes of the line are not reported to the
+       drop.
+     - ``drop_write_error``
+
 Review of superseding at any point of the fill
 ----------------------------------------------
 

@@ -24,6 +24,13 @@ invariant or deadlock, and on a run longer than five minutes.
   sectors into its fill buffer line, and hands its write targets to the new
   entry, whose fill keeps them and leaves them dirty.
 
+The message model also issues drops (``DROPS``) on either line, at either
+sector or both. A drop waits in the replay queue while an entry of its line is
+valid, then takes a write buffer entry with the named dirty sectors (possibly
+none), invalidates the named sectors, and is answered in the step in which
+that entry reaches memory, which is ordered behind the older writes of the
+line as for any write. It counts for its requester's releases until then.
+
 Each model names, at the top of its file, what it leaves out. Rules that the
 microarchitecture leaves open are switches (constants) in the model. The
 default of each switch is the rule we settled on, and the other value
@@ -53,6 +60,11 @@ Both models check the same properties:
   successor is itself, apart from the finished state.
 * Bounded overtaking (message model). A read accepted after a write that waits
   for a named entry must not allocate an entry past that write.
+* Drops (message model). When a drop is answered, memory holds for each named
+  sector at least the newest write acknowledged before the drop was issued,
+  and the remote writer's data when it was released before then. Every read
+  issued after that answer gets those versions as its lower bound, so a read
+  that is served by an old copy fails the stale-read check.
 
 The remote writer writes the data line in memory and then releases at DEVICE
 or SYSTEM scope (both are start states). It writes only lines whose region is
