@@ -1295,8 +1295,12 @@ Assumptions
 * ``scope_fence``: requester ids below 2, one acceptance a cycle, completions
   only of accepted writes, releases at T2 in acceptance order with their colour,
   allocations into free entries, fills of valid entries, and marks and wait
-  masks as the MSHR file sets them. ``i_rsp_ready`` is free.
-* ``wb_order``: allocations into a free entry with at least one sector,
+  masks as the MSHR file sets them. ``i_rsp_ready`` is free. The completion of
+  drops (``i_wr_done_drop_valid``) is held low, so the proof does not count
+  drops for releases.
+* ``wb_order``: allocations into a free entry with at least one sector and
+  never a drop, so drop entries (which may hold no sector and stay until their
+  answer is taken) are left out,
   captures of held entries not yet captured, pins of held evictions, and a B
   only after the entry's AW. Write data, buffer reads and R beats carry no order
   and are left idle. Reads from the MSHR file are free apart from a non-empty

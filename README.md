@@ -38,6 +38,10 @@ APB.
 - Region table of eight regions with write-back, write-through, streaming and
   uncached policies, changed at run time under traffic; full-sector
   write-validate and partial-write fetch and merge.
+- Sector drop (op 4), a cache maintenance request that removes the named
+  sectors from the slice. Dirty sectors are written back first, and the
+  answer follows the B of every earlier write of the line, so memory holds the
+  line when it arrives.
 - Set visits in the tag pipeline: an epoch scrubber that demotes stale lines once
   per 128 device or system acquires, and a clean walk that writes back the dirty
   lines of a region leaving write-back, reports completion in CTRL.CLEAN_BUSY and
