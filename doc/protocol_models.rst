@@ -88,10 +88,10 @@ verifier.
 ===========================================  =========  ===========  ========  =========================
 run (``run.sh`` arguments)                   states     rules fired  time (s)  result
 ===========================================  =========  ===========  ========  =========================
-``scope_msg CONFIG=1`` (routine)             305,859    868,753      25        no error
-``scope_msg CONFIG=2`` (routine)             764,893    2,075,323    62        no error
-``scope_msg CONFIG=3`` (routine)             1,004,379  3,249,780    100       no error
-``scope_msg CONFIG=4 NREQ=3`` (routine)      969,717    2,917,743    112       no error
+``scope_msg CONFIG=1`` (routine)             425,941    1,174,525    46        no error
+``scope_msg CONFIG=2`` (routine)             982,453    2,605,629    133       no error
+``scope_msg CONFIG=3`` (routine)             1,312,886  4,200,202    214       no error
+``scope_msg CONFIG=4 NREQ=3`` (routine)      1,205,054  3,475,072    155       no error
 ``pipeline`` (routine)                       1,591,833  3,879,863    154       no error
 ``pipeline SUP_CLOSE=0``                     1,730,605  4,283,563    201       no error
 ``pipeline WAIT_SUP=0 WAIT_WT=0``            1,350,000  2,840,309    300       stopped at the time limit
@@ -103,9 +103,13 @@ run (``run.sh`` arguments)                   states     rules fired  time (s)  r
 ``scope_msg CONFIG=1 OPS=4 SUP_ARRAY=0``     3,001,223  9,230,498    276       no error
 ``scope_msg CONFIG=3 OPS=4 SUP_UNION=0``     3,580,000  10,358,807   300       stopped at the time limit
 ``pipeline FWD_EPOCH=0 START_PARTIAL=0``     1,052,045  2,381,920    73        no error
+``scope_msg CONFIG=3 DROP_WAIT_LINE=0``      1,324,284  4,228,282    122       no error
 ===========================================  =========  ===========  ========  =========================
 
-The routine ``pipeline`` row was measured with the model in its present form,
+The four routine ``scope_msg`` rows and the ``DROP_WAIT_LINE=0`` row were
+measured with drops in the model, with two other jobs of ours running on the
+machine. Drops raised the state counts by a quarter to two fifths. The
+routine ``pipeline`` row was measured with the model in its present form,
 which has write-back line 1, the superseding rules of this release, the hold of
 a handed-over write target (``WT_HOLD``) and the invariant that every
 acknowledged write is in the way, the write buffer or memory. That run took 154
@@ -119,6 +123,14 @@ took 591 seconds of exploration and passed only with ``MODEL_TIMEOUT=900``, and
 ``scope_msg CONFIG=4 NREQ=3`` stopped at the 300-second limit. The time limit
 counts wall-clock seconds, so a routine run must be repeated on a quiet machine
 before it counts.
+
+``DROP_WAIT_LINE=0`` lets a drop wait only for entries that fetch one of its
+sectors, will read one from the array for a read target, or hold its
+write-target bytes. It finds no error at these bounds. The case that needs the
+wait for every entry of the line, a read merging after the drop into a
+no-allocate entry that copied the sector, needs a valid sector in a streaming
+or uncached region and four requests, which the routine configurations do not
+reach, so the slice keeps the wider wait on reasoning alone.
 
 ``WAIT_SUP=0 WAIT_WT=0`` tries the relaxation in which a write waits neither for
 the fill of a superseded entry nor for the write targets of a filled one. It
