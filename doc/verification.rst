@@ -408,6 +408,39 @@ counters has a point.
    * - No merging to conservative
      - ``tb.mode_nomerge_conservative``
      - ``uc6_mode_changes``, ``rand_mode_change``
+   * - **Drops**
+     -
+     -
+   * - Drop of a dirty sector writes it back
+     - ``bzm_req_decide.c_drop_dirty``
+     - ``drop_dirty_sector``, ``drop_write_error``, ``rand_drop``
+   * - Drop of a clean valid sector
+     - ``bzm_req_decide.c_drop_clean``
+     - ``drop_remote_refetch``, ``rand_drop``
+   * - Drop of a line that is not present
+     - ``bzm_req_decide.c_drop_absent``
+     - ``drop_absent_line``, ``rand_drop``
+   * - Drop leaves no valid sector, so the line leaves its way
+     - ``bzm_req_decide.c_drop_line_leaves``
+     - ``rand_drop``
+   * - Drop of a poisoned dirty sector, dropped without a write
+     - ``bzm_req_decide.c_drop_poison``
+     - ``drop_poisoned_sector``
+   * - Drop waits in the replay queue for a pending entry of its line
+     - ``bzm_req_decide.c_drop_waits_entry``
+     - ``rand_drop``
+   * - Drop with nothing to write completes without AXI traffic
+     - ``bzm_wb.c_drop_empty_done``
+     - ``drop_absent_line``, ``drop_remote_refetch``, ``drop_poisoned_sector``, ``rand_drop``
+   * - Drop with nothing to write waits for the B of an older write of its line
+     - ``bzm_wb.c_drop_empty_waits``
+     - ``drop_absent_line``, ``rand_drop``
+   * - Drop answer waits for the response port
+     - ``bzm_wb.c_drop_answer_stalled``
+     - ``rand_drop``
+   * - BRESP error on a drop's write
+     - ``bzm_wb.c_drop_b_error``
+     - ``drop_write_error``
 
 A cover point of one unit is a cover property in the assertion section of that
 unit, named after the module and its label (``bzm_scope.c_fence_slots_full``).
@@ -452,6 +485,25 @@ named ``bzm_req_decide.c_alloc_born_closed``, whose first form could not be
 reached in no-merge mode and was corrected afterwards. With the ``.points``
 files taken out of that run's data, the check failed again and named all 23
 testbench points as missing.
+
+Drops are scored by the reference model in two ways. When a drop is answered,
+memory must hold, for every byte of its named sectors, a value that a read
+accepted with the drop could return, because every earlier write of the line
+has had its B and the dirty bytes were written. A read of a remote line
+accepted after a drop's answer must return a value no older than the remote
+writes made before the drop was accepted. A release must come after the
+answer of every drop its requester issued before it, and may carry an error
+only if one of them did. ``+drop_mix=N`` adds drops with weight N to the
+generated traffic of every random test whose mix sets none, and ``rand_drop``
+uses weight 10 with remote lines and every policy.
+
+We checked that the drop checks fail, on copies of the tree with a deliberate
+fault each (test bugs, not in the product). With the drop's write-back removed,
+``drop_dirty_sector`` stops on ``bzm_req_decide.a_drop_writes_dirty``. With the
+answer offered before the drop's own B, the scoreboard fails
+``drop_dirty_sector`` on the memory bytes of the sector, and
+``drop_absent_line`` and ``rand_drop`` stop on
+``bzm_wb.a_drop_freed_once_answered``.
 
 Every run of the regression list starts from random initial register and RAM
 contents, in the Verilator build and in the simulator build. Both are compiled

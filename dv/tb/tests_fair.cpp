@@ -1090,7 +1090,7 @@ BZM_TEST(counters_stream_exact) {
     req = make_request(op, h.rng.range(kScopeDie, kScopeSystem), addr, mask, id, tag);
 
     // malformed requests, which must count nothing
-    if (roll == 96 || roll == 97) req.op = h.rng.range(4, 7);
+    if (roll == 96 || roll == 97) req.op = h.rng.range(kOpDrop + 1, 7);
     if (roll == 98) req.scope = kScopeReserved;
     if (roll == 99) req.mask = 0;
     return true;

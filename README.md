@@ -142,6 +142,7 @@ notes), `syn/` (constraints), `pnr/` (layout settings and checks), `tools/`
 | Part of the fence engine's proof is bounded | the release half and the answer bound of the fence engine are checked to depths 10 and 18 at reduced size with no failure; the other proofs are unbounded |
 | The replay queue's service bound assumes no re-armed older entry | a replayed request that fails T2 again keeps its age, so older entries that keep failing with their wake condition true could hold a younger one back; no bound is proved for that case and no test has shown it |
 | Tag writes of T2 and a fill to one way slice in different sets | T2 pauses one cycle instead of queueing and forwarding the later write |
+| A no-allocate entry's copy of a sector can be older than a later write | found by reasoning and not yet shown by a test: a streaming read of sectors 0 and 1 copies valid sector 0 into its entry and fetches sector 1; a streaming or write-through write of sector 0 does not wait for that entry, because only fetched sectors conflict, and is answered; a later streaming read of both sectors merges into the entry and is answered with the old copy of sector 0. A drop avoids the case by waiting for every entry of its line |
 | Writes wait longer than needed on superseded entries | a write to a sector that a superseded entry fetches waits for that fill, and a write-target wait lasts until the entry is freed |
 | A write answered with an error can still take effect | with SLVERR on the fill of the entry that took a write target first, the write is answered with the error while a superseding entry carries its bytes into the line, where later reads find them |
 | The gate-level runs check function only | both runs are zero-delay with timing checks off, and the run from unknown values drives no AXI traffic |
