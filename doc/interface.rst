@@ -169,7 +169,9 @@ Drops
 A DROP removes the slice's copy of the sectors it names, so that the next access
 to them is served from memory. A sector is named when at least one byte of it is
 set in the request's mask over the 64-byte chunk, so a drop names one or both
-sectors of the half that address bit 6 selects. A drop with an empty mask is an
+sectors of the half that address bit 6 selects. For example, a mask of 0x1
+names the first sector of the half, and a mask with one byte in each 32-byte part
+names both. A drop with an empty mask is an
 error, as for reads and writes. The scope of a drop has no effect, except that
 the reserved scope is an error.
 
@@ -184,8 +186,9 @@ waits in the replay queue and has no effect. At its point of order:
   poisoned dirty sector is dropped without a write and counted as at an eviction
   (ERR_STATUS.POISON_DROP, CNT_POISON_DROP). The drop itself is not answered
   with error for it.
-* When no valid sector of the line is left, the line leaves its way. Otherwise the line keeps its way, its other
-  sectors, its scope and its epoch.
+* When no valid sector of the line is left, the line leaves its way.
+  Otherwise the line keeps its way, its other sectors, its scope and its
+  epoch.
 * Named sectors that are not valid, and a line that is not present, need
   nothing more. A drop never allocates a way or an MSHR entry and never reads
   memory.
