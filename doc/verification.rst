@@ -1350,9 +1350,9 @@ Assumptions
   masks as the MSHR file sets them. ``i_rsp_ready`` is free. The completion of
   drops (``i_wr_done_drop_valid``) is held low, so the proof does not count
   drops for releases.
-* ``wb_order``: allocations into a free entry with at least one sector and
-  never a drop, so drop entries (which may hold no sector and stay until their
-  answer is taken) are left out,
+* ``wb_order``: allocations into a free entry with at least one sector, so
+  drops with nothing to write are left out (drops with sectors are taken, and
+  their answers are taken at any time),
   captures of held entries not yet captured, pins of held evictions, and a B
   only after the entry's AW. Write data, buffer reads and R beats carry no order
   and are left idle. Reads from the MSHR file are free apart from a non-empty

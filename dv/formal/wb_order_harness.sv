@@ -15,6 +15,7 @@ module wb_order_harness
   input logic                 i_b_error,
   input logic                 i_pin_valid,
   input logic [     WB_W-1:0] i_pin_idx,
+  input logic                 i_drop_rsp_ready,
   input logic                 i_ar_valid,
   input ar_req_t              i_ar,
   input logic                 i_fwd_free,
@@ -107,7 +108,7 @@ module wb_order_harness
     .o_wr_done      (wr_done),
     .o_drop_rsp_valid(),
     .o_drop_rsp     (),
-    .i_drop_rsp_ready(1'b1),
+    .i_drop_rsp_ready(i_drop_rsp_ready),
     .o_drop_done_valid(),
     .o_drop_done    (),
     .o_wr_fail_valid(wr_fail_valid),
@@ -224,8 +225,8 @@ module wb_order_harness
     if (rst_n_r) begin
       assume (!i_alloc_valid || (free_count != '0 && i_alloc.sectors != '0));
       assume (!i_alloc_valid || i_alloc.scope != scope_e'(2'd3));
-      // Drops are left out of this proof.
-      assume (!i_alloc_valid || !i_alloc.drop);
+      // A drop with nothing to write has no B, so only drops with sectors are taken.
+      assume (!i_alloc_valid || !(i_alloc.drop && i_alloc.evict));
       assume (!i_capture_valid || (held_r[i_capture_idx] && !captured_r[i_capture_idx]));
       assume (!i_pin_valid || (held_r[i_pin_idx] && evict_r[i_pin_idx]));
       assume (!i_b_valid || sent_r[i_b_idx]);
