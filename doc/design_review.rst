@@ -242,7 +242,7 @@ the interface specification, section "Drops" and "Where requests meet".
      - medium
      - A drop's write-back is recorded with the evictions of requests, and the
        walk's completion waits for its B.
-     - not yet covered by a directed test
+     - ``drop_in_clean_walk``
    * - D4
      - A dirty sector can also be poisoned. Written back by a drop, it would
        take a write answered with error to memory.

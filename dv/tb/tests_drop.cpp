@@ -172,3 +172,33 @@ BZM_TEST(drop_write_error) {
   expect_error(other, false, "release of another requester");
   h.drain();
 }
+
+// DROP WRITE-BACK AND THE CLEAN WALK
+// A drop writes back a dirty sector of a write-back region whose B is held, and the region
+// then leaves write-back. The walk finds nothing dirty, but CLEAN_BUSY must stay set until
+// the drop's B.
+BZM_TEST(drop_in_clean_walk) {
+  standard_setup(h);
+  uint64_t base = 0x000000600000ull;
+  h.program_region(6, base, base + kRegionSpan - 1, kPolicyWb);
+  uint64_t line = line_of(base) + 7;
+  h.model.track_line(line, false);
+  transact(h, kOpWrite, kScopeDie, line_addr(line), ~0ull, 12);
+
+  h.mem->hold_write_line(line);
+  int tag = post(h, kOpDrop, kScopeDie, line_addr(line), 1, 13);
+  h.run(50);
+  if (answered(h, 13, tag)) TB_ERROR("drop answered while its write-back waits for its B");
+  h.program_region(6, base, base + kRegionSpan - 1, kPolicyWt);
+  if (!(h.apb_read(kRegCtrl) & kCtrlCleanBusy)) TB_ERROR("CTRL.CLEAN_BUSY reads 0 right after the region left write-back");
+  h.run(10000);
+  if (!(h.apb_read(kRegCtrl) & kCtrlCleanBusy))
+    TB_ERROR("CTRL.CLEAN_BUSY fell while the drop's write-back waits for its B");
+  h.mem->release_write_line(line);
+  Response drop = result(h, 13, tag);
+  expect_error(drop, false, "drop after its B");
+  uint64_t start = h.cycle;
+  while ((h.apb_read(kRegCtrl) & kCtrlCleanBusy) && h.cycle - start < 2000 && !h.stop()) h.run(10);
+  if (h.apb_read(kRegCtrl) & kCtrlCleanBusy) TB_ERROR("CTRL.CLEAN_BUSY still set 2,000 cycles after the drop's B");
+  h.drain();
+}
