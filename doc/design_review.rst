@@ -221,8 +221,8 @@ the interface specification, section "Drops" and "Where requests meet".
      - A drop waits while any MSHR entry of its line is pending, which covers
        fetches, read targets, write targets, superseded entries and
        no-allocate entries that copied a sector.
-     - assertion ``bzm_req_decide.a_drop_alone`` in every run; message model
-       runs of ``make model``
+     - ``drop_waits_read_target``; assertion ``bzm_req_decide.a_drop_alone``
+       in every run; message model runs of ``make model``
    * - D2
      - A drop that took its effect at its first T2 and only delayed its answer
        would find a sector still invalid while a fill with a write target is

@@ -503,7 +503,10 @@ fault each (test bugs, not in the product). With the drop's write-back removed,
 answer offered before the drop's own B, the scoreboard fails
 ``drop_dirty_sector`` on the memory bytes of the sector, and
 ``drop_absent_line`` and ``rand_drop`` stop on
-``bzm_wb.a_drop_freed_once_answered``.
+``bzm_wb.a_drop_freed_once_answered``. With the drop's write-back left out of
+the clean walk's completion, CLEAN_BUSY falls about 1,000 cycles after the
+region change while the drop's B is held, which ``drop_in_clean_walk``
+reports.
 
 Every run of the regression list starts from random initial register and RAM
 contents, in the Verilator build and in the simulator build. Both are compiled

@@ -183,7 +183,7 @@ BZM_TEST(drop_in_clean_walk) {
   h.program_region(6, base, base + kRegionSpan - 1, kPolicyWb);
   uint64_t line = line_of(base) + 7;
   h.model.track_line(line, false);
-  transact(h, kOpWrite, kScopeDie, line_addr(line), ~0ull, 12);
+  transact(h, kOpWrite, kScopeDie, line_addr(line), 0xFFFFFFFFull, 12);
 
   h.mem->hold_write_line(line);
   int tag = post(h, kOpDrop, kScopeDie, line_addr(line), 1, 13);
@@ -200,5 +200,46 @@ BZM_TEST(drop_in_clean_walk) {
   uint64_t start = h.cycle;
   while ((h.apb_read(kRegCtrl) & kCtrlCleanBusy) && h.cycle - start < 2000 && !h.stop()) h.run(10);
   if (h.apb_read(kRegCtrl) & kCtrlCleanBusy) TB_ERROR("CTRL.CLEAN_BUSY still set 2,000 cycles after the drop's B");
+  h.drain();
+}
+
+// DROP BEHIND A READ THAT READS THE SECTOR FROM THE ARRAY
+// R1 allocates an entry for sector 0 and will read dirty sector 1 from the array at its walk.
+// The drop of sector 1 waits for that entry, so R1 gets the written bytes, and a read of
+// another group queued behind the drop supersedes nothing.
+BZM_TEST(drop_waits_read_target) {
+  standard_setup(h);
+  uint64_t line = line_of(kWbBase) + 25;
+  h.model.track_line(line, false);
+  uint64_t addr = line_addr(line);
+  uint8_t data[kChunkBytes];
+  random_chunk(h, data);
+  Response write = transact(h, kOpWrite, kScopeDie, addr, 0xFFFFFFFF00000000ull, 0, data);
+  expect_error(write, false, "write of sector 1");
+
+  h.mem->hold_line(line);
+  int read_tag = post(h, kOpRead, kScopeDie, addr, ~0ull, 4);
+  if (wait_line_ar(h, line) < 0) TB_ERROR("the read of sector 0 made no AXI read");
+  int drop_tag = post(h, kOpDrop, kScopeDie, addr, 1ull << 32, 8);
+  int late_tag = post(h, kOpRead, kScopeDevice, addr, 0xFFFFFFFF00000000ull, 12);
+  h.run(200);
+  if (answered(h, 8, drop_tag)) TB_ERROR("drop answered while a read target of its line is pending");
+  if (answered(h, 12, late_tag)) TB_ERROR("read behind the queued drop answered before it");
+  h.mem->release_line(line);
+
+  Response read = result(h, 4, read_tag);
+  expect_error(read, false, "read ordered before the drop");
+  expect_bytes(read, 0xFFFFFFFF00000000ull, data, "sector 1 of the read ordered before the drop");
+  Response drop = result(h, 8, drop_tag);
+  expect_error(drop, false, "drop after the read");
+  Response late = result(h, 12, late_tag);
+  expect_bytes(late, 0xFFFFFFFF00000000ull, data, "read after the drop");
+  uint8_t memory[kChunkBytes];
+  memory_chunk(h, addr, memory);
+  for (int i = kSectorBytes; i < kChunkBytes; ++i)
+    if (memory[i] != data[i]) {
+      TB_ERROR("memory byte %d is %02x after the drop, expected %02x", i, memory[i], data[i]);
+      break;
+    }
   h.drain();
 }
