@@ -186,9 +186,9 @@ waits in the replay queue and has no effect. At its point of order:
   poisoned dirty sector is dropped without a write and counted as at an eviction
   (ERR_STATUS.POISON_DROP, CNT_POISON_DROP). The drop itself is not answered
   with error for it.
-* When no valid sector of the line is left, the line leaves its way.
-  Otherwise the line keeps its way, its other sectors, its scope and its
-  epoch.
+* The line keeps its way, its other sectors, its scope and its epoch, also
+  when no valid sector is left. Such a line is replaced later as any clean
+  line is.
 * Named sectors that are not valid, and a line that is not present, need
   nothing more. A drop never allocates a way or an MSHR entry and never reads
   memory.

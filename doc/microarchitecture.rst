@@ -119,7 +119,10 @@ T2 outcomes:
   that are dirty and not poisoned as its sectors (none is allowed). Those
   sectors are captured by a ``DCMD_NONE`` command with ``victim``, as for the
   clean walk. One tag write clears the valid, dirty and poison bits of the
-  named sectors, and also the line-valid bit when no other sector is valid. The answer comes from the
+  named sectors. The line-valid bit is never cleared, because a lookup in T1
+  takes its hit from that bit and the T1 to T2 merge forwards only the other
+  fields, so a write in the next cycle would land in a way that no longer
+  holds its line. The answer comes from the
   write buffer, not from T2.
 * Acquire and release: passed to ``bzm_scope`` on ``t2_fence``; the result says
   whether it was taken or must be replayed on a wake condition.

@@ -420,8 +420,8 @@ counters has a point.
    * - Drop of a line that is not present
      - ``bzm_req_decide.c_drop_absent``
      - ``drop_absent_line``, ``rand_drop``
-   * - Drop leaves no valid sector, so the line leaves its way
-     - ``bzm_req_decide.c_drop_line_leaves``
+   * - Drop of the last valid sectors of a line, which keeps its way
+     - ``bzm_req_decide.c_drop_last_sector``
      - ``rand_drop``
    * - Drop of a poisoned dirty sector, dropped without a write
      - ``bzm_req_decide.c_drop_poison``

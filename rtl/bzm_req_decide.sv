@@ -150,7 +150,6 @@ module bzm_req_decide
   // DROP
   logic       [SECTORS-1:0] drop_write;  // named sectors written back
   logic       [SECTORS-1:0] drop_clear;  // named sectors that lose their copy
-  logic                     drop_line;  // the line leaves its way
 
   // SUPERSEDING
   logic                     supersede;
@@ -255,7 +254,6 @@ module bzm_req_decide
   // DROP
   assign drop_write = need & dirty & ~poison;
   assign drop_clear = need & valid;
-  assign drop_line  = present && (valid & ~need) == '0;
 
   // SUPERSEDING
   // A new allocating entry takes over the array writes of the line's unfilled
@@ -651,12 +649,13 @@ module bzm_req_decide
             o_dcmd.victim         = 1'b1;
             o_dcmd.victim_sectors = drop_write;
           end
-          if (drop_clear != '0 || drop_line) begin
-            o_tag_write.valid            = 1'b1;
-            o_tag_write.mask.valid       = drop_clear;
-            o_tag_write.mask.dirty       = drop_clear;
-            o_tag_write.mask.poison      = drop_clear;
-            o_tag_write.mask.line_valid  = drop_line;
+          // The line keeps its way and line-valid bit, because a lookup already past T1
+          // took its hit from that bit and only sees sector bits forwarded.
+          if (drop_clear != '0) begin
+            o_tag_write.valid       = 1'b1;
+            o_tag_write.mask.valid  = drop_clear;
+            o_tag_write.mask.dirty  = drop_clear;
+            o_tag_write.mask.poison = drop_clear;
           end
         end
 
@@ -866,8 +865,9 @@ module bzm_req_decide
       i_decide && outcome == DO_DROP && (need & valid) != '0 && (need & dirty) == '0);
   c_drop_absent :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_decide && outcome == DO_DROP && !present);
-  c_drop_line_leaves :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_decide && outcome == DO_DROP && drop_line);
+  c_drop_last_sector :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_decide && outcome == DO_DROP && present && valid != '0 && (valid & ~need) == '0);
   c_drop_poison :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_decide && outcome == DO_DROP && (need & dirty & poison) != '0);

@@ -20,7 +20,7 @@
 --   * Policy changes: only write-back to write-through, once, on the data line.
 --   * Drops name whole sectors, take the drop's write buffer entry and its
 --     answer in one step, and count for releases until that step. Poisoned
---     sectors and the line leaving its way are not modelled.
+--     sectors are not modelled.
 
 const
   NREQ: 2;
@@ -728,11 +728,6 @@ begin
         undefine cache[l].val[s];
       endif;
     endfor;
-    if !exists s: sect_t do cache[l].vld[s] endexists &
-       !exists x: ent_t do ent[x].v & ent[x].ln = l & ent[x].alloc endexists then
-      undefine cache[l];
-      cache[l].pres := false;
-    endif;
   endif;
   rq[r].ph := R_DROPWAIT;
   undefine rq[r].wake;

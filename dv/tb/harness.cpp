@@ -149,7 +149,7 @@ void Harness::observe() {
   // request accepted
   if (req_valid_ && top_->o_req_ready) {
     bool traced = current_.id == options.trace_id ||
-                  ((current_.op == kOpRead || current_.op == kOpWrite) && line_of(current_.addr) == options.trace_line);
+                  ((current_.op == kOpRead || current_.op == kOpWrite || current_.op == kOpDrop) && line_of(current_.addr) == options.trace_line);
     if (traced) traced_[key(current_.id, current_.tag)] = true;
     if (traced)
       TB_INFO("accept id %d tag %d op %d scope %d addr %llx mask %016llx", current_.id, current_.tag,
