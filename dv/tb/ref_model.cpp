@@ -153,6 +153,7 @@ void RefModel::on_accept(const Request& req, uint64_t cycle) {
     p.drops = requester.drops;
     requester.releases.push_back(req.tag);
   } else if (!p.bad && req.op == kOpDrop) {
+    ++drops_accepted_;
     p.serial = ++serial_;
     requester.drops.push_back(p.serial);
   }
@@ -437,11 +438,20 @@ void RefModel::check_drop(const Pending& p, const Response& rsp, uint64_t cycle)
       if (v.value == seen && (v.writer < 0 || v.accept < cycle) && (v.ack == kNever || v.ack >= floor))
         found = true;
     ++bytes_checked;
-    if (!found && ++failures <= 2)
+    if (!found && ++failures <= 2) {
+      std::string allowed;
+      for (const Version& v : versions) {
+        char text[96];
+        std::snprintf(text, sizeof text, " %02x(w%d acc%llu ack%lld%s)", v.value, v.writer,
+                      (unsigned long long)v.accept, v.ack == kNever ? -1ll : (long long)v.ack,
+                      v.ok ? "" : " err");
+        allowed += text;
+      }
       TB_ERROR("id %d tag %d: drop of %llx (accepted @%llu) answered with memory byte %llx at %02x, "
-               "older than the writes ordered before the drop",
+               "older than the writes ordered before the drop; history:%s",
                req.id, req.tag, (unsigned long long)req.addr, (unsigned long long)p.accept,
-               (unsigned long long)(line_addr(line) + uint64_t(b)), seen);
+               (unsigned long long)(line_addr(line) + uint64_t(b)), seen, allowed.c_str());
+    }
   }
 }
 
@@ -487,7 +497,7 @@ void RefModel::on_aw(uint64_t cycle, int id, uint64_t addr, int beats, int scope
   (void)cycle;
   if (verbose)
     TB_INFO("AW id %d addr %llx beats %d scope %d", id, (unsigned long long)addr, beats, scope);
-  if (expect_no_aw)
+  if (expect_no_aw && drops_accepted_ == 0)
     TB_ERROR("AXI write (AWID %d, line %llx) in a write-back test whose lines are never evicted", id,
              (unsigned long long)line_of(addr));
   if (!lines_written_.count(line_of(addr)))
@@ -584,7 +594,8 @@ void RefModel::reset(uint64_t cycle) {
 void RefModel::prune(uint64_t cycle) {
   uint64_t oldest_read = cycle;
   for (const auto& entry : pending_)
-    if (entry.second.req.op == kOpRead) oldest_read = std::min(oldest_read, entry.second.accept);
+    if (entry.second.req.op == kOpRead || entry.second.req.op == kOpDrop)
+      oldest_read = std::min(oldest_read, entry.second.accept);  // a drop checks memory as a read would
   for (auto& entry : lines_) {
     LineState& state = entry.second;
     if (state.remote || state.relaxed) continue;

@@ -128,7 +128,7 @@ class RefModel : public AxiListener {
   bool check_release_order = true;
   uint64_t last_mode_change = 0;
   bool verbose = false;  // print AXI writes and their responses
-  bool expect_no_aw = false;  // no eviction can happen in the test's address pool
+  bool expect_no_aw = false;  // no eviction can happen in the test's address pool, and no drop is sent
 
  private:
   struct Pending {
@@ -172,4 +172,5 @@ class RefModel : public AxiListener {
   std::unordered_map<uint64_t, uint64_t> byte_b_error_;  // last B error cycle per byte
   uint64_t serial_ = 0;
   std::unordered_map<uint64_t, bool> drops_answered_;  // serial to error
+  uint64_t drops_accepted_ = 0;  // a drop writes back dirty sectors, so AXI writes are expected
 };
