@@ -88,10 +88,10 @@ verifier.
 ===========================================  =========  ===========  ========  =========================
 run (``run.sh`` arguments)                   states     rules fired  time (s)  result
 ===========================================  =========  ===========  ========  =========================
-``scope_msg CONFIG=1`` (routine)             425,941    1,174,525    46        no error
-``scope_msg CONFIG=2`` (routine)             982,453    2,605,629    133       no error
-``scope_msg CONFIG=3`` (routine)             1,312,886  4,200,202    214       no error
-``scope_msg CONFIG=4 NREQ=3`` (routine)      1,205,054  3,475,072    155       no error
+``scope_msg CONFIG=1`` (routine)             430,504    1,186,927    32        no error
+``scope_msg CONFIG=2`` (routine)             982,453    2,605,629    70        no error
+``scope_msg CONFIG=3`` (routine)             1,340,655  4,291,260    126       no error
+``scope_msg CONFIG=4 NREQ=3`` (routine)      1,205,054  3,475,072    165       no error
 ``pipeline`` (routine)                       1,591,833  3,879,863    154       no error
 ``pipeline SUP_CLOSE=0``                     1,730,605  4,283,563    201       no error
 ``pipeline WAIT_SUP=0 WAIT_WT=0``            1,350,000  2,840,309    300       stopped at the time limit
@@ -103,11 +103,11 @@ run (``run.sh`` arguments)                   states     rules fired  time (s)  r
 ``scope_msg CONFIG=1 OPS=4 SUP_ARRAY=0``     3,001,223  9,230,498    276       no error
 ``scope_msg CONFIG=3 OPS=4 SUP_UNION=0``     3,580,000  10,358,807   300       stopped at the time limit
 ``pipeline FWD_EPOCH=0 START_PARTIAL=0``     1,052,045  2,381,920    73        no error
-``scope_msg CONFIG=3 DROP_WAIT_LINE=0``      1,324,284  4,228,282    122       no error
+``scope_msg CONFIG=3 DROP_WAIT_LINE=0``      1,351,997  4,319,192    118       no error
 ===========================================  =========  ===========  ========  =========================
 
 The four routine ``scope_msg`` rows and the ``DROP_WAIT_LINE=0`` row were
-measured with drops in the model, with two other jobs of ours running on the
+measured with drops in the model, with one or two other jobs of ours running on the
 machine. Drops raised the state counts by a quarter to two fifths. The
 routine ``pipeline`` row was measured with the model in its present form,
 which has write-back line 1, the superseding rules of this release, the hold of
