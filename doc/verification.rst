@@ -413,7 +413,7 @@ counters has a point.
      -
    * - Drop of a dirty sector writes it back
      - ``bzm_req_decide.c_drop_dirty``
-     - ``drop_dirty_sector``, ``drop_write_error``, ``rand_drop``
+     - ``drop_dirty_sector``, ``drop_write_error``, ``drop_waits_read_target`` and 2 other tests
    * - Drop of a clean valid sector
      - ``bzm_req_decide.c_drop_clean``
      - ``drop_remote_refetch``, ``rand_drop``
@@ -422,13 +422,13 @@ counters has a point.
      - ``drop_absent_line``, ``rand_drop``
    * - Drop of the last valid sectors of a line, which keeps its way
      - ``bzm_req_decide.c_drop_last_sector``
-     - ``rand_drop``
+     - ``drop_in_clean_walk``, ``rand_drop``
    * - Drop of a poisoned dirty sector, dropped without a write
      - ``bzm_req_decide.c_drop_poison``
      - ``drop_poisoned_sector``
    * - Drop waits in the replay queue for a pending entry of its line
      - ``bzm_req_decide.c_drop_waits_entry``
-     - ``rand_drop``
+     - ``drop_waits_read_target``, ``rand_drop``
    * - Drop with nothing to write completes without AXI traffic
      - ``bzm_wb.c_drop_empty_done``
      - ``drop_absent_line``, ``drop_remote_refetch``, ``drop_poisoned_sector``, ``rand_drop``
