@@ -787,6 +787,10 @@ module bzm_req_decide
     o_tag_write.valid && o_tag_write.way == hit_way && o_tag_write.data.valid == '0 &&
     o_tag_write.mask.valid == (need & valid) && o_tag_write.mask.dirty == (need & valid))
   else $error("bzm_req_decide: drop leaves a named sector valid");
+  a_drop_keeps_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_decide && outcome == DO_DROP |-> !o_tag_write.mask.line_valid && o_tag_write.mask.tag == '0)
+  else $error("bzm_req_decide: drop changes the line-valid bit or the tag of its way");
   a_fetch_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mshr_alloc_valid |-> o_mshr_alloc.fetch != '0)
