@@ -98,10 +98,12 @@ T2 outcomes:
   queue on ``WAKE_ORDER`` instead (``handover_busy_r`` in ``bzm_req``).
 * Write to sectors that a pending entry will fill or whose read targets will read
   from the array: in a write-back region, when an open allocating entry of the
-  line exists and no read target covers the sectors, the write becomes a write
-  target of that entry (its bytes are written into the way at T2 and recorded in
-  the write-target mask, and it is answered by the walk). Otherwise it waits for
-  the entry (``WAKE_NAMED``).
+  line fetches every sector the write touches, none of them is valid and no
+  read target covers them, the write becomes a write target of that entry (its
+  bytes are written into the way at T2 and recorded in the write-target mask,
+  and it is answered by the walk). Otherwise it waits for the entry
+  (``WAKE_NAMED``), because bytes written into a valid sector could be read
+  before a fill that may fail.
 * Write-back write otherwise: a write into valid sectors is performed at T2 and
   answered there. Invalid sectors written whole are validated without a fetch.
   Invalid sectors written in part allocate an entry with the write as its first
@@ -166,7 +168,10 @@ visit's write through the pending and forwarding registers of the tag array, as
 they see a request's. The T2 tag write is a ``tag_ways_write_t``: one masked write applied to a set
 of ways. Requests write one way, visits can write several. When a fill meets a
 multi-way write in the fill's way slice, the fill is combined into that way (same
-set) or deferred with a one-cycle T2 pause (other set), as for single writes.
+set) or deferred with a one-cycle T2 pause (other set), as for single writes. The
+pause gates every T2 command, so it is formed from copies of the way slices and
+sets that the pending writes claim, kept apart from the wide registers of the
+writes, and a deferred fill is held with its way decoded.
 
 Scrubber:
 
@@ -358,8 +363,11 @@ registered, so ``o_t2`` leaves registers.
   resource.
 * The walk issues one target a cycle on ``o_walk``, from the array for
   allocating entries that are not superseded and from the fill buffer otherwise.
-  The error bit is the entry's own error, and for a write target also its chain
-  error.
+  The error bit of a read target is the entry's own error, or its chain error
+  when a sector of the half it reads is in the entry's write-target mask. The
+  error bit of a write target of a superseded entry is its chain error alone,
+  because its bytes reach the line only by the successor's fill. Any other
+  write target takes the entry's own error.
   The entry is freed (``o_freed``) when its last target is accepted, and its way
   is unpinned then.
 
@@ -382,6 +390,9 @@ Fence engine (bzm_scope)
   release tests when it is zero with the registered events applied, which is
   the count the counter will hold next. Releases therefore see every write
   event from the cycle before, as without the register.
+* Each registered event is kept in four copies, and each copy is decoded for a
+  quarter of the requesters, so no register drives the decoders of all 256
+  counters.
 * A release takes its colour when it is accepted (``rel_accept``). S0 records
   the current colour in ``req.colour``, the current colour advances by one
   (modulo 4) and the outstanding count goes up. Writes accepted after the release
@@ -411,14 +422,25 @@ Fence engine (bzm_scope)
 Replay queue and admission (bzm_fair)
 -------------------------------------
 
-* 32 slots, each holding a request, its wake condition and its age. A replay
-  keeps its slot while it passes S0 to T2; ``rq_update`` then frees the slot or
-  re-arms it with a new wake condition in the same age position. New requests
-  that must wait are pushed by ``rq_update`` with ``replay`` clear.
-* A slot may replay when its wake condition holds and no older slot of the same
-  line is of its group or is a write. A drop counts as a write here and in
-  ``o_t2_order_block``. The oldest such slot is offered on
-  ``o_replay``.
+* 32 slots, each holding a request, its wake condition, its line-order
+  predecessors (``ahead_r``) and its age (``older_r``). A replay keeps its slot
+  while it passes S0 to T2; ``rq_update`` then frees the slot or re-arms it with
+  a new wake condition. New requests that must wait are pushed by ``rq_update``
+  with ``replay`` clear.
+* ``ahead_r`` is set once at the push, from the queued slots of the same line
+  that are of the request's group or are writes, and from its requester's queued
+  release. A drop counts as a write here and in ``o_t2_order_block``. A slot
+  may replay when its wake condition holds and no slot in its ``ahead_r`` is
+  still valid.
+* Age gives the service order. A pushed slot and a re-armed slot both become the
+  youngest, so a slot that keeps failing T2 with its wake condition true passes
+  a waiting slot at most once. Line order does not depend on age, because
+  ``ahead_r`` is not changed by a re-arm. The oldest slot that may replay is
+  offered on ``o_replay``, and the admission arbiter grants the oldest waiter of
+  the chosen group.
+* A slot that may replay is taken within RQ_ENTRIES + 1 cycles with
+  ``i_replay_ready`` high (33 at full size). In the worst case no offer is
+  registered when it becomes ready, and every other slot is older and ready.
 * ``rq_update`` is registered and applied to the slots one cycle later, so no
   slot state waits on the T2 decision. ``o_free`` counts the registered update,
   so it still shows a T2 push or release from the next cycle on.
@@ -569,14 +591,32 @@ Drops:
 
 Reads:
 
-* A read from the MSHR file is checked against the write buffer for its line
-  alone. It parks in a queue of four when the line has a live entry or an
-  earlier read of the line is parked. The head of the queue is checked again
-  with its fetch sectors: a live entry of the line blocks it, except that when
-  the newest one is a captured eviction holding every fetched sector, the forward
-  engine serves the fill from it as ordinary fill beats. A registered priority
-  bit lets the head go ahead of new reads in the cycle after it was free to go
-  and did not.
+* A read from the MSHR file enters one of two issue slots, which take it
+  whenever one is free, so ``o_ar_ready`` comes from registers. It is checked in
+  that cycle against the write buffer and the failed-write table for its line
+  alone, and the slot keeps the result as a flag. In every later cycle the slot
+  compares its line with the write buffer entry allocated in the cycle before
+  (``o_fresh_line``), the only entry that the first check could not see. The
+  oldest slot loads AR when its flag and that compare are clear, and otherwise
+  parks. A read also parks behind an earlier read of its line that parks, so
+  reads of one line leave in order.
+* Parked reads wait in a queue of four. The write buffer checks the head with
+  its fetch sectors and registers the result: a live entry of the line blocks
+  it, except that when the newest one is a captured eviction holding every
+  fetched sector, the forward engine serves the fill from it as ordinary fill
+  beats. The head uses the result of the cycle before, together with the same
+  compare against the entry allocated in that cycle, and a new head waits one
+  cycle for its first result. The entry that the result names for a forward is
+  not freed in that cycle, since the forward starts a cycle after the check.
+* A registered turn bit gives AR to the parked head in the cycle after it was
+  free to go and did not, and to the oldest slot otherwise. The AR word loads in
+  every cycle the AR register is free, from the source that the turn bit
+  selects, and only ``o_arvalid`` waits for the checks. The valid bit, the
+  oldest-slot pointer and the turn bit are kept in four copies, each of which
+  drives a quarter of the AR word.
+* A read takes one cycle more from the MSHR file to AR than with the check in
+  the handshake cycle, because the slot sits between them. That cycle costs use
+  case 1 under one percent of its read bandwidth.
 * ARID is the MSHR entry, one burst in flight per entry. R beats pass a
   two-register skid buffer and are routed to the fill port with their sector.
   R beats and forwarded beats take turns on the fill port when both wait.
@@ -584,9 +624,9 @@ Reads:
 Reads behind a failed write:
 
 * When a write's B is an error, every parked read of its line is marked failed,
-  and so is a read of the line that parks in that cycle. The write is still live
-  in the cycle of its B, so no read of its line can leave for AR before it is
-  marked. A read that reaches the AXI master later and finds its line in the
+  and so is a read of the line in an issue slot. The write is still live in the
+  cycle of its B, so no read of its line can leave for AR before it is marked.
+  A read that reaches the AXI master later and finds its line in the
   failed-write table (``o_ar_fwt_hit``) parks marked.
 * A marked head goes to the forward engine, which sends one error beat with zero
   data for each fetched sector and reads and pins nothing in the write buffer.

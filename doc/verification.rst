@@ -9,7 +9,7 @@ error injection and simulated remote writers, and a scoreboard that checks every
 response against the visibility rule. Every run starts from a random initial
 state, holds reset, and checks the concurrent assertions of the RTL. Unit
 testbenches exist for the RAM wrappers, the register block, the MSHR file, the
-fence engine and the replacement logic (``dv/unit``).
+fence engine, the replay queue and the replacement logic (``dv/unit``).
 
 Test plan
 ---------
@@ -297,6 +297,22 @@ counters has a point.
    * - SLVERR on a fill
      - ``bzm_axi_read.c_rresp_slverr``
      - ``err_fill_slverr16``, ``err_poison_drop``, ``poison_dirty_sectors`` and 2 other tests
+   * - SLVERR on the fill of a superseded entry that handed write targets over:
+       its write targets are answered OKAY with the successor's status
+     - ``bzm_mshr.c_write_ok_after_older_error``
+     - ``supersede_wt_answer_follows_fill``, ``supersede_wt_fill_error``, ``supersede_fill_error``
+   * - SLVERR on the fill that carries write-target bytes: a read target of the
+       superseded entry whose half holds them gets the error
+     - ``bzm_mshr.c_read_error_from_chain``
+     - ``supersede_wt_answer_follows_fill``
+   * - A write answered with an error has no effect, and a write answered OKAY
+       is seen by later reads
+     - no point: the scoreboard checks it on every read
+     - every test with fill errors
+   * - A write that touches a valid sector waits for a pending fill of its line
+       instead of joining it
+     - ``bzm_req_decide.c_write_waits_valid_sector``
+     - ``write_target_spans_valid_sector``
    * - DECERR on a fill
      - ``bzm_axi_read.c_rresp_decerr``
      - ``err_fill_decerr_stream``, ``rand_errors``, ``reset_errors_traffic``
@@ -594,6 +610,50 @@ that the same model allows. The state left by the tag walk is unknown to the
 test, so all 2^15 start states are carried and those that disagree with an
 eviction are dropped. The run fails when none is left.
 
+Replay service
+~~~~~~~~~~~~~~
+
+The replay queue has its own testbench (``dv/unit/fair``, ``make unit-fair``),
+written from the interface specification's section "Replay service". It plays
+T2 two cycles after each take by S0, as the pipeline does, and keeps a model of
+the queue in push order with each request's wake condition. A request is ready
+in the model when it is queued, not in flight, its wake level is true and no
+earlier queued request holds it back. The checks are:
+
+* every request that stays ready is taken within 33 cycles in which S0 takes a
+  replay (RQ_ENTRIES + 1, the specification's bound);
+* no other slot is taken twice during one such wait;
+* an offer names a queued request that is not in flight, with its own payload,
+  in the slot it was first offered from, and never one held back by line order;
+* the queue drains to 32 free slots once every level is true.
+
+Three directed storms fill the queue with 31 requests and a watched one, all
+waiting on a wake level that is false, and then raise every level at once. T2
+completes only the watched request and re-arms each other one on
+``WAKE_ORDER``, whose level is always true, as soon as it returns, which is as
+often as the pipeline allows. The storms run with S0 always open, open in half
+the cycles, and with the watched request held back by an earlier request of its
+line and group that T2 completes. In the first the watched request is taken
+after exactly 33 replay cycles, which is the bound. A random phase of 40,000
+cycles follows, over four lines, reads, writes and releases, every wake level
+toggling and a reset in the middle.
+
+Two directed cases check that the service order leaves the order rules alone. A
+write and then a read of one line and group, and two releases of one
+requester, are queued. T2 sends the earlier request back six times with its
+level true, and the later one must not be taken before the earlier one has left
+the queue. Both planted faults below were applied to a copy of the tree and run
+with ``make unit-fair``:
+
+======================================================  ==========================================
+planted fault                                           outcome
+======================================================  ==========================================
+a re-armed slot keeps its age                           all three storms fail, the watched request
+                                                        is never taken
+line order read from the age (a slot is held back only  both order cases fail, and the random phase
+by older slots of its ``ahead_r``)                      offers held-back requests
+======================================================  ==========================================
+
 Reset
 ~~~~~
 
@@ -635,12 +695,20 @@ fail unless offsets 1, 2, 3 and 8 were reached.
   cycles after it. It must return the dirty bytes, and the eviction must write
   them back.
 * ``supersede_fill_error``: SLVERR is forced on the older or on the newer fill.
-  An error on the older fill fails only its targets and poisons nothing. An
-  error on the newer fill fails its target, leaves the older read targets
-  without error, and poisons the line until whole-sector writes clear it. The
-  older write target is answered with an error in both cases, and it and the
-  older read target only after the newer fill's last beat. CNT_RD_ERR rises
-  by one per round.
+  An error on the older fill fails only its read targets and poisons nothing.
+  An error on the newer fill fails its target, leaves the older read targets,
+  whose half holds no write-target bytes, without error, and poisons the line
+  until whole-sector writes clear it. The older write target takes the newer
+  fill's status, and it and the older read target are answered only after the
+  newer fill's last beat. CNT_RD_ERR rises by one per round.
+* ``supersede_wt_fill_error`` and ``supersede_wt_answer_follows_fill``: a
+  partial write W allocates the older entry O, a DEVICE read supersedes it
+  with N, and SLVERR falls on O or on N, with either fill released first. W
+  must be answered OKAY exactly when N's fill succeeds. In the second test a
+  DIE read of W's sector joins O after W and must get an error in every round,
+  later reads of another group and of the writer must see W or get N's poison,
+  and after the set is evicted memory must hold W's bytes when W was answered
+  OKAY and the old bytes when it was not.
 * ``supersede_case_p4``, ``supersede_case_p5`` and ``supersede_case_p6``: the
   three counterexamples of the pipeline model, with both orders of the two
   fills forced by holding their R beats. In P5 and P6 the write's WRITE_ACK
@@ -654,7 +722,7 @@ fail unless offsets 1, 2, 3 and 8 were reached.
   own fill and the line ends fresh with the newer data. It passes on the
   release before the change too, and was seen to fail with
   ``+corrupt_every=7``.
-* ``supersede_random_errors`` (seeds 1 to 3): every requester sends reads,
+* ``supersede_random_errors`` (seeds 1 to 5, 7, 8, 11 and 17): every requester sends reads,
   writes, acquires and releases at all three scopes to 12 write-back and
   write-through lines in two sets, with fills of 40 to 400 cycles out of
   order. At each AR the next AR of that line gets SLVERR with a chance of one
@@ -664,7 +732,57 @@ fail unless offsets 1, 2, 3 and 8 were reached.
   injected bursts. On the present release each seed gives about 87 overlapping
   fills and about 20 errors of each kind. The scoreboard accepts an error
   response on any line that has had a failed fill, so the precise error rules
-  are checked by ``supersede_fill_error``.
+  are checked by the directed tests, while the scoreboard's check of writes
+  answered with an error (see Scoreboard of writes below) runs on every seed.
+
+Scoreboard of writes. Every byte that a read returns must come from a
+version that the visibility rule allows, and a write answered with an error
+is no such version. It neither explains a read nor raises the lower bound of a
+later read of its group. When a byte matches only writes that are not yet
+answered, the scoreboard keeps the claim and fails the read once every one of
+those writes has been answered with an error. A write answered OKAY raises the
+lower bound of every read accepted after the answer, so such a read must
+return it or a newer value until another write overwrites it. Reads answered
+with an error are accepted on any line that has had a failed fill, so a write
+answered OKAY whose bytes are later poisoned is caught only when a read after
+the eviction returns older bytes. Each run prints the number of read bytes that
+waited for the answer of their write and how many of them failed.
+
+We checked that this check fails on the slice before the change, which
+answers W with an error when only O's fill fails. A copy of that release's RTL
+was built with the present testbench. ``supersede_wt_fill_error``,
+``supersede_fill_error`` and ``supersede_wt_answer_follows_fill`` failed on it
+with the scoreboard's own errors (a read that returned the bytes of a write
+answered with an error) besides the tests' expected status, and of seeds 1 to
+30 of ``supersede_random_errors`` seeds 4, 5, 7, 8, 11 and 17 failed on the
+scoreboard alone. Those seeds joined the regression list. On the present RTL
+all 30 seeds pass, and so do seeds 1 to 24 of ``rand_errors``.
+
+The same check failed seed 8 of ``rand_errors``, where a write joined a
+pending entry for one sector and wrote another, dirty sector at once, and a
+read returned those bytes before the fill failed. A write now joins a pending
+entry only when the entry fetches every sector the write touches and none of
+them is valid, and otherwise waits, so seed 8 passes and joined the
+regression list. ``write_target_spans_valid_sector`` runs that case directly:
+the spanning write must wait for the held fill, a read of the valid sector
+queues behind it, and after the failed fill the write is answered OKAY and
+seen in the valid sector while its bytes in the fetched sector fall on the
+poison. On a copy of the RTL without the join rule, both
+``write_target_spans_valid_sector`` and seed 8 of ``rand_errors`` fail with the
+scoreboard's error for a read that returned the bytes of a write answered with
+an error, and both pass on this tree, also on the simulator build.
+``write_error_on_valid_sector`` still fails the check: a write that
+allocates an entry on a present line writes the sectors it covers that are
+already valid at once, so when the fill of its other sector fails it is
+answered with an error while reads return its bytes in the valid sector. It
+is listed in ``dv/tests/known_issues.list``.
+
+The scoreboard knows which sectors a failed fill may have poisoned (every
+sector of a burst with an error, until a whole-sector write answered OKAY
+after it). A partial write answered OKAY into such a sector is dropped with the
+poison by design, so it does not raise the lower bound of later reads. This
+is lenient where a later fill clears the poison, which the scoreboard does not
+follow.
 
 Request port (``dv/tb/tests_port.cpp``). While the harness holds
 ``i_req_valid`` high, the cycles in which a request is accepted are exactly the
@@ -729,6 +847,66 @@ never reads, and it passed. ``port_back_to_back`` was seen to fail when fills
 returned during the miss stream after reset, which is why those fills take 200
 cycles. The bound check of ``clean_walk_bound`` was
 seen to fail with the bound set to 4,000 cycles.
+
+Drops, write answers and the port stage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These directed tests are written from the interface specification's sections
+"Drops", "Superseding", "Errors" and "Acquires and releases", and from the
+design review's cases. They drive the ports only and check the answers, the AXI
+traffic and memory themselves, besides the scoreboard.
+
+===============================  ===============================================================
+test                             check
+===============================  ===============================================================
+``drop_pending_fill``            a drop from another group waits for the pending fill that
+                                 carries a write target into its sector, writes the sector back
+                                 before its answer, and leaves no dirty copy that an eviction
+                                 could write over a later remote write
+``drop_write_through_b``         a drop of a valid write-through sector is not answered before
+                                 the B of an earlier write of it, and a read behind the drop
+                                 issues its AR only after that B and returns the write
+``drop_read_behind_writeback``   reads of a dropped dirty sector, from the dropper's group and
+                                 another, are not answered and read no memory before the B of
+                                 the drop's write-back, then return the bytes from a new fill
+``drop_poisoned_write``          a drop of a poisoned sector (a partial write into it, or a
+                                 write whose fill failed) sends no AW and has no error, the
+                                 first case counts a poison drop, and a read after it returns
+                                 memory without the written bytes
+``drop_behind_read_target``      a drop waits for a read that takes the dropped sector from the
+                                 array, which still returns the written sector
+``werr_handover_status``         one or three write targets handed over to a superseding entry
+                                 stay unanswered until its fill ends and take its status, with
+                                 SLVERR on the older fill, the newer fill or both, and later
+                                 reads and memory after an eviction agree with that status
+``write_spans_valid_sector``     a write across a fetched and a valid sector whose fill fails
+                                 is not answered before the fill, and its bytes in the valid
+                                 sector are seen exactly when it is answered OKAY
+``acquire_in_visit_hold``        an acquire accepted while the clean walk holds S0 for a write
+                                 buffer entry is answered within 8 cycles, and likewise without
+                                 the walk
+``acquire_during_walk``          DEVICE and SYSTEM acquires 0 to 6 cycles apart, with no fill
+                                 pending, are answered within 8 cycles of acceptance before and
+                                 during a clean walk of 512 dirty lines with scrubber visits
+===============================  ===============================================================
+
+Each test was seen to fail on the slice without the change it covers. The drop
+tests fail there because op 4 is an unknown op, and they are listed as known
+issues until the drop is in the slice. ``werr_handover_status`` failed before
+the write answer change in the rounds where only the older fill fails, and
+``write_spans_valid_sector`` failed because the write joined the pending entry
+and its bytes stayed in the valid sector although it was answered with error.
+Both pass with the change on seeds 1 to 4. ``acquire_in_visit_hold`` fails on
+the slice as built, with the acquire unanswered 300 cycles after its
+acceptance. ``acquire_during_walk`` fails on it too, with 137, 158 and 148 of
+512 acquires late during the walk on seeds 1 to 3 (worst 84 cycles) against at
+most 5 cycles before it. Both are listed as known issues.
+
+The replay service bound is counted in cycles in which S0 is open to a replay,
+which the ports do not show, and whether T2 sends a request back cannot be
+forced from them, so the bound has no test at the top level. The unit
+testbench of the replay queue (``make unit-fair``) holds the test of requests
+sent back with their wake condition true.
 
 Fair admission
 --------------
@@ -853,20 +1031,36 @@ backlogged, because the load exists to judge all 16.
 seed  worst deviation  windows judged  backlogged groups   group windows outside
       (of the share)                   per window          the allowance
 ====  ===============  ==============  ==================  ======================
-1     12.5%            8 of 8          16                  4 of 128
-2     12.9%            8 of 8          16                  5 of 128
-3     12.2%            8 of 8          16                  3 of 128
-4     13.6%            8 of 8          16                  6 of 128
-5     10.4%            8 of 8          16                  0 of 128
+1     11.7%            8 of 8          16                  2 of 128
+2     11.9%            8 of 8          16                  4 of 128
+3     12.7%            8 of 8          16                  2 of 128
+4     13.1%            8 of 8          16                  4 of 128
+5     15.5%            8 of 8          15 or 16            3 of 128
 ====  ===============  ==============  ==================  ======================
 
-The target is missed on seeds 1 to 4. Every group window outside its allowance
-belongs to an even group that allocated less than its share, by 15.1 to 19.4
-allocations where 15 are allowed. On every seed the even groups average 134 to
-135 allocations a window and the odd groups 151 to 152. On seed 5 the worst
-window is inside the allowance only because the allowance is rounded up. The
-load gives 0.60 reads accepted per cycle, about 123 AXI reads in flight and
-about 192 reads waiting for an entry on average.
+The target is missed on every seed. On every seed the even groups average 134
+to 136 allocations a window and the odd groups 151 to 153. On seed 5 one group
+is not backlogged in two of the eight windows, which the load also counts as a
+failure. The load gives 0.60 reads accepted per cycle, about 123 AXI reads in
+flight and about 192 reads waiting for an entry on average.
+
+The figures above are for the replay queue in which a re-armed slot becomes the
+youngest. The same ten seeds run with the earlier order, in which a re-armed
+slot kept its age, and with the new one, from the same tree, gave these worst
+deviations (``uc4_fairness_all_groups``, seeds 1 to 10, 60,000 cycles each):
+
+=========================  ==========================================================  =====================
+order                      worst deviation by seed                                     group windows outside
+=========================  ==========================================================  =====================
+re-armed slot keeps age    12.5, 12.0, 12.7, 13.1, 12.3, 12.6, 13.5, 11.9, 14.4, 11.3  37 of 1,280
+re-armed slot youngest     11.7, 11.9, 12.7, 13.1, 15.5, 14.4, 13.5, 11.9, 11.0, 11.3  34 of 1,280
+=========================  ==========================================================  =====================
+
+Six seeds give the same figure to within 0.5 points, and the spread is of the
+same size either way. A window with a group that is not backlogged occurred on
+one seed with the earlier order and on three with the new one. The earlier table
+of this section, measured before later changes of the slice, gave 10.4% to
+13.6%.
 
 We traced the shortfall on seeds 1 and 4 with counters at the request port and
 in the admission unit, in a build that is not part of the tree:
@@ -1229,28 +1423,16 @@ Properties
      - 4 entries, 4 target slots, 4 lines
      - k-induction (smtbmc, k = 6)
      - unbounded, proved
-   * - ``scope_fence``, acquire
+   * - ``scope_fence``
      - No acquire is acknowledged, from a slot or at T2, while an entry it
-       counted is unfilled.
+       counted is unfilled, and no release while a write it counted is
+       outstanding. A fence slot whose wait is over is answered within
+       2 × FENCES + 2 cycles with ``i_rsp_ready`` high, and the head of the T2
+       acknowledgment queue within 2.
      - ``bzm_scope``
      - 2 fence slots, 2 requesters, 3 entries
-     - k-induction (smtbmc, k = 4)
+     - k-induction (smtbmc, k = 8)
      - unbounded, proved
-   * - ``scope_fence``, early
-     - As above, and no release is acknowledged while a write it counted is
-       outstanding.
-     - ``bzm_scope``
-     - as above
-     - abc bmc3
-     - bounded, depth 10, no failure
-   * - ``scope_fence``, late
-     - A fence slot whose wait is over is answered within 2 × FENCES + 2
-       cycles with ``i_rsp_ready`` high, and the head of the T2 acknowledgment
-       queue within 2.
-     - ``bzm_scope``
-     - as above
-     - abc bmc3
-     - bounded, depth 18, no failure
    * - ``wb_order``
      - No fill overtakes the write-back of its line: a read loaded into the AR
        register never finds a write of its line that was live when it was
@@ -1261,8 +1443,8 @@ Properties
      - unbounded, proved
    * - ``fair_replay``
      - A replay-queue slot that can be offered is taken within
-       RQ_ENTRIES + 1 cycles with ``i_replay_ready`` high, unless an older slot
-       is re-armed during its wait.
+       RQ_ENTRIES + 1 cycles with ``i_replay_ready`` high, whatever the other
+       slots and T2 do.
      - ``bzm_fair``
      - 4 queue slots, 16 groups
      - abc pdr
@@ -1302,11 +1484,26 @@ each asserted and so proved with them:
   queue. The pick made a cycle ahead is one-hot and names a parked, released
   entry with that entry's error. A line has at most one unfilled, allocating
   entry that is not superseded, and T2's writer for its line is that entry.
-* ``scope_fence``, acquire: every busy fence slot agrees with the reference
+* ``scope_fence``, acquires: every busy fence slot agrees with the reference
   check in state and kind, a waiting acquire slot's count equals the reference
   count of its unfilled entries, the counts of unfilled entries by scope agree
   with the entries, an entry carries a slot's wait bit only while that slot waits
   for it, and a locked response names a queued acknowledgment or a done slot.
+* ``scope_fence``, releases: each write count of the engine, with its registered
+  events, equals the reference count, and the reference count equals the
+  harness's. The registered write events name modelled requesters, and a
+  registered accept carries its requester's current colour. A requester has a
+  release in a slot or in the T2 queue exactly when its pending bit is set, its
+  outstanding releases are those still before T2 plus that one, and a release in
+  a slot waits on the colour its requester had before the releases still before
+  T2 were accepted. A done release slot has no counted write left, and the T2
+  queue's tail is its head plus its count.
+* ``scope_fence``, answer bound: a slot that is not done has waited no ready
+  cycle. For a done slot, the ready cycles it has waited, plus two for every
+  slot ahead of it in the rotation and one while the T2 queue may be sent first,
+  are at most 2 × FENCES. A held offer counts as the send it will make. The head
+  of the T2 queue has waited at most one ready cycle, and after one it is sent
+  next.
 
 Each property also runs as a concurrent assertion in the top-level regression,
 under Verilator and under the simulator:
@@ -1376,18 +1573,16 @@ leave while it does not. They are the fairness assumptions of the proofs.
   response stage takes a fence acknowledgment in every cycle the response port
   is ready or empty, and holds it one cycle, so at the ports an acquire or
   release whose wait is over is answered within 36 cycles with ``i_rsp_ready``
-  high. The proof is bounded
-  (depth 18), and the bound at full size is checked by ``a_slot_answer_bound`` in
-  simulation only.
+  high. The proof is unbounded at its reduced size, and its invariants hold a
+  done slot to 2 × FENCES ready cycles before its send. The bound at full size
+  is checked by ``a_slot_answer_bound`` in simulation.
 * Replay queue. A slot that can be offered (valid, not in flight, its wake
-  condition true, no older slot of its line and group ahead) is taken by S0
-  within RQ_ENTRIES + 1 cycles with ``i_replay_ready`` high: 5 in the proof,
-  where 4 fails, and 33 at full size. The bound assumes that no older slot is
-  re-armed by T2 during the wait. A re-armed slot keeps its age, and since a
-  replay passes S0 to T2 and back in five cycles, five or more older slots that T2
-  keeps re-arming with their wake condition true could hold a younger slot back
-  without a bound. The queue's order gives no bound in that case, and neither
-  the proof nor ``a_replay_service`` covers it.
+  condition true, no slot of its ``ahead_r`` valid) is taken by S0 within
+  RQ_ENTRIES + 1 cycles with ``i_replay_ready`` high: 5 in the proof, where 4
+  fails, and 33 at full size. T2 may re-arm any slot in flight at any time,
+  with any wake condition, so the proof covers older slots that keep failing
+  T2 with their wake condition true. It holds because a re-armed slot becomes
+  the youngest.
 
 Reachability
 ~~~~~~~~~~~~
@@ -1399,15 +1594,17 @@ interest reachable within the depths used:
   and then the watched target answered, at step 7 of 12. ``mshr_open``: two
   open entries of one line at different scopes (step 4) and a supersede
   (step 3).
-* ``scope_fence``: both fence slots busy with the T2 queue full (step 7 of 10),
+* ``scope_fence``: both fence slots busy with the T2 queue full (step 7 of 14),
   an acquire and a release that waited in a slot and were then answered
-  (steps 3 and 5).
+  (steps 3 and 5), and a done slot at its longest wait of 2 × FENCES ready
+  cycles (step 9).
 * ``wb_order``: a read parked behind a write of its line and sent once the
   buffer emptied, and a read forwarded from an eviction with the buffer full.
 * ``fair_replay``: the watched slot at its longest wait of 5 with the queue
-  full, reached at step 11 by a bounded run (depth 14) that must fail an
-  assertion against it, because the cover search took minutes per step in this
-  unit.
+  full, reached at step 11 by a bounded run (depth 14), and at its longest wait
+  after an older slot was re-armed during it, also at step 11 by a second
+  bounded run (depth 16). Each must fail an assertion against its case, because
+  the cover search took minutes per step in this unit.
 
 Limits
 ~~~~~~
@@ -1415,9 +1612,16 @@ Limits
 * ``mshr_walk`` needed its list invariants. Without them abc pdr left it open
   after 15 minutes, and a bounded check took over a minute for step 14 and six
   for step 15.
-* The release part of ``scope_fence`` and the answer bound are bounded (depths
-  10 and 18). Induction for them needs invariants that tie the write counts and
-  release colours of the engine to the reference, which were not written.
+* ``scope_fence`` needed its release and answer-bound invariants. Without them
+  abc pdr left the answer bound open after 600 s, and induction failed at every
+  depth.
+* The ``scope_fence`` invariants read the engine's write counts, registered
+  write events, release colours, T2 queue pointers and response rotation by
+  name, so a change of those registers must be carried into the harness.
+* The replay bound counts only the cycles in which a slot may replay. A slot
+  held back by an earlier slot of its line waits until that slot leaves the
+  queue, and no bound is proved for that wait, because it depends on T2 taking
+  the earlier request.
 * The proofs hold at the reduced sizes. The bounds at full size are derived from
   the same argument and checked in simulation, not proved.
 
@@ -1427,9 +1631,10 @@ Checking the check
 A proof target passes only when sby exits 0 and every task in its ``.sby``
 file logs a pass (a run that expects a failure passes when it fails). A failed
 or undecided task, a missing log line and the wall-clock limit
-(``FORMAL_TIMEOUT``, 900 s per proof) fail ``make formal``. We planted one fault
-for each new proof in a copy of the tree under ``build/`` and ran the proof's
-make target there:
+(``FORMAL_TIMEOUT``, 900 s per proof) fail ``make formal``. We planted faults
+in a copy of the tree and ran the proof's make target there, or for the last
+four ``scope_fence`` rows its prove task alone. These are deliberate test bugs
+and none of them is in the tree:
 
 ==================  =======================================================  ===============================
 proof               planted fault                                            outcome
@@ -1443,34 +1648,47 @@ proof               planted fault                                            out
                                                                              ``p_walk_kept`` at step 6
 ``scope_fence``     an acquire with one counted entry left is acknowledged   fails at step 2, exit 2
                     at T2
-``wb_order``        a new read ignores the write buffer's block              ``p_fill_after_write`` fails at
-                                                                             step 3, exit 2
+``scope_fence``     a release slot is done with one counted write left       ``p_slot_not_early`` fails at
+                                                                             step 5, exit 2
+``scope_fence``     a release is acknowledged at T2 with one counted write   ``p_queue_not_early`` fails at
+                    left                                                     step 3, exit 2
+``scope_fence``     the T2 queue is always sent ahead of done slots          ``i_slot_waits`` fails at step 7,
+                                                                             exit 2
+``scope_fence``     the response rotation no longer advances                 ``i_slot_waits`` fails at step 6,
+                                                                             exit 2
+``wb_order``        a new read ignores the write buffer's line check         ``p_fill_after_write`` fails at
+                                                                             step 4, exit 2
+``wb_order``        an issue slot ignores the entry allocated in the cycle   ``p_fill_after_write`` fails at
+                    before                                                   step 3, exit 2
 ``fair_replay``     the youngest ready slot is offered first                 ``p_replay_served`` fails, exit 2
+``fair_replay``     a re-armed slot keeps its age                            ``p_replay_served`` fails, exit 2
 ==================  =======================================================  ===============================
 
 Run times
 ~~~~~~~~~
 
-``make formal JOBS=2`` took 204 s of wall clock on the shared 8-core machine, with
-its load average near 25 from other jobs. The tasks of one proof run in parallel,
-two at a time. The times of the tasks in that run were:
+``make formal JOBS=2`` took 54 s of wall clock on the shared 8-core machine, with
+its load average between 7 and 11 from other jobs. The tasks of one proof run in
+parallel, two at a time. The times of the tasks in that run were:
 
-==================================  ==========
-task                                wall clock
-==================================  ==========
-``mshr_fifo``                       2 s
-``mshr_slots``                      24 s
-``mshr_open``, prove and reach      11 s, 18 s
-``mshr_walk``, prove and reach      21 s, 5 s
-``scope_fence``, acquire and reach  6 s, 10 s
-``scope_fence``, early and late     88 s, 80 s
-``wb_order``, prove and reach       2 s, 2 s
-``fair_replay``, prove and reach    48 s, 24 s
-==================================  ==========
+==========================================  ==========
+task                                        wall clock
+==========================================  ==========
+``mshr_fifo``                               1 s
+``mshr_slots``                              15 s
+``mshr_open``, prove and reach              5 s, 7 s
+``mshr_walk``, prove and reach              12 s, 2 s
+``scope_fence``, prove and reach            4 s, 1 s
+``wb_order``, prove and reach               under 1 s each
+``fair_replay``, prove and the two reaches  10 s, 5 s, 10 s
+==========================================  ==========
 
-The ``mshr_walk`` times are from a separate run after its list invariants were
-added, when it became an unbounded proof. An earlier run of the proofs took 349 s with the load between 19 and 27, so
-the figures vary by a factor of about two with the load.
+The read issue has since moved to two stages. On that logic ``make
+formal-wb_order JOBS=1`` took 16 s to prove and 18 s to reach.
+
+An earlier run of the proofs, with the two fence checks still bounded, took
+204 s with the load near 25 and 349 s with the load between 19 and 27, so the
+figures vary by a factor of about two with the load.
 
 Gate-level checks
 -----------------
@@ -1489,17 +1707,34 @@ timing checks off, so the runs check function, not timing.
   outputs (``o_req_ready``, ``o_rsp_valid``, ``o_pready``, ``o_pslverr``,
   ``o_irq``, ``o_awvalid``, ``o_wvalid``, ``o_wlast``, ``o_bready``,
   ``o_arvalid`` and ``o_rready``) must be known from the first edge in reset and
-  in each of the 400 cycles after it, with no ready or valid high in reset. The
-  same run checks the reset rules of the interface specification (section
-  "Reset"): ``o_req_ready`` first high in cycle 257, an ACQUIRE offered from
-  cycle 0 accepted then and answered within 8 cycles, and ID read in cycles 0
-  and 1.
+  in every cycle after it, with no ready or valid high in reset. The same run
+  checks the reset rules of the interface specification (section "Reset"):
+  ``o_req_ready`` first high in cycle 257, an ACQUIRE offered from cycle 0
+  accepted then and answered within 8 cycles, and ID read in cycles 0 and 1.
 
-Data outputs (read data, addresses, write data) are not checked for unknown
-values, since they are defined only with their valid. The run from unknown values
-drives no AXI traffic, so the fill and write-back paths are exercised only by the
-C++ test. Planting a missing reset on the port stage's ready flag in a copy of the
-RTL made the second check report unknown control outputs from the first cycle.
+After the acquire the run drives AXI traffic through a memory model of its own,
+whose bytes read as a function of their address until they are written:
+
+* CTRL.DEFAULT_POLICY is set to write-through, and four DIE reads of whole chunks
+  miss in four lines. Their read bursts are answered 24 cycles after AR, the
+  youngest due burst first, so ids return out of order. Every AR and AW must be
+  an INCR burst of 32-byte beats within one line with the AxCACHE, AxPROT and
+  AxUSER values of the interface specification, and no read id may be reused in
+  flight.
+* A write-through write of 32 bytes must strobe exactly those bytes with their
+  data, and a RELEASE from its requester must be answered after the B response
+  of that write.
+* The written chunk is read back and must hold the written bytes over the
+  memory's own, and the first chunk is read again, which must hit with no read
+  burst and return the same data.
+
+Every response must carry the expected op, id and tag with no error, and read
+data is compared in four states, so an unknown bit fails. Address and data
+outputs are checked only with their valid. In a copy of the testbench whose
+memory model flipped one bit of every R beat of three lines, the run failed on
+all four reads of those lines, the hit among them (run on the RTL). The run is short (419 cycles
+after reset) and drives no error responses, backpressure or merges, which the
+C++ test does.
 
 =====================================  ====================  ==============
 run                                    result                wall clock
@@ -1514,5 +1749,8 @@ run from unknown values                PASS                  4 s and 5 s
 The times were measured in two runs on the shared 8-core machine with a load
 average near 30, on a netlist of 330,949 cells. The second run synthesized the
 netlist first and gave the same figures as the run recorded in the synthesis
-notes. The netlist testbench also passed ``rand_mixed`` (seed 1, 41,782 cycles,
+notes. Those runs predate the AXI traffic of the run from unknown values. With
+it, on a netlist of 341,178 cells, ``make gates`` passed with the netlist
+testbench built in 88 s, ``smoke`` in 1 s and the run from unknown values in
+3 s. The netlist testbench also passed ``rand_mixed`` (seed 1, 41,782 cycles,
 7,732 responses checked) in 273 s, run by hand and not part of ``make gates``.

@@ -245,21 +245,38 @@ void RefModel::check_read(const Pending& p, const Response& rsp, uint64_t cycle)
       uint64_t group_floor[kGroups] = {};  // writes of one group take effect in acceptance order
       int group = req.id >> 2;
       for (const Version& v : versions) {
-        if (v.writer < 0) continue;
-        bool answered = v.ok && v.ack < p.accept;
-        bool group_order = (v.writer >> 2) == group && v.accept < p.accept;
-        if (!answered && !group_order) continue;
+        if (!binds(v, p.accept, group)) continue;
         floor = std::max(floor, v.accept);
         group_floor[v.writer >> 2] = std::max(group_floor[v.writer >> 2], v.accept);
       }
+      std::vector<uint64_t> outstanding;
       for (const Version& v : versions) {
         if (v.value != seen) continue;
         if (v.writer >= 0 && v.accept >= cycle) continue;
         if (v.writer >= 0 && (v.writer >> 2) == group && v.accept > p.accept) continue;
         if (v.writer >= 0 && v.accept < group_floor[v.writer >> 2]) continue;
         if (v.ack != kNever && v.ack < floor) continue;
+        if (v.writer >= 0 && v.ack != kNever && !v.ok) continue;
+        if (v.writer >= 0 && v.ack == kNever) {
+          outstanding.push_back(v.serial);
+          continue;
+        }
         found = true;
         break;
+      }
+      // bytes of writes not yet answered stand until every such write is answered with an error
+      if (!found && !outstanding.empty()) {
+        found = true;
+        uint64_t claim_id = ++next_claim_;
+        ReadClaim& claim = claims_[claim_id];
+        claim.id = req.id;
+        claim.tag = req.tag;
+        claim.addr = req.addr + uint64_t(i);
+        claim.value = seen;
+        claim.answer = cycle;
+        claim.open = int(outstanding.size());
+        for (uint64_t serial : outstanding) claims_by_write_[serial].push_back(claim_id);
+        ++claims_made;
       }
     }
     ++bytes_checked;
@@ -278,6 +295,18 @@ void RefModel::check_read(const Pending& p, const Response& rsp, uint64_t cycle)
                allowed.c_str());
     }
   }
+}
+
+// Whether a local write bounds from below what a read or drop of `group`, accepted at `accept`,
+// may find: it was answered before without error, or it is an earlier write of the same group. A
+// write answered with an error has no effect, and a partial write answered OKAY into a poisoned
+// sector is lost with the poison when the sector is dropped or evicted, so neither binds.
+bool RefModel::binds(const Version& v, uint64_t accept, int group) {
+  if (v.writer < 0 || v.on_poison) return false;
+  bool failed = v.ack != kNever && !v.ok;
+  bool answered = v.ok && v.ack < accept;
+  bool group_order = (v.writer >> 2) == group && v.accept < accept && !failed;
+  return answered || group_order;
 }
 
 // A remote write released at S binds a read at R once the requester was answered for an acquire
@@ -312,15 +341,54 @@ void RefModel::finish_write(const Pending& p, const Response& rsp, uint64_t cycl
       TB_ERROR("id %d tag %d: write of %llx answered with error, no error was injected on the line",
                req.id, req.tag, (unsigned long long)req.addr);
   }
+  // A partial write into a poisoned sector is answered OKAY and dropped with the poison, and a
+  // whole-sector write clears the poison.
   int offset = int(req.addr & 64);
+  bool on_poison[kSectors] = {};
+  for (int sector = offset / kSectorBytes; sector < (offset + kChunkBytes) / kSectorBytes; ++sector) {
+    uint64_t sector_mask = 0xFFFFFFFFull << ((sector * kSectorBytes - offset));
+    if ((req.mask & sector_mask) == 0 || rsp.error) continue;
+    if ((req.mask & sector_mask) == sector_mask) {
+      if (state.poison_since[sector] < p.accept) state.poison_since[sector] = kNever;
+    } else if (state.poison_since[sector] != kNever && state.poison_since[sector] < cycle) {
+      on_poison[sector] = true;
+    }
+  }
   for (int i = 0; i < kChunkBytes; ++i) {
     if (!(req.mask >> i & 1)) continue;
     for (Version& v : state.bytes[offset + i])
       if (v.serial == p.serial) {
         v.ack = cycle;
         v.ok = !rsp.error;
+        v.on_poison = on_poison[(offset + i) / kSectorBytes];
       }
   }
+  if (state.relaxed) {
+    claims_by_write_.erase(p.serial);
+    return;
+  }
+  settle_claims(p.serial, !rsp.error, cycle);
+}
+
+// An answered write settles the reads that returned its bytes before its answer: an OKAY answer
+// explains them, and an error leaves them to the other candidate writes.
+void RefModel::settle_claims(uint64_t serial, bool ok, uint64_t cycle) {
+  auto it = claims_by_write_.find(serial);
+  if (it == claims_by_write_.end()) return;
+  for (uint64_t claim_id : it->second) {
+    auto claim = claims_.find(claim_id);
+    if (claim == claims_.end()) continue;
+    if (!ok && --claim->second.open == 0) {
+      const ReadClaim& c = claim->second;
+      if (++claims_failed <= 4)
+        TB_ERROR("id %d tag %d: read answered @%llu returned %02x at byte %llx, the bytes of a write "
+                 "answered with an error @%llu",
+                 c.id, c.tag, (unsigned long long)c.answer, c.value, (unsigned long long)c.addr,
+                 (unsigned long long)cycle);
+    }
+    if (ok || claim->second.open == 0) claims_.erase(claim);
+  }
+  claims_by_write_.erase(it);
 }
 
 void RefModel::check_acquire(const Pending& p, const Response& rsp, uint64_t cycle) {
@@ -427,12 +495,8 @@ void RefModel::check_drop(const Pending& p, const Response& rsp, uint64_t cycle)
     const std::vector<Version>& versions = state.bytes[b];
     uint8_t seen = mem_->peek(line_addr(line) + uint64_t(b));
     uint64_t floor = 0;
-    for (const Version& v : versions) {
-      if (v.writer < 0) continue;
-      bool answered = v.ok && v.ack < p.accept;
-      bool group_order = (v.writer >> 2) == group && v.accept < p.accept;
-      if (answered || group_order) floor = std::max(floor, v.accept);
-    }
+    for (const Version& v : versions)
+      if (binds(v, p.accept, group)) floor = std::max(floor, v.accept);
     bool found = false;
     for (const Version& v : versions)
       if (v.value == seen && (v.writer < 0 || v.accept < cycle) && (v.ack == kNever || v.ack >= floor))
@@ -462,6 +526,8 @@ void RefModel::on_ar(uint64_t cycle, int id, uint64_t addr, int beats, int scope
   auto record = std::make_shared<ArRecord>();
   record->id = id;
   record->line = line_of(addr);
+  record->first_sector = int((addr & 127) / kSectorBytes);
+  record->sectors = beats;
   record->scope = scope;
   record->cycle = cycle;
   ar_inflight_[id] = record;
@@ -480,7 +546,15 @@ void RefModel::on_r_beat(uint64_t cycle, int id, uint64_t addr, int resp, bool l
   }
   if (last) {
     it->second->done = cycle;
-    if (it->second->error) ++fill_error_bursts;
+    if (it->second->error) {
+      ++fill_error_bursts;
+      auto line = lines_.find(it->second->line);
+      if (line != lines_.end())
+        for (int k = 0; k < it->second->sectors && it->second->first_sector + k < kSectors; ++k) {
+          uint64_t& since = line->second.poison_since[it->second->first_sector + k];
+          since = std::min(since, cycle);
+        }
+    }
     if (it->second->slverr) {
       int reads = 0;
       for (const auto& entry : pending_) {
@@ -562,6 +636,8 @@ void RefModel::fwt_cleared(uint64_t cycle) {
 void RefModel::reset(uint64_t cycle) {
   (void)cycle;
   pending_.clear();
+  claims_.clear();
+  claims_by_write_.clear();
   ar_inflight_.clear();
   byte_written_aw_.clear();
   byte_b_error_.clear();
@@ -574,6 +650,7 @@ void RefModel::reset(uint64_t cycle) {
     state.fwt_since = kNever;
     state.fwt_until = kNever;
     state.drops.clear();
+    for (uint64_t& since : state.poison_since) since = kNever;
     for (int b = 0; b < kLineBytes; ++b) {
       Version base;
       base.value = mem_->peek(line_addr(entry.first) + uint64_t(b));
@@ -602,7 +679,7 @@ void RefModel::prune(uint64_t cycle) {
     for (auto& versions : state.bytes) {
       uint64_t floor = 0;
       for (const Version& v : versions)
-        if (v.writer >= 0 && v.ok && v.ack < oldest_read) floor = std::max(floor, v.accept);
+        if (v.writer >= 0 && v.ok && !v.on_poison && v.ack < oldest_read) floor = std::max(floor, v.accept);
       if (floor == 0) continue;
       versions.erase(std::remove_if(versions.begin(), versions.end(),
                                     [&](const Version& v) { return v.ack != kNever && v.ack < floor; }),
