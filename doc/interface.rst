@@ -667,8 +667,8 @@ a write answered OKAY                      every read accepted after the answer 
 read of a poisoned sector                  error response
 full-sector write to a poisoned sector     clears the poison
 partial write to a poisoned sector         answered OKAY; the sector stays poisoned, so reads
-                                           of it get an error response and an eviction drops
-                                           the written bytes
+                                           of it get an error response, and an eviction or a
+                                           drop removes the written bytes
 eviction of a poisoned dirty sector        the sector is dropped; ERR_STATUS.POISON_DROP,
                                            CNT_POISON_DROP
 BRESP error                                ERR_STATUS.WR_ERR, CNT_WR_ERR, the line enters the
