@@ -315,11 +315,20 @@ module scope_fence_harness
                 || u_scope.u_check.writes_r[u_scope.slot_r[s].id][u_scope.slot_r[s].colour] == '0);
       end
     end
-    events_in_range = (!u_scope.accept_r.valid || 32'(u_scope.accept_r.id) < SMALL_REQUESTERS)
-                   && (!u_scope.done_t2_r.valid || 32'(u_scope.done_t2_r.id) < SMALL_REQUESTERS)
-                   && (!u_scope.done_b_r.valid || 32'(u_scope.done_b_r.id) < SMALL_REQUESTERS);
-    accept_colour_ok = !u_scope.accept_r.valid
-                    || u_scope.accept_r.colour == u_scope.colour_r[u_scope.accept_r.id];
+    // The registered write events are kept in equal copies.
+    events_in_range  = 1'b1;
+    accept_colour_ok = 1'b1;
+    for (int k = 0; k < u_scope.EVENT_COPIES; k++) begin
+      events_in_range = events_in_range
+          && (!u_scope.accept_r[k].valid || 32'(u_scope.accept_r[k].id) < SMALL_REQUESTERS)
+          && (!u_scope.done_t2_r[k].valid || 32'(u_scope.done_t2_r[k].id) < SMALL_REQUESTERS)
+          && (!u_scope.done_b_r[k].valid || 32'(u_scope.done_b_r[k].id) < SMALL_REQUESTERS)
+          && !u_scope.done_drop_r[k].valid
+          && u_scope.accept_r[k] == u_scope.accept_r[0] && u_scope.done_t2_r[k] == u_scope.done_t2_r[0]
+          && u_scope.done_b_r[k] == u_scope.done_b_r[0];
+      accept_colour_ok = accept_colour_ok && (!u_scope.accept_r[k].valid
+          || u_scope.accept_r[k].colour == u_scope.colour_r[u_scope.accept_r[k].id]);
+    end
     queue_ends_ok = u_scope.ack_tail_r == u_scope.ack_head_r + 2'(u_scope.ack_count_r)
                  && u_scope.ack_count_r <= 3'd4;
   end
