@@ -24,6 +24,13 @@ invariant or deadlock, and on a run longer than five minutes.
   sectors into its fill buffer line, and hands its write targets to the new
   entry, whose fill keeps them and leaves them dirty.
 
+The message model also issues drops (``DROPS``) on either line, at either
+sector or both. A drop waits in the replay queue while an entry of its line is
+valid, then takes a write buffer entry with the named dirty sectors (possibly
+none), invalidates the named sectors, and is answered in the step in which
+that entry reaches memory, which is ordered behind the older writes of the
+line as for any write. It counts for its requester's releases until then.
+
 Each model names, at the top of its file, what it leaves out. Rules that the
 microarchitecture leaves open are switches (constants) in the model. The
 default of each switch is the rule we settled on, and the other value
@@ -53,6 +60,11 @@ Both models check the same properties:
   successor is itself, apart from the finished state.
 * Bounded overtaking (message model). A read accepted after a write that waits
   for a named entry must not allocate an entry past that write.
+* Drops (message model). When a drop is answered, memory holds for each named
+  sector at least the newest write acknowledged before the drop was issued,
+  and the remote writer's data when it was released before then. Every read
+  issued after that answer gets those versions as its lower bound, so a read
+  that is served by an old copy fails the stale-read check.
 
 The remote writer writes the data line in memory and then releases at DEVICE
 or SYSTEM scope (both are start states). It writes only lines whose region is
@@ -76,10 +88,10 @@ verifier.
 ===========================================  =========  ===========  ========  =========================
 run (``run.sh`` arguments)                   states     rules fired  time (s)  result
 ===========================================  =========  ===========  ========  =========================
-``scope_msg CONFIG=1`` (routine)             305,859    868,753      25        no error
-``scope_msg CONFIG=2`` (routine)             764,893    2,075,323    62        no error
-``scope_msg CONFIG=3`` (routine)             1,004,379  3,249,780    100       no error
-``scope_msg CONFIG=4 NREQ=3`` (routine)      969,717    2,917,743    112       no error
+``scope_msg CONFIG=1`` (routine)             430,504    1,186,927    32        no error
+``scope_msg CONFIG=2`` (routine)             982,453    2,605,629    70        no error
+``scope_msg CONFIG=3`` (routine)             1,340,655  4,291,260    126       no error
+``scope_msg CONFIG=4 NREQ=3`` (routine)      1,205,054  3,475,072    165       no error
 ``pipeline`` (routine)                       1,591,833  3,879,863    154       no error
 ``pipeline SUP_CLOSE=0``                     1,730,605  4,283,563    201       no error
 ``pipeline WAIT_SUP=0 WAIT_WT=0``            1,350,000  2,840,309    300       stopped at the time limit
@@ -91,9 +103,13 @@ run (``run.sh`` arguments)                   states     rules fired  time (s)  r
 ``scope_msg CONFIG=1 OPS=4 SUP_ARRAY=0``     3,001,223  9,230,498    276       no error
 ``scope_msg CONFIG=3 OPS=4 SUP_UNION=0``     3,580,000  10,358,807   300       stopped at the time limit
 ``pipeline FWD_EPOCH=0 START_PARTIAL=0``     1,052,045  2,381,920    73        no error
+``scope_msg CONFIG=3 DROP_WAIT_LINE=0``      1,351,997  4,319,192    118       no error
 ===========================================  =========  ===========  ========  =========================
 
-The routine ``pipeline`` row was measured with the model in its present form,
+The four routine ``scope_msg`` rows and the ``DROP_WAIT_LINE=0`` row were
+measured with drops in the model, with one or two other jobs of ours running on the
+machine. Drops raised the state counts by a quarter to two fifths. The
+routine ``pipeline`` row was measured with the model in its present form,
 which has write-back line 1, the superseding rules of this release, the hold of
 a handed-over write target (``WT_HOLD``) and the invariant that every
 acknowledged write is in the way, the write buffer or memory. That run took 154
@@ -107,6 +123,14 @@ took 591 seconds of exploration and passed only with ``MODEL_TIMEOUT=900``, and
 ``scope_msg CONFIG=4 NREQ=3`` stopped at the 300-second limit. The time limit
 counts wall-clock seconds, so a routine run must be repeated on a quiet machine
 before it counts.
+
+``DROP_WAIT_LINE=0`` lets a drop wait only for entries that fetch one of its
+sectors, will read one from the array for a read target, or hold its
+write-target bytes. It finds no error at these bounds. The case that needs the
+wait for every entry of the line, a read merging after the drop into a
+no-allocate entry that copied the sector, needs a valid sector in a streaming
+or uncached region and four requests, which the routine configurations do not
+reach, so the slice keeps the wider wait on reasoning alone.
 
 The rule that a handed-over write target takes the status of the fill that
 carries its bytes (interface specification, section "Superseding") left both
