@@ -433,6 +433,35 @@ for a write buffer entry, and found no fault there.
        address and direction, from one that PREADY held.
      - ``apb_setup_in_reset``
 
+Review of the replay service order
+----------------------------------
+
+The same review read the planned change of the replay queue's service order,
+in which a slot that T2 sends back becomes the youngest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - If the order rules read the age that a re-arm changes, a write of one
+       group and line that T2 sends back becomes younger than a later read of
+       the same group and line, and the read passes it. In the same way one
+       requester's second release would pass its first.
+     - medium
+     - The line, group and release order come from each slot's predecessors
+       (``ahead_r``), which are set once at the push and never changed by a
+       re-arm. Only the service order among slots that may replay uses the
+       age, and ``a_age_order`` checks it.
+     - ``make unit-fair``, cases "write then read of one line and group" and
+       "two releases of one requester"; both fail on a copy that reads order
+       from the age
+
 Protocol model counterexamples
 ------------------------------
 
