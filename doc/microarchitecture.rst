@@ -13,9 +13,10 @@ Pipeline timing
 * Port stage (``bzm_req_port``): two places that take the request port into
   flops. The region lookup and the drain generation are made here, in the
   acceptance cycle, and kept with the request.
-* S0: ``bzm_req`` picks one request (a set visit, then a fence from the port
-  stage, then a replay from ``bzm_fair``, then the port stage), writes write data
-  into the write data buffer and reads the tag array for its set.
+* S0: ``bzm_req`` picks one request (a scrubber visit, then a fence from the
+  port stage, then a clean visit, then a replay from ``bzm_fair``, then the port
+  stage), writes write data into the write data buffer and reads the tag array
+  for its set.
 * T1: tag array out, 16-way compare. ``bzm_req`` drives ``lookup`` with the
   request that will sit in T2 in the next cycle. ``bzm_mshr``, ``bzm_fair`` and
   ``bzm_wb`` register their compare results for it.
@@ -98,10 +99,12 @@ T2 outcomes:
   queue on ``WAKE_ORDER`` instead (``handover_busy_r`` in ``bzm_req``).
 * Write to sectors that a pending entry will fill or whose read targets will read
   from the array: in a write-back region, when an open allocating entry of the
-  line exists and no read target covers the sectors, the write becomes a write
-  target of that entry (its bytes are written into the way at T2 and recorded in
-  the write-target mask, and it is answered by the walk). Otherwise it waits for
-  the entry (``WAKE_NAMED``).
+  line fetches every sector the write touches, none of them is valid and no
+  read target covers them, the write becomes a write target of that entry (its
+  bytes are written into the way at T2 and recorded in the write-target mask,
+  and it is answered by the walk). Otherwise it waits for the entry
+  (``WAKE_NAMED``), because bytes written into a valid sector could be read
+  before a fill that may fail.
 * Write-back write otherwise: a write into valid sectors is performed at T2 and
   answered there. Invalid sectors written whole are validated without a fetch.
   Invalid sectors written in part allocate an entry with the write as its first
@@ -109,6 +112,21 @@ T2 outcomes:
 * Write-through, streaming and uncached writes: a write buffer entry receives the
   bytes and the write is answered at T2. The array is updated where the sector
   is valid. Streaming and uncached writes never allocate.
+* Drop: any pending entry of the line (``line_pending``) sends the drop to the
+  replay queue on ``WAKE_NAMED`` for ``line_entry``. Waiting only for the
+  entries of the named sectors is not enough, because a no-allocate entry
+  holds copies of sectors it does not fetch and a later read can merge into
+  it. Without a free write buffer
+  entry it waits on ``WAKE_WB``. Otherwise the drop always allocates a write
+  buffer entry with the drop flag, its id, tag and colour, and the named sectors
+  that are dirty and not poisoned as its sectors (none is allowed). Those
+  sectors are captured by a ``DCMD_NONE`` command with ``victim``, as for the
+  clean walk. One tag write clears the valid, dirty and poison bits of the
+  named sectors. The line-valid bit is never cleared, because a lookup in T1
+  takes its hit from that bit and the T1 to T2 merge forwards only the other
+  fields, so a write in the next cycle would land in a way that no longer
+  holds its line. The answer comes from the
+  write buffer, not from T2.
 * Acquire and release: passed to ``bzm_scope`` on ``t2_fence``; the result says
   whether it was taken or must be replayed on a wake condition.
 
@@ -132,8 +150,8 @@ S0 takes the offered request only while the replay queue has room for it and
 every request in S0 to T2, the data unit has room for their data commands
 (``dcmd_room``), for a write, a write data buffer slot is free, and for a
 release, its requester has room for another outstanding release (``rel_room``).
-Writes are counted for releases and releases take their colour when S0 takes
-them (``wr_accept``, ``rel_accept``). The stage keeps the acceptance order of
+Writes and drops are counted for releases and releases take their colour when
+S0 takes them (``wr_accept``, ``rel_accept``). The stage keeps the acceptance order of
 writes and releases, so a release still counts exactly the writes of its
 requester accepted before it. The clean walk counts writes at acceptance
 instead, with the drain generation they carry.
@@ -142,16 +160,20 @@ Set visits (bzm_req_visit)
 --------------------------
 
 The epoch scrubber and the clean walk share one kind of pipeline slot, the set
-visit. A visit enters S0 ahead of fences, replays and the request port, reads the
-tags of its set like a lookup, makes no lookup in the other units and decides in
-T2, where it holds T2 alone. S0 takes nothing while a visit is in T1, so no
+visit. A scrubber visit enters S0 ahead of every request, and a clean visit
+enters after a fence at the head of the port stage and ahead of replays and the
+rest of the port. A visit reads the tags of its set like a lookup, makes no
+lookup in the other units and decides in T2, where it holds T2 alone. S0 takes nothing while a visit is in T1, so no
 request is in T1 when the visit writes its tags in T2, and the T1 to T2 merge of
 ``bzm_req`` carries only the request's own write. Lookups further behind see the
 visit's write through the pending and forwarding registers of the tag array, as
 they see a request's. The T2 tag write is a ``tag_ways_write_t``: one masked write applied to a set
 of ways. Requests write one way, visits can write several. When a fill meets a
 multi-way write in the fill's way slice, the fill is combined into that way (same
-set) or deferred with a one-cycle T2 pause (other set), as for single writes.
+set) or deferred with a one-cycle T2 pause (other set), as for single writes. The
+pause gates every T2 command, so it is formed from copies of the way slices and
+sets that the pending writes claim, kept apart from the wide registers of the
+writes, and a deferred fill is held with its way decoded.
 
 Scrubber:
 
@@ -225,6 +247,9 @@ Clean walk:
 * A line that needs a write buffer entry when none is free is visited again, and
   ``o_visit_hold`` keeps S0 closed to requests until a visit has taken an entry
   or found the line gone, so write-through traffic cannot starve the walk.
+  Fences pass the hold because they take no write buffer entry. Without that an
+  acquire accepted into the port stage would wait for a B and miss its 8-cycle
+  answer.
 * Completion. A 16-bit vector marks the write buffer entries the walk allocated
   and clears them on their B. A second one does the same for the evictions of
   requests, which reach it from a register one cycle after their T2. When the
@@ -233,7 +258,8 @@ Clean walk:
   one. An eviction carries the dirty sectors of its line as the walk would, and
   the line it evicted may have been dirty at an address that left write-back.
   Later evictions are of lines in sets the walk has passed, so they are left
-  out.
+  out. A drop that writes back dirty sectors joins the same vector as an
+  eviction. A drop with nothing to write has no B and is left out.
 * Walk time. ``a_walk_bounded`` counts the four steps of each visit that the
   bound counts (entering T1, leaving T1, the T2 decision and the cycle that moves
   the walk) and fails at 32,768. Every other cycle of the walk is one the bound
@@ -342,8 +368,11 @@ registered, so ``o_t2`` leaves registers.
   resource.
 * The walk issues one target a cycle on ``o_walk``, from the array for
   allocating entries that are not superseded and from the fill buffer otherwise.
-  The error bit is the entry's own error, and for a write target also its chain
-  error.
+  The error bit of a read target is the entry's own error, or its chain error
+  when a sector of the half it reads is in the entry's write-target mask. The
+  error bit of a write target of a superseded entry is its chain error alone,
+  because its bytes reach the line only by the successor's fill. Any other
+  write target takes the entry's own error.
   The entry is freed (``o_freed``) when its last target is accepted, and its way
   is unpinned then.
 
@@ -357,12 +386,18 @@ Fence engine (bzm_scope)
   ``req.colour``. ``wr_done_t2`` (write-back writes, performed at T2) and
   ``wr_done_b`` (write-through, streaming and uncached writes, on B) count down
   the colour the write carries, and a B error sets that colour's error flag.
-* The three write events (``wr_accept`` with the current colour, ``wr_done_t2``
-  and ``wr_done_b``) are registered and reach the counters one cycle later, so
+* A drop counts against the current colour at S0 like a write, and counts down
+  when its answer is taken at the response port (``wr_done_drop``, with the
+  error of its own write). Its B, if any, is not reported as ``wr_done_b``.
+* The four write events (``wr_accept`` with the current colour, ``wr_done_t2``,
+  ``wr_done_b`` and ``wr_done_drop``) are registered and reach the counters one cycle later, so
   no request port or T2 path ends in a counter adder. A count is zero for the
   release tests when it is zero with the registered events applied, which is
   the count the counter will hold next. Releases therefore see every write
   event from the cycle before, as without the register.
+* Each registered event is kept in four copies, and each copy is decoded for a
+  quarter of the requesters, so no register drives the decoders of all 256
+  counters.
 * A release takes its colour when it is accepted (``rel_accept``). S0 records
   the current colour in ``req.colour``, the current colour advances by one
   (modulo 4) and the outstanding count goes up. Writes accepted after the release
@@ -392,13 +427,25 @@ Fence engine (bzm_scope)
 Replay queue and admission (bzm_fair)
 -------------------------------------
 
-* 32 slots, each holding a request, its wake condition and its age. A replay
-  keeps its slot while it passes S0 to T2; ``rq_update`` then frees the slot or
-  re-arms it with a new wake condition in the same age position. New requests
-  that must wait are pushed by ``rq_update`` with ``replay`` clear.
-* A slot may replay when its wake condition holds and no older slot of the same
-  line is of its group or is a write. The oldest such slot is offered on
-  ``o_replay``.
+* 32 slots, each holding a request, its wake condition, its line-order
+  predecessors (``ahead_r``) and its age (``older_r``). A replay keeps its slot
+  while it passes S0 to T2; ``rq_update`` then frees the slot or re-arms it with
+  a new wake condition. New requests that must wait are pushed by ``rq_update``
+  with ``replay`` clear.
+* ``ahead_r`` is set once at the push, from the queued slots of the same line
+  that are of the request's group or are writes, and from its requester's queued
+  release. A drop counts as a write here and in ``o_t2_order_block``. A slot
+  may replay when its wake condition holds and no slot in its ``ahead_r`` is
+  still valid.
+* Age gives the service order. A pushed slot and a re-armed slot both become the
+  youngest, so a slot that keeps failing T2 with its wake condition true passes
+  a waiting slot at most once. Line order does not depend on age, because
+  ``ahead_r`` is not changed by a re-arm. The oldest slot that may replay is
+  offered on ``o_replay``, and the admission arbiter grants the oldest waiter of
+  the chosen group.
+* A slot that may replay is taken within RQ_ENTRIES + 1 cycles with
+  ``i_replay_ready`` high (33 at full size). In the worst case no offer is
+  registered when it becomes ready, and every other slot is older and ready.
 * ``rq_update`` is registered and applied to the slots one cycle later, so no
   slot state waits on the T2 decision. ``o_free`` counts the registered update,
   so it still shows a T2 push or release from the next cycle on.
@@ -497,7 +544,8 @@ Data path (bzm_data)
   cycle after its own reads the word being written.
 * Walk: write targets are answered with ``WRITE_ACK``, read targets with the
   half read from the way or from the fill buffer slot, with the entry's error.
-* Responses: fence acknowledgments first, then the other sources.
+* Responses: fence acknowledgments first, then drop answers from the write
+  buffer, then the other sources.
 
 Write buffer and AXI master (bzm_wb, bzm_axi)
 ---------------------------------------------
@@ -530,16 +578,50 @@ Writes:
   fence engine. A BRESP error is counted, sets the error status and enters the
   line into the failed-write table, which ``o_t2_fwt_hit`` checks for T2 reads.
 
+Drops:
+
+* A drop entry is allocated like a write, with the drop flag, the requester's
+  tag and possibly no sectors. An entry with sectors is captured by the drop's
+  victim capture and sends its AW as any entry does. An entry without sectors
+  counts as captured at once and sends no AW. It completes, in place of a B, in
+  the first cycle it could send an AW, that is once no older entry of its line
+  is waiting for its B.
+* A completed drop entry offers its answer (WRITE_ACK with the error of its B)
+  to the response port, behind fence acknowledgments, and is freed in the cycle
+  after the answer is taken. The answer handshake also reports ``wr_done_drop``
+  to the fence engine. Entries wait for the response port instead of a queue,
+  so answers cannot overflow.
+* A drop entry is not an eviction, so a read of its line waits for its B and is
+  never served from it.
+
 Reads:
 
-* A read from the MSHR file is checked against the write buffer for its line
-  alone. It parks in a queue of four when the line has a live entry or an
-  earlier read of the line is parked. The head of the queue is checked again
-  with its fetch sectors: a live entry of the line blocks it, except that when
-  the newest one is a captured eviction holding every fetched sector, the forward
-  engine serves the fill from it as ordinary fill beats. A registered priority
-  bit lets the head go ahead of new reads in the cycle after it was free to go
-  and did not.
+* A read from the MSHR file enters one of two issue slots, which take it
+  whenever one is free, so ``o_ar_ready`` comes from registers. It is checked in
+  that cycle against the write buffer and the failed-write table for its line
+  alone, and the slot keeps the result as a flag. In every later cycle the slot
+  compares its line with the write buffer entry allocated in the cycle before
+  (``o_fresh_line``), the only entry that the first check could not see. The
+  oldest slot loads AR when its flag and that compare are clear, and otherwise
+  parks. A read also parks behind an earlier read of its line that parks, so
+  reads of one line leave in order.
+* Parked reads wait in a queue of four. The write buffer checks the head with
+  its fetch sectors and registers the result: a live entry of the line blocks
+  it, except that when the newest one is a captured eviction holding every
+  fetched sector, the forward engine serves the fill from it as ordinary fill
+  beats. The head uses the result of the cycle before, together with the same
+  compare against the entry allocated in that cycle, and a new head waits one
+  cycle for its first result. The entry that the result names for a forward is
+  not freed in that cycle, since the forward starts a cycle after the check.
+* A registered turn bit gives AR to the parked head in the cycle after it was
+  free to go and did not, and to the oldest slot otherwise. The AR word loads in
+  every cycle the AR register is free, from the source that the turn bit
+  selects, and only ``o_arvalid`` waits for the checks. The valid bit, the
+  oldest-slot pointer and the turn bit are kept in four copies, each of which
+  drives a quarter of the AR word.
+* A read takes one cycle more from the MSHR file to AR than with the check in
+  the handshake cycle, because the slot sits between them. That cycle costs use
+  case 1 under one percent of its read bandwidth.
 * ARID is the MSHR entry, one burst in flight per entry. R beats pass a
   two-register skid buffer and are routed to the fill port with their sector.
   R beats and forwarded beats take turns on the fill port when both wait.
@@ -547,9 +629,9 @@ Reads:
 Reads behind a failed write:
 
 * When a write's B is an error, every parked read of its line is marked failed,
-  and so is a read of the line that parks in that cycle. The write is still live
-  in the cycle of its B, so no read of its line can leave for AR before it is
-  marked. A read that reaches the AXI master later and finds its line in the
+  and so is a read of the line in an issue slot. The write is still live in the
+  cycle of its B, so no read of its line can leave for AR before it is marked.
+  A read that reaches the AXI master later and finds its line in the
   failed-write table (``o_ar_fwt_hit``) parks marked.
 * A marked head goes to the forward engine, which sends one error beat with zero
   data for each fetched sector and reads and pins nothing in the write buffer.

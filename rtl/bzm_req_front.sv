@@ -61,6 +61,7 @@ module bzm_req_front
   // UPSTREAM DECODE
   logic                      port_fence;
   logic                      port_write;
+  logic                      port_drop;
   logic                      port_release;
   logic                      port_bad;
   replay_t                   port_entry;
@@ -72,8 +73,12 @@ module bzm_req_front
   logic                      wdb_any;
 
   // HANDSHAKES
+  logic                      free_slot;
+  logic                      scrub_visit;
   logic                      open;
   logic                      release_ok;
+  logic                      fence_ok;
+  logic                      fence_first;
   logic                      port_ok;
   logic                      port_take;
   logic                      replay_take;
@@ -81,6 +86,7 @@ module bzm_req_front
   assign port_fence = i_req.op == OP_ACQUIRE || i_req.op == OP_RELEASE;
   assign port_bad = i_req.bad;
   assign port_write = i_req.op == OP_WRITE && !port_bad;
+  assign port_drop = i_req.op == OP_DROP && !port_bad;
   assign port_release = i_req.op == OP_RELEASE && !port_bad;
 
   always_comb begin
@@ -102,16 +108,23 @@ module bzm_req_front
   end
 
   // ARBITRATION
-  // A set visit goes first, then a fence at the head of the port, then a replay,
-  // then the port. A release waits at the port while its requester has COLOURS-1
-  // releases outstanding, so that no two unanswered releases share a colour.
-  // Replays pass it.
-  assign o_visit_take   = i_open && !skid_valid_r && i_visit_valid;
-  assign open           = i_open && !skid_valid_r && !i_visit_valid && !i_visit_hold;
+  // A scrubber visit goes first, then a fence at the head of the port, then a clean
+  // visit, then a replay, then the port. A release waits at the port while its
+  // requester has COLOURS-1 releases outstanding, so that no two unanswered releases
+  // share a colour. Replays pass it.
+  // A fence also passes the clean walk's hold, which only has to keep writes off the
+  // write buffer. Otherwise a clean visit and a scrubber visit ahead of an acquire,
+  // or a long wait for a free write buffer entry, would break its 8-cycle answer.
+  assign free_slot      = i_open && !skid_valid_r;
+  assign scrub_visit    = i_visit_valid && !i_visit.clean;
   assign release_ok     = !port_release || i_rel_room[i_req.id];
+  assign fence_ok       = free_slot && !scrub_visit && i_port_room && release_ok;
+  assign fence_first    = i_req_valid && port_fence && fence_ok;
+  assign o_visit_take   = free_slot && i_visit_valid && !fence_first;
+  assign open           = free_slot && !i_visit_valid && !i_visit_hold;
   assign port_ok        = open && i_port_room && (!port_write || wdb_any) && release_ok;
-  assign o_req_ready    = port_ok && (port_fence || !i_replay_valid);
-  assign o_replay_ready = open && !(i_req_valid && port_fence && port_ok);
+  assign o_req_ready    = port_fence ? fence_ok : port_ok && !i_replay_valid;
+  assign o_replay_ready = open && !fence_first;
   assign port_take      = i_req_valid && o_req_ready;
   assign replay_take    = i_replay_valid && o_replay_ready;
 
@@ -175,7 +188,7 @@ module bzm_req_front
   assign o_wdb_wr.idx       = wdb_slot;
   assign o_wdb_wr.data      = i_req_data;
   assign o_wdb_wr.mask      = i_req.mask;
-  assign o_wr_accept_valid  = port_take && port_write;
+  assign o_wr_accept_valid  = port_take && (port_write || port_drop);
   assign o_wr_accept_id     = i_req.id;
   assign o_rel_accept_valid = port_take && port_release;
   assign o_rel_accept_id    = i_req.id;
@@ -234,6 +247,16 @@ module bzm_req_front
   c_release_held :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_req_valid && port_release && !i_rel_room[i_req.id]);
+  a_scrub_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_slot && scrub_visit |-> o_visit_take)
+  else $error("bzm_req_front: scrubber visit not taken while S0 was free");
+  a_hold_fences_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) port_take && i_visit_hold |-> port_fence)
+  else $error("bzm_req_front: request other than a fence taken during the clean walk's hold");
+  c_fence_passes_visit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) port_take && i_visit_valid);
+  c_fence_passes_hold :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) port_take && i_visit_hold);
   a_one_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {port_take, replay_take, o_visit_take}

@@ -38,6 +38,10 @@ APB.
 - Region table of eight regions with write-back, write-through, streaming and
   uncached policies, changed at run time under traffic; full-sector
   write-validate and partial-write fetch and merge.
+- Sector drop (op 4), a cache maintenance request that removes the named
+  sectors from the slice. Dirty sectors are written back first, and the
+  answer follows the B of every earlier write of the line, so memory holds the
+  line when it arrives.
 - Set visits in the tag pipeline: an epoch scrubber that demotes stale lines once
   per 128 device or system acquires, and a clean walk that writes back the dirty
   lines of a region leaving write-back, reports completion in CTRL.CLEAN_BUSY and
@@ -56,8 +60,10 @@ APB.
 - Fence engine with 16 slots: acquires wait on per-fence counters fed by the
   entries' wait masks (scoped, conservative or no-merge mode), releases wait on
   per-requester write counters.
-- Replay queue of 32 with level wake-up conditions, group and line order, and MSHR
-  admission over 16 groups with per-period fairness credits (FAIR_PERIOD).
+- Replay queue of 32 with level wake-up conditions, group and line order, a
+  service order in which a ready request is replayed within 33 replay cycles
+  under any traffic, and MSHR admission over 16 groups with per-period fairness
+  credits (FAIR_PERIOD).
 - Data array on 64 fakeram7_256x256 macros in four banks, read-modify-write for
   partial writes, write-target merge into fills, one fill buffer line per entry.
 - 16-entry eviction and write-through buffer with read-after-evict forwarding and
@@ -79,22 +85,22 @@ figures of the load tests move a little from run to run (`doc/verification.rst`,
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| use case 1: downstream read bandwidth, streaming sector reads, 128-cycle round trip, 200,000 cycles | at least 0.90 | 0.950 | `make uc1` |
+| use case 1: downstream read bandwidth, streaming sector reads, 128-cycle round trip, 200,000 cycles | at least 0.90 | 0.941 | `make uc1` |
 | use case 2: device acquire with only die-scope fills pending, from request to response handshake | at most 8 cycles | 5 cycles (conservative mode: 334) | `make test` (uc2_acquire_latency) |
 | use case 3: downstream reads per line and scope, 64 requesters on 8 lines | at most 1 | 1 | `make test` (uc3_hot_merge) |
 | use case 4, hot-spot load of the requirements: deviation from the fair share of allocations in every 4,096-cycle window | at most 10% (rounded up to a whole allocation) | 3.5% worst over seeds 1 to 5, the odd groups backlogged | `make uc4` (uc4_fairness) |
-| use case 4, second load with all 16 groups backlogged in every window | at most 10% | 12.0% to 13.1% worst per seed, 2 to 5 of 128 group windows outside (missed, see known issues) | `make uc4` (uc4_fairness_all_groups) |
+| use case 4, second load with all 16 groups backlogged in every window | at most 10% | 11.7% to 15.5% worst per seed, 2 to 4 of 128 group windows outside (missed, see known issues) | `make uc4` (uc4_fairness_all_groups) |
 | use case 5: requests accepted per cycle on all-hit traffic with 25% partial writes | at least 0.95 | 0.980 | `make uc5` |
 | use case 6: region and merge-mode writes under traffic (every pair of policies and of modes) | scoreboard clean | clean | `make test` (uc6_mode_changes, uc6_wb_exit_remote) |
 | line and branch coverage of `rtl/` | at least 90% | 99.3% of lines, 99.2% of branches | `make coverage` |
 | cover points of the test plan | every point reached | 109 of 109 reached | `make coverage` |
 | protocol models (scope messages with two and three requesters, the T1/T2 pipeline) | every run passes | 5 of 5 pass, the longest in 197 s | `make model` |
-| formal proofs at reduced size | every proof passes | 9 proofs pass: 7 unbounded, 2 bounded at depths 10 and 18 | `make formal` |
+| formal proofs at reduced size | every proof passes | 7 proofs pass, all unbounded | `make formal` |
 | mutants killed | 30, at most 2 waived | 28 of 30 killed, 2 waived | `make mutants` |
-| worst setup slack at 2.5 ns, slow corner, full size | at least 0 | -214.4 ps in the netlist view, 49 failing endpoints in three units (missed, see known issues); the layout estimate meets the clock with 13 ps to spare | `make synth` |
-| layout at reduced size, 2.5 ns, slow and fast corners | no DRC violation, every net routed, no negative slack | missed: on this release detailed routing stops with 546 violations and unrouted nets, so no slack is reported. Earlier trees of the same flow routed every net: 64 violations before this release's RTL changes, 123 on the tree before the write-target hold (worst slack +562.3 ps setup and +16.2 ps hold over both corners, from estimated parasitics); see known issues | `make pnr` |
-| routed netlist equal to its RTL | proved | proved on both earlier layouts; not reached on this release, whose routing stops | `make pnr` |
-| synthesized full slice: one top-level test, and control outputs known after reset from X | pass | pass (netlist of 341,178 cells; ready first high in cycle 257, an acquire answered 5 cycles after acceptance) | `make gates` |
+| worst setup slack at 2.5 ns, slow corner, full size | at least 0 | -82.1 ps in the netlist view, 16 failing endpoints in three units, all through the T2 decision (missed, see known issues); the layout estimate meets the clock with 29 ps to spare | `make synth` |
+| layout at reduced size, 2.5 ns, slow and fast corners | no DRC violation, every net routed, no negative slack | met: 0 violations, 0 of 192,799 nets unrouted; worst slack from extracted parasitics +324.4 ps setup and +60.8 ps hold at the slow corner, +756.2 ps and +16.0 ps at the fast corner (184,098 cells and 62 macros on a 500 um die) | `make pnr` |
+| routed netlist equal to its RTL | proved | proved | `make pnr` |
+| synthesized full slice: one top-level test, and a run from X with control outputs known after reset and AXI traffic | pass | pass (netlist of 341,178 cells; ready first high in cycle 257, an acquire answered 5 cycles after acceptance; from X, 5 read and 1 write bursts, every response checked) | `make gates` |
 
 `make uc1` also reads the bandwidth of use case 1 from the CNT_RD_BYTES counter
 over the same cycles and fails if it differs from the testbench's count of R
@@ -110,7 +116,7 @@ make test
 ```
 
 runs the unit testbenches (RAM wrappers, registers, MSHR file, fence engine,
-replacement) and the top-level regression under Verilator and the simulator.
+replay queue, replacement) and the top-level regression under Verilator and the simulator.
 `make lint` runs Verilator with `-Wall` and slang, `make elab` checks the design
 for latches, combinational loops and undriven or multiply driven nets,
 `make formal` runs the proofs, and `make coverage` and `make mutants` measure the
@@ -130,14 +136,12 @@ notes), `syn/` (constraints), `pnr/` (layout settings and checks), `tools/`
 | issue | reason |
 |---|---|
 | Use case 4 misses 10% when every group is backlogged | Under the second load the port accepts as many reads from every group, and the even groups merge 10 to 14% of theirs into pending entries, so they allocate about 134 a window against 151 for the odd groups. An admission that holds at most 33 misses cannot move that gap; two changes of the credit backlog were measured and made it worse (`doc/verification.rst`, "Every group backlogged"). |
-| The netlist view of `make synth` misses 2.5 ns | worst -214.4 ps on the AR address of `bzm_axi` (the presented read's line through the write buffer and failed-write checks into the AR load enable, over high fan-out nets), -30.8 ps in `bzm_scope` and -13.6 ps in `bzm_mshr`, 49 failing endpoints; the layout estimate of the same run meets the clock. Two RTL changes of the AR issue were measured and failed more endpoints, so they were not kept (`doc/timing.rst`). |
-| The layout has router DRC violations | two layouts of the same flow were tried: halos shared between neighbouring tag macros left 1,526 violations, full halos on every side left 64 with every net routed. On this release the same settings leave 546 violations and unrouted nets in the channels beside the macro pins, and the flow stops after detailed routing (`doc/layout.rst`). |
-| The layout's slacks come from estimated parasitics | extraction refuses a layout with shorts, so the flow's final report stops and the slacks of `make pnr` are timed with parasitics estimated from placement; on this release routing stops first and no slack is reported |
-| The reduced layout is not under 40,000 cells | the full-width data path keeps about 12,000 registers, so the smallest sizes that keep every structure give about 150,000 cells (`doc/layout.rst`) |
+| The netlist view of `make synth` misses 2.5 ns | worst -82.1 ps in `bzm_mshr`, -53.6 ps in `bzm_req` and -9.1 ps in `bzm_scope`, 16 failing endpoints, all on paths from the T2 tag entries through the T2 decision, whose nets of fan-out up to 42 are timed without buffer trees; the layout estimate of the same run meets the clock. The read issue, the fence engine's write events and the tag array's T2 pause were restructured and no longer fail. The runs and attempts are in Synthesis and timing, section "Latest run". |
+| The reduced layout is not under 40,000 cells | the full-width data path keeps about 12,000 registers, so the smallest sizes that keep every structure give about 158,000 cells after synthesis (`doc/layout.rst`) |
 | Two mutants are waived, not killed | M23 and M24 change reset values that no test tells apart; an equivalence check of each unit alone finds differences only under traffic that the slice never gives it during reset (`dv/mutants/waivers.tsv`) |
-| Part of the fence engine's proof is bounded | the release half and the answer bound of the fence engine are checked to depths 10 and 18 at reduced size with no failure; the other proofs are unbounded |
-| The replay queue's service bound assumes no re-armed older entry | a replayed request that fails T2 again keeps its age, so older entries that keep failing with their wake condition true could hold a younger one back; no bound is proved for that case and no test has shown it |
 | Tag writes of T2 and a fill to one way slice in different sets | T2 pauses one cycle instead of queueing and forwarding the later write |
+| A no-allocate entry's copy of a sector can be older than a later write | found by reasoning and not yet shown by a test: a streaming read of sectors 0 and 1 copies valid sector 0 into its entry and fetches sector 1; a streaming or write-through write of sector 0 does not wait for that entry, because only fetched sectors conflict, and is answered; a later streaming read of both sectors merges into the entry and is answered with the old copy of sector 0. A drop avoids the case by waiting for every entry of its line |
 | Writes wait longer than needed on superseded entries | a write to a sector that a superseded entry fetches waits for that fill, and a write-target wait lasts until the entry is freed |
-| A write answered with an error can still take effect | with SLVERR on the fill of the entry that took a write target first, the write is answered with the error while a superseding entry carries its bytes into the line, where later reads find them |
-| The gate-level runs check function only | both runs are zero-delay with timing checks off, and the run from unknown values drives no AXI traffic |
+| A write answered with an error can still take effect in a valid sector | a write-back write that allocates an entry on a present line, for a sector it must fetch, writes the other sectors it covers that are already valid at once, so when the fill fails it is answered with the error while reads return its bytes in those sectors (`write_error_on_valid_sector`, listed in `dv/tests/known_issues.list`) |
+| A partial write into a poisoned sector is answered OKAY and dropped | the sector keeps its poison, so reads of it get an error response and an eviction drops the written bytes |
+| The gate-level runs check function only | both runs are zero-delay with timing checks off, and the run from unknown values drives a short AXI sequence with no error responses or backpressure |
