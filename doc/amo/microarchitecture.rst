@@ -63,12 +63,13 @@ cycles added to a request / response  ``amo-target-pass``        2 / 1          
 hot reductions                        ``amo-target-hot-reduce``  0.985                at least 0.95
 hot atomics on one word               ``amo-target-hot-atomic``  0.998                at least 0.95
 F32 ADD on one word / 16 chunks       ``amo-target-f32``         0.500 / 0.970        at least 0.45 / 0.95
-far atomics outstanding               ``amo-target-far``         peak 32, mean 29.96  32 sustained
+far atomics outstanding               ``amo-target-far``         peak 32, mean 31.40  32 sustained
 local atomic latency                  ``amo-target-latency``     6 cycles             at most 6
 ====================================  =========================  ===================  ====================
 
-The far mean misses the 0.95 x 32 that the test takes as sustained and is listed
-as a known issue. Before the unit was whole, ``make amo-unit-front`` ran the
+The far engine has 40 request entries, so requests wait in it while 32 AXI
+atomics are outstanding; with 32 entries the mean was 29.96, below the 0.95 x 32
+that the test takes as sustained. Before the unit was whole, ``make amo-unit-front`` ran the
 request stage, the hold stage and ``bzm_amo_down`` with a slice model that
 answers in two cycles: 1,999 of 2,000 cycles accepted a passed request, each
 reached the slice port 2 cycles after acceptance, and every answer was offered
@@ -333,7 +334,7 @@ port                    dir        width  meaning
 bzm_amo_far
 ~~~~~~~~~~~
 
-The far engine holds 32 slots (chunk, state, outstanding count), 32 request
+The far engine holds 32 slots (chunk, state, outstanding count), 40 request
 entries that gather lane results, per-requester counts of far atomics queued or
 outstanding, and the AW/W issue and B/R return of up to 32 AXI atomics. A new
 chunk's slot runs the eviction and the drop before its first lane is issued.
