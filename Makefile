@@ -6,6 +6,7 @@ JOBS        ?= 2
 include tools/tools.mk
 -include syn/syn.mk
 -include pnr/pnr.mk
+include rtl/amo/amo.mk
 
 RTL_F       := rtl/bzm.f
 RTL_SIM_F   := rtl/bzm_sim.f
@@ -35,6 +36,7 @@ elab:
 # TESTS
 include dv/unit/unit.mk
 -include dv/tb/tb.mk
+include dv/amo/amo.mk
 
 test: unit-test tb-test
 

@@ -1,0 +1,224 @@
+// One lane of the F32 adder: alignment in the first stage, sum, normalization and rounding in the second.
+module bzm_amo_alu_fadd
+  import bzm_amo_alu_pkg::*;
+#(
+    parameter int unsigned SOURCES = 4
+) (
+    input  logic                     i_clk,
+    input  logic                     i_load,
+    input  logic [SOURCES-1:0][31:0] i_a,       // candidates of the first addend
+    input  logic [SOURCES-1:0]       i_select,  // one-hot
+    input  logic [31:0]              i_b,
+    output logic [31:0]              o_sum
+);
+
+  localparam logic [31:0] CANONICAL_NAN = 32'h7FC0_0000;
+
+  typedef struct packed {
+    logic        special;        // the sum is special_value
+    logic [31:0] special_value;
+    logic        sign;           // sign of the larger magnitude
+    logic [7:0]  exp;            // its exponent
+    logic [23:0] big;            // its significand
+    logic [26:0] lesser;        // smaller significand, aligned, with guard, round and sticky
+    logic        subtract;
+  } stage_t;
+
+  // FIRST STAGE
+  logic [31:0] a;
+  logic        a_sign, b_sign;
+  logic [ 7:0] a_exp, b_exp;
+  logic [22:0] a_frac, b_frac;
+  logic        a_zero, b_zero, a_inf, b_inf, a_nan, b_nan;
+  logic [ 8:0] diff_ab;
+  logic [ 7:0] diff_ba;
+  logic        exp_equal, frac_less, swap_exp, swap;
+  logic [ 7:0] distance;
+  logic        distance_far;
+  logic [23:0] shift_in;
+  logic [49:0] shifted;
+  logic [26:0] aligned_far, aligned_equal;
+  stage_t      stage_d, stage_q;
+
+  // The exponent differences and the fraction compare are formed for every candidate,
+  // so they do not wait for the forwarding select, which comes late.
+  always_comb begin
+    a         = '0;
+    diff_ab   = '0;
+    diff_ba   = '0;
+    exp_equal = 1'b0;
+    frac_less = 1'b0;
+    for (int k = 0; k < SOURCES; k++) begin
+      if (i_select[k]) begin
+        a         = a | i_a[k];
+        diff_ab   = diff_ab | 9'(add32({24'd0, i_a[k][30:23]}, ~{24'd0, i_b[30:23]}, 1'b1));
+        diff_ba   = diff_ba | 8'(add32({24'd0, i_b[30:23]}, ~{24'd0, i_a[k][30:23]}, 1'b1));
+        exp_equal = exp_equal | (i_a[k][30:23] == i_b[30:23]);
+        frac_less = frac_less | below32({9'd0, i_a[k][22:0]}, {9'd0, i_b[22:0]});
+      end
+    end
+  end
+
+  assign {a_sign, a_exp, a_frac} = a;
+  assign {b_sign, b_exp, b_frac} = i_b;
+
+  // Subnormal inputs are zeros of their sign.
+  assign a_zero = a_exp == 8'd0;
+  assign b_zero = b_exp == 8'd0;
+  assign a_inf  = a_exp == 8'hFF && a_frac == '0;
+  assign b_inf  = b_exp == 8'hFF && b_frac == '0;
+  assign a_nan  = a_exp == 8'hFF && a_frac != '0;
+  assign b_nan  = b_exp == 8'hFF && b_frac != '0;
+
+  assign swap_exp     = diff_ab[8];
+  assign swap         = exp_equal ? frac_less : swap_exp;
+  assign distance     = swap_exp ? diff_ba : diff_ab[7:0];
+  assign distance_far = distance[7:5] != '0;
+  assign shift_in     = swap_exp ? {1'b1, a_frac} : {1'b1, b_frac};
+  assign shifted      = {shift_in, 26'd0} >> distance[4:0];
+
+  // From 27 places on every bit of the smaller significand is sticky. Equal exponents
+  // need no shift, so their order comes from the fraction compare alone.
+  assign aligned_far   = distance_far ? 27'd1 : {shifted[49:24], |shifted[23:0]};
+  assign aligned_equal = {frac_less ? {1'b1, a_frac} : {1'b1, b_frac}, 3'd0};
+
+  always_comb begin
+    stage_d          = '0;
+    stage_d.sign     = swap ? b_sign : a_sign;
+    stage_d.exp      = swap ? b_exp : a_exp;
+    stage_d.big      = swap ? {1'b1, b_frac} : {1'b1, a_frac};
+    stage_d.lesser   = exp_equal ? aligned_equal : aligned_far;
+    stage_d.subtract = a_sign != b_sign;
+
+    // SPECIAL OPERANDS
+    stage_d.special = a_zero || b_zero || a_inf || b_inf || a_nan || b_nan;
+    if (a_nan || b_nan || (a_inf && b_inf && a_sign != b_sign)) begin
+      stage_d.special_value = CANONICAL_NAN;
+    end else if (a_inf) begin
+      stage_d.special_value = a;
+    end else if (b_inf) begin
+      stage_d.special_value = i_b;
+    end else if (a_zero && b_zero) begin
+      stage_d.special_value = {a_sign && b_sign, 31'd0};
+    end else if (a_zero) begin
+      stage_d.special_value = i_b;
+    end else begin
+      stage_d.special_value = a;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      stage_q <= stage_d;
+    end
+  end
+
+  // SECOND STAGE
+  localparam int unsigned RIGHT = 0;  // carry out of the sum
+  localparam int unsigned LEVEL = 1;
+  localparam int unsigned LEFT = 2;  // one place of cancellation
+
+  logic [27:0]       sum;
+  logic [2:0][23:0]  place_mant;
+  logic [2:0]        place_guard, place_sticky;
+  // The leading one of a significand is implied in the packed sum.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2:0][24:0]  place_round;
+  logic [26:0]       cancel_norm;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [2:0][31:0]  place_sum;
+  logic [ 7:0]       exp_up, exp_up2, exp_down;
+  logic [ 4:0]       lead;
+  logic signed [9:0] cancel_exp;
+  logic              cancel;
+
+  assign sum = 28'(add32({5'd0, stage_q.big, 3'd0},
+                         stage_q.subtract ? ~{5'd0, stage_q.lesser} : {5'd0, stage_q.lesser},
+                         stage_q.subtract));
+
+  // Each placement is rounded to nearest even from the sum's bits at once, and the
+  // leading bits of the sum choose among them last.
+  assign place_mant[RIGHT]   = sum[27:4];
+  assign place_guard[RIGHT]  = sum[3];
+  assign place_sticky[RIGHT] = |sum[2:0];
+  assign place_mant[LEVEL]   = sum[26:3];
+  assign place_guard[LEVEL]  = sum[2];
+  assign place_sticky[LEVEL] = |sum[1:0];
+  assign place_mant[LEFT]    = sum[25:2];
+  assign place_guard[LEFT]   = sum[1];
+  assign place_sticky[LEFT]  = sum[0];
+
+  assign exp_up   = stage_q.exp + 8'd1;
+  assign exp_up2  = stage_q.exp + 8'd2;
+  assign exp_down = stage_q.exp - 8'd1;
+
+  always_comb begin
+    for (int k = 0; k < 3; k++) begin
+      place_round[k] = 25'(add32({8'd0, place_mant[k]}, 32'd0,
+                                 place_guard[k] && (place_sticky[k] || place_mant[k][0])));
+    end
+
+    // The larger input is normal, so only the right and level placements can overflow,
+    // and a left placement below the normal range is exact.
+    if (stage_q.exp == 8'd254 || (stage_q.exp == 8'd253 && place_round[RIGHT][24])) begin
+      place_sum[RIGHT] = {stage_q.sign, 8'hFF, 23'd0};
+    end else begin
+      place_sum[RIGHT] = {stage_q.sign, place_round[RIGHT][24] ? exp_up2 : exp_up, place_round[RIGHT][22:0]};
+    end
+    if (stage_q.exp == 8'd254 && place_round[LEVEL][24]) begin
+      place_sum[LEVEL] = {stage_q.sign, 8'hFF, 23'd0};
+    end else begin
+      place_sum[LEVEL] = {stage_q.sign, place_round[LEVEL][24] ? exp_up : stage_q.exp,
+                          place_round[LEVEL][22:0]};
+    end
+    if (stage_q.exp == 8'd1) begin
+      place_sum[LEFT] = {stage_q.sign, 31'd0};
+    end else begin
+      place_sum[LEFT] = {stage_q.sign, place_round[LEFT][24] ? stage_q.exp : exp_down,
+                         place_round[LEFT][22:0]};
+    end
+  end
+
+  // A cancellation of two places or more leaves an exact sum, so it needs no rounding.
+  assign cancel = sum[27:25] == 3'b000;
+
+  // The count comes from a tree over the sum's bits, so the shift and the exponent
+  // do not wait for each other.
+  always_comb begin
+    logic [31:0]      zero;
+    logic [31:0][4:0] count;
+    for (int i = 0; i < 32; i++) begin
+      zero[i]  = i < 27 ? !sum[26-i] : 1'b1;
+      count[i] = '0;
+    end
+    for (int level = 0; level < 5; level++) begin
+      for (int i = 0; i < (32 >> (level + 1)); i++) begin
+        count[i] = zero[2*i] ? 5'((1 << level) | count[2*i+1]) : count[2*i];
+        zero[i]  = zero[2*i] && zero[2*i+1];
+      end
+    end
+    lead = count[0];
+  end
+
+  assign cancel_norm = sum[26:0] << lead;
+
+  assign cancel_exp = $signed({2'b00, stage_q.exp}) - $signed({5'd0, lead});
+
+  always_comb begin
+    if (stage_q.special) begin
+      o_sum = stage_q.special_value;
+    end else if (sum == '0) begin
+      o_sum = 32'd0;
+    end else if (cancel) begin
+      o_sum = cancel_exp <= 0 ? {stage_q.sign, 31'd0}
+                              : {stage_q.sign, cancel_exp[7:0], cancel_norm[25:3]};
+    end else if (sum[27]) begin
+      o_sum = place_sum[RIGHT];
+    end else if (sum[26]) begin
+      o_sum = place_sum[LEVEL];
+    end else begin
+      o_sum = place_sum[LEFT];
+    end
+  end
+
+endmodule
