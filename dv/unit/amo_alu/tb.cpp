@@ -155,6 +155,7 @@ const std::vector<Pair> edge_pairs = {
     {0x00800001u, 0x80800000u, "underflow to +0"},
     {0x00C00000u, 0x80800000u, "difference of normals is subnormal"},
     {0x01000000u, 0x80800001u, "cancellation to min normal range"},
+    {0x01000000u, 0x80C00000u, "cancellation to exponent zero"},
     {F_MAX, F_MAX, "overflow to inf"},
     {0xFF7FFFFFu, 0xFF7FFFFFu, "overflow to -inf"},
     {F_MAX, 0x73000000u, "max + half ulp ties to even, stays"},

@@ -1,0 +1,164 @@
+Lane ALU
+========
+
+``bzm_amo_alu`` performs the local atomics of the chunk buffer. It has sixteen
+32-bit lanes, and the 64-bit types use lanes in pairs. Every operation takes
+the L2 and L3 stages of the unit's pipeline, integer and F32 alike, so results
+leave in order and each operation produces exactly one result write and one
+response. Its ports are those of the ``bzm_amo_alu`` table in the unit's
+microarchitecture notes. ``bzm_amo_alu_fadd`` is one lane of the F32 adder and
+``bzm_amo_alu_pkg`` holds the adders both share.
+
+Pipeline
+--------
+
+An operation is taken in cycle t, when ``i_valid`` and ``o_ready`` are both
+high. We keep three results for forwarding.
+
+=====  ==================================================================  ==========================
+stage  contents                                                            result written
+=====  ==================================================================  ==========================
+S      operation taken in t-1: old chunk, integer result chunk, F32 first  not yet
+       stage of every lane, response fields
+W      result chunk and response, offered on ``o_wr`` and ``o_rsp``        in the first cycle in W
+H      entry and chunk of the result written before W's                    before
+=====  ==================================================================  ==========================
+
+* L2 (cycle t). The old chunk is chosen (below), every integer lane is formed
+  and the F32 lanes align their addends. Results go into S.
+* L3 (t+1). The F32 lanes add, normalize and round. The chunk of S, with the
+  F32 lanes or the integer result, is registered into W together with the
+  response.
+* Write and response (t+2). ``o_wr_valid`` is high for exactly the first cycle
+  of a result in W, so the buffer writes it once. ``o_rsp_valid`` stays high
+  until ``i_rsp_ready``. While W holds a response that is not taken, S cannot
+  move and ``o_ready`` is low, so the response waits without blocking the
+  buffer's write port.
+
+An ATOMIC answers with RSP_READ_DATA holding the old value of each selected lane
+and zeros elsewhere. A REDUCE answers with RSP_WRITE_ACK and zero data. The
+``acquire`` and ``scope`` fields pass through unchanged.
+
+Forwarding
+----------
+
+The buffer reads the chunk from its RAM in L1, the cycle before it first offers
+the operation, and holds ``old`` until the operation is taken. ``old`` therefore
+misses every result written from that read cycle on, and every result still in
+S or W. The ALU tracks, for each of W and H, whether its write happened in the
+read cycle of the operation now offered or later. The youngest result of the
+same entry then replaces ``old`` in this order:
+
+#. S, when its entry matches. If S holds an F32 operation its chunk is formed
+   only in L3, so the new operation waits one cycle (``o_ready`` low).
+#. W, when its entry matches and its write is not older than the read.
+#. H, on the same condition.
+#. Otherwise ``old``.
+
+A result whose write is older than the read is never used, even when its entry
+matches, because the buffer can free the entry and fill it with another chunk
+in between. Every result carries the whole chunk, so the youngest match is
+enough. At most three results can be missing from ``old``, because the
+buffer offers nothing new while an operation waits, and the three slots hold
+the three youngest results at the moment they are needed.
+
+Integer operations on one chunk are taken one per cycle. An F32 ADD right after
+another operation on its chunk whose result is an F32 sum waits one cycle, so
+dependent F32 additions run at one every two cycles.
+
+Arithmetic
+----------
+
+Integer lanes compute ADD, MIN, MAX, AND, OR, XOR, INC, DEC, EXCH and CAS as the
+operation table of the unit's specification defines them. A 64-bit pair forms
+its upper half for both carries and selects by the lower half's carry, and its
+compares join the halves (upper signed or unsigned, lower unsigned). The lane's
+byte mask selects which lanes are written. Bytes outside the mask keep the old
+chunk.
+
+The L2 select waits for the entry compares, so each integer result, and the
+exponent differences and fraction compare of each F32 lane, is formed for all
+four candidates of ``old`` and the select picks among finished results.
+
+The F32 adder follows the unit's F32 ADD rules.
+
+* L2 takes subnormal inputs as zeros of their sign and handles zeros,
+  infinities and NaNs as a special result. For normal inputs it orders the
+  operands by magnitude, so the difference is never negative, and shifts the
+  smaller significand right by the exponent difference into 24 bits plus guard,
+  round and sticky.
+* L3 adds or subtracts. A sum that needs at most one place of normalization
+  (carry out, none, or one place left) is rounded to nearest even, with the
+  three placements rounded at once and chosen by the sum's leading bits, and
+  overflows to an infinity of the sum's sign. A cancellation of two places or
+  more happens only for exponents at most one apart, so it is exact. It is
+  normalized by a leading-zero count and flushed to a zero of the sum's sign
+  when it falls below the normal range. An exact zero sum is +0, and -0 + -0
+  is -0.
+
+Verification
+------------
+
+``make unit-amo-alu`` builds the ALU in Verilator behind a model of the buffer's
+RAM timing and checks every result write, response and final chunk against a
+C++ reference written from the operation table (host F32 addition with the
+flush and NaN rules applied around it). The model offers each operation with the
+RAM contents of the cycle before, holds it until taken, stalls the response
+port at random and fills idle entries with new data, so results of a freed
+entry must not be forwarded. Each seed runs 44 F32 edge pairs in both orders
+(subnormals, overflow to infinity, inf + -inf, NaN inputs, ties to even, exact
+cancellation, signed zeros), then the rates below, then 80,000 cycles of random
+operations of every type on hot and spread entries.
+
+=====================================  ======  ============  ========================
+figure (ALU alone, port always ready)  target  measured      make target
+=====================================  ======  ============  ========================
+integer operations on one chunk        0.95    1.000/cycle   ``make unit-amo-alu``
+64-bit operations on one chunk         0.95    1.000/cycle   ``make unit-amo-alu``
+F32 ADD on one chunk                   0.45    0.500/cycle   ``make unit-amo-alu``
+F32 ADD on 16 chunks                   0.95    1.000/cycle   ``make unit-amo-alu``
+=====================================  ======  ============  ========================
+
+The figures are the ALU's share of the unit's targets. The unit's own figures
+need the whole unit and are measured at its top level.
+
+Timing
+------
+
+``make amo-alu-synth`` synthesizes the ALU alone for ASAP7 at 2.5 ns, slow
+corner. By default it uses the ALU's own port budgets (``syn/bzm_amo_alu.sdc``)
+because its ports are inside the unit. ``old`` comes straight from the buffer
+RAM, whose read delay is 218 ps, and the other fields from the buffer's L2
+register, so these inputs get 300 ps. ``AMO_ALU_SDC=syn/bzm_amo_top.sdc`` gives
+every port the unit's 40% budget instead.
+
+The synthesizer reports two figures. The netlist view times wires by fan-out
+alone, before any buffering, and is the figure the slice's timing is judged by.
+The layout estimate adds wires, the clock tree and port buffers after repair.
+
+==========================  ==========  =================  ===============  ========================
+port budgets                target      netlist view       layout estimate  make target
+==========================  ==========  =================  ===============  ========================
+ALU's own                   at least 0  -175.7 ps, 419     meets, 12 ps     ``make amo-alu-synth``
+                                        failing endpoints  to spare
+unit's 40% on every port    at least 0  -251.2 ps, 910     meets, 7 ps      ``make amo-alu-synth``
+                                        failing endpoints  to spare         with ``AMO_ALU_SDC``
+==========================  ==========  =================  ===============  ========================
+
+The netlist view misses 2.5 ns. With the ALU's own budgets the worst paths are:
+
+* -175.7 ps into W. The F32 second stage: the 28-bit sum, the leading-zero
+  count and the exponent of a cancellation, then the result select.
+* -82.0 ps into the F32 first stage: the exponent difference, the alignment
+  shift and the sticky bit.
+* -78.0 ps into S. A 64-bit integer pair: the add with its carry select, then
+  the operation's result select.
+
+The synthesizer maps every adder to a chain of full adders, also those written
+as prefix trees, and meets the clock in its layout estimate, so the netlist view
+moves by tens of picoseconds between runs of similar RTL. We measured six
+versions. The first gave -253.7 ps with the unit's budgets. With the ALU's own
+budgets the later ones gave -286.6, -294.4, -270.9, -175.7 and -223.7 ps, and we
+kept the one at -175.7 ps. A third F32 stage is not a way out, because the local
+atomic's response would then miss the six-cycle target and dependent F32
+additions would run at one in three cycles, below 0.45.
