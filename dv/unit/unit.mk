@@ -40,17 +40,23 @@ unit-csr:
 	    || { tail -20 $(UNIT_OUT)/csr/run-$$s.log; exit 1; }; \
 	done
 
-# Atomic unit ALU against its C++ reference, behind a model of the chunk buffer's RAM timing
+# Atomic unit ALU against its C++ reference, behind a model of the chunk buffer's RAM
+# timing, built by Verilator and by the simulator
+AMO_ALU_VFLAGS := --cc --exe --build -j $(JOBS) --assert -x-initial unique -x-assign unique \
+  --top-module alu_harness -o tb -CFLAGS -O1 -f dv/unit/amo_alu/files.f dv/unit/amo_alu/tb.cpp
+
 unit-amo-alu:
-	@mkdir -p $(UNIT_OUT)/amo_alu
-	$(VERILATOR) --cc --exe --build -j $(JOBS) --assert -x-initial unique -x-assign unique \
-	  --top-module alu_harness --Mdir $(UNIT_OUT)/amo_alu -o tb -CFLAGS -O1 \
-	  -f dv/unit/amo_alu/files.f dv/unit/amo_alu/tb.cpp > $(UNIT_OUT)/amo_alu/build.log 2>&1 \
-	  || (tail -30 $(UNIT_OUT)/amo_alu/build.log; exit 1)
+	@mkdir -p $(UNIT_OUT)/amo_alu/vl $(UNIT_OUT)/amo_alu/sim
+	$(VERILATOR) $(AMO_ALU_VFLAGS) --Mdir $(UNIT_OUT)/amo_alu/vl > $(UNIT_OUT)/amo_alu/vl/build.log 2>&1 \
+	  || (tail -30 $(UNIT_OUT)/amo_alu/vl/build.log; exit 1)
+	$(SIM_VERILATE) $(AMO_ALU_VFLAGS) --Mdir $(UNIT_OUT)/amo_alu/sim > $(UNIT_OUT)/amo_alu/sim/build.log 2>&1 \
+	  || (tail -30 $(UNIT_OUT)/amo_alu/sim/build.log; exit 1)
 	@for s in $(UNIT_SEEDS); do \
-	  echo "unit amo_alu verilator seed $$s"; \
-	  $(UNIT_OUT)/amo_alu/tb +seed=$$s +verilator+rand+reset+2 +verilator+seed+$$s > $(UNIT_OUT)/amo_alu/run-$$s.log 2>&1 \
-	    || { tail -20 $(UNIT_OUT)/amo_alu/run-$$s.log; exit 1; }; \
-	  grep -q '^PASS' $(UNIT_OUT)/amo_alu/run-$$s.log || { tail -20 $(UNIT_OUT)/amo_alu/run-$$s.log; exit 1; }; \
-	  grep -e '^rate' -e '^f32' $(UNIT_OUT)/amo_alu/run-$$s.log; \
+	  for b in vl sim; do \
+	    echo "unit amo_alu $$b seed $$s"; \
+	    $(UNIT_OUT)/amo_alu/$$b/tb +seed=$$s +verilator+rand+reset+2 +verilator+seed+$$s > $(UNIT_OUT)/amo_alu/$$b/run-$$s.log 2>&1 \
+	      || { tail -20 $(UNIT_OUT)/amo_alu/$$b/run-$$s.log; exit 1; }; \
+	    grep -q '^PASS' $(UNIT_OUT)/amo_alu/$$b/run-$$s.log || { tail -20 $(UNIT_OUT)/amo_alu/$$b/run-$$s.log; exit 1; }; \
+	    grep -e '^rate' -e '^f32' $(UNIT_OUT)/amo_alu/$$b/run-$$s.log; \
+	  done; \
 	done

@@ -109,6 +109,19 @@ module bzm_amo_alu
     end
   endfunction
 
+  function automatic logic float_lanes_canonical(input logic [CHUNK_BITS-1:0] chunk,
+                                                 input logic [MASK_W-1:0] mask);
+    float_lanes_canonical = 1'b1;
+    for (int l = 0; l < LANES; l++) begin
+      logic [31:0] lane;
+      lane = chunk[32*l+:32];
+      if (mask[4*l] && ((lane[30:23] == '0 && lane[22:0] != '0) ||
+                        (lane[30:23] == '1 && lane[22:0] != '0 && lane != 32'h7FC0_0000))) begin
+        float_lanes_canonical = 1'b0;
+      end
+    end
+  endfunction
+
   // PIPELINE STATE
   // S holds the operation taken in the cycle before, W the registered result and
   // response, H the result written before W's.
@@ -346,6 +359,12 @@ module bzm_amo_alu
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take |-> !(s_valid && s_float && s_entry == i_op.entry))
   else $error("bzm_amo_alu: F32 result forwarded before it was formed");
+
+  // every F32 lane written is a normal number, a signed zero, an infinity or the canonical NaN
+  a_float_canonical :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s_move && s_float |-> float_lanes_canonical(s_image, s_mask))
+  else $error("bzm_amo_alu: F32 result is subnormal or a non-canonical NaN");
 
   a_rsp_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
