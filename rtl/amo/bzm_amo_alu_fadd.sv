@@ -128,8 +128,6 @@ module bzm_amo_alu_fadd
   /* verilator lint_on UNUSEDSIGNAL */
   logic [2:0][31:0]  place_sum;
   logic [ 7:0]       exp_up, exp_up2, exp_down;
-  logic [ 4:0]       lead;
-  logic signed [9:0] cancel_exp;
   logic              cancel;
 
   assign sum = 28'(add32({5'd0, stage_q.big, 3'd0},
@@ -182,13 +180,28 @@ module bzm_amo_alu_fadd
   // A cancellation of two places or more leaves an exact sum, so it needs no rounding.
   assign cancel = sum[27:25] == 3'b000;
 
-  // The count comes from a tree over the sum's bits, so the shift and the exponent
-  // do not wait for each other.
+  // LEADING ZERO ANTICIPATION
+  // The count of leading zeros is guessed from the operands beside the adder. Below the
+  // first place where they differ, the sum cancels through every place where only the
+  // subtrahend has a one, and the first other place ends the run. The guess is exact or
+  // one short, which the top bit of the shifted sum tells.
+  logic [26:0] minuend;
+  logic [25:0] run_end;
+  logic [ 4:0] guess;
+  logic [26:0] guess_norm;
+  logic [ 7:0] guess_exp, guess_exp_less;
+  logic        guess_tiny, guess_tiny_less, guess_short;
+
+  assign minuend = {stage_q.big, 3'd0};
+
   always_comb begin
     logic [31:0]      zero;
     logic [31:0][4:0] count;
+    for (int i = 0; i < 26; i++) begin
+      run_end[i] = minuend[i+1] != stage_q.lesser[i+1] && !(!minuend[i] && stage_q.lesser[i]);
+    end
     for (int i = 0; i < 32; i++) begin
-      zero[i]  = i < 27 ? !sum[26-i] : 1'b1;
+      zero[i]  = i < 26 ? !run_end[25-i] : 1'b1;
       count[i] = '0;
     end
     for (int level = 0; level < 5; level++) begin
@@ -197,12 +210,16 @@ module bzm_amo_alu_fadd
         zero[i]  = zero[2*i] && zero[2*i+1];
       end
     end
-    lead = count[0];
+    guess = zero[0] ? 5'd26 : count[0];
   end
 
-  assign cancel_norm = sum[26:0] << lead;
-
-  assign cancel_exp = $signed({2'b00, stage_q.exp}) - $signed({5'd0, lead});
+  assign guess_exp       = stage_q.exp - {3'd0, guess};
+  assign guess_exp_less  = stage_q.exp - {3'd0, guess} - 8'd1;
+  assign guess_tiny      = stage_q.exp[7:5] == '0 && guess >= stage_q.exp[4:0];
+  assign guess_tiny_less = stage_q.exp[7:5] == '0 && 6'(guess) + 6'd1 >= {1'b0, stage_q.exp[4:0]};
+  assign guess_norm      = sum[26:0] << guess;
+  assign guess_short     = !guess_norm[26];
+  assign cancel_norm     = guess_short ? guess_norm << 1 : guess_norm;
 
   always_comb begin
     if (stage_q.special) begin
@@ -210,8 +227,11 @@ module bzm_amo_alu_fadd
     end else if (sum == '0) begin
       o_sum = 32'd0;
     end else if (cancel) begin
-      o_sum = cancel_exp <= 0 ? {stage_q.sign, 31'd0}
-                              : {stage_q.sign, cancel_exp[7:0], cancel_norm[25:3]};
+      if (guess_short ? guess_tiny_less : guess_tiny) begin
+        o_sum = {stage_q.sign, 31'd0};
+      end else begin
+        o_sum = {stage_q.sign, guess_short ? guess_exp_less : guess_exp, cancel_norm[25:3]};
+      end
     end else if (sum[27]) begin
       o_sum = place_sum[RIGHT];
     end else if (sum[26]) begin
