@@ -31,9 +31,9 @@ H      entry and chunk of the result written before W's                    befor
   response.
 * Write and response (t+2). ``o_wr_valid`` is high for exactly the first cycle
   of a result in W, so the buffer writes it once. ``o_rsp_valid`` stays high
-  until ``i_rsp_ready``. While W holds a response that is not taken, S cannot
-  move and ``o_ready`` is low, so the response waits without blocking the
-  buffer's write port.
+  until ``i_rsp_ready``. A response that is not taken holds W and S behind it,
+  and a new operation is then taken only while S is empty. The write has
+  already happened, so a slow response port never delays the buffer's RAM.
 
 An ATOMIC answers with RSP_READ_DATA holding the old value of each selected lane
 and zeros elsewhere. A REDUCE answers with RSP_WRITE_ACK and zero data. The
@@ -62,9 +62,9 @@ enough. At most three results can be missing from ``old``, because the
 buffer offers nothing new while an operation waits, and the three slots hold
 the three youngest results at the moment they are needed.
 
-Integer operations on one chunk are taken one per cycle. An F32 ADD right after
-another operation on its chunk whose result is an F32 sum waits one cycle, so
-dependent F32 additions run at one every two cycles.
+Integer operations on one chunk are taken one per cycle. Any operation right
+after an F32 ADD on the same chunk waits one cycle, so dependent F32 additions
+run at one every two cycles.
 
 Arithmetic
 ----------
@@ -91,9 +91,10 @@ The F32 adder follows the unit's F32 ADD rules.
   (carry out, none, or one place left) is rounded to nearest even, with the
   three placements rounded at once and chosen by the sum's leading bits, and
   overflows to an infinity of the sum's sign. A cancellation of two places or
-  more happens only for exponents at most one apart, so it is exact. It is
-  normalized by a leading-zero count and flushed to a zero of the sum's sign
-  when it falls below the normal range. An exact zero sum is +0, and -0 + -0
+  more happens only for exponents at most one apart, so it is exact. Its
+  leading zeros are guessed from the two significands beside the adder (exact
+  or one short, which the top bit after the shift corrects), and it is flushed
+  to a zero of the sum's sign when it falls below the normal range. An exact zero sum is +0, and -0 + -0
   is -0.
 
 Verification
@@ -139,26 +140,29 @@ The layout estimate adds wires, the clock tree and port buffers after repair.
 ==========================  ==========  =================  ===============  ========================
 port budgets                target      netlist view       layout estimate  make target
 ==========================  ==========  =================  ===============  ========================
-ALU's own                   at least 0  -175.7 ps, 419     meets, 12 ps     ``make amo-alu-synth``
+ALU's own                   at least 0  -112.5 ps, 40      meets, 3 ps      ``make amo-alu-synth``
                                         failing endpoints  to spare
-unit's 40% on every port    at least 0  -251.2 ps, 910     meets, 7 ps      ``make amo-alu-synth``
+unit's 40% on every port    at least 0  -254.0 ps, 477     meets, 3 ps      ``make amo-alu-synth``
                                         failing endpoints  to spare         with ``AMO_ALU_SDC``
 ==========================  ==========  =================  ===============  ========================
 
 The netlist view misses 2.5 ns. With the ALU's own budgets the worst paths are:
 
-* -175.7 ps into W. The F32 second stage: the 28-bit sum, the leading-zero
-  count and the exponent of a cancellation, then the result select.
-* -82.0 ps into the F32 first stage: the exponent difference, the alignment
-  shift and the sticky bit.
-* -78.0 ps into S. A 64-bit integer pair: the add with its carry select, then
+* -112.5 ps into W. The F32 second stage: the 28-bit sum, the rounding
+  increment of a placement, then the result select.
+* -6.5 ps into S. A 64-bit integer pair: the add with its carry select, then
   the operation's result select.
+
+With the unit's budgets every input arrives 700 ps later, and the F32 first
+stage (-254.0 ps, the exponent difference, the alignment shift and the sticky
+bit), W (-154.2 ps) and S (-135.2 ps) miss.
 
 The synthesizer maps every adder to a chain of full adders, also those written
 as prefix trees, and meets the clock in its layout estimate, so the netlist view
-moves by tens of picoseconds between runs of similar RTL. We measured six
+moves by tens of picoseconds between runs of similar RTL. We measured seven
 versions. The first gave -253.7 ps with the unit's budgets. With the ALU's own
-budgets the later ones gave -286.6, -294.4, -270.9, -175.7 and -223.7 ps, and we
-kept the one at -175.7 ps. A third F32 stage is not a way out, because the local
+budgets the later ones gave -286.6, -294.4, -270.9, -175.7, -223.7 and -112.5 ps,
+and we kept the last, which guesses the leading zeros of a cancellation from the
+operands beside the adder. A third F32 stage is not a way out, because the local
 atomic's response would then miss the six-cycle target and dependent F32
 additions would run at one in three cycles, below 0.45.

@@ -583,6 +583,9 @@ int main(int argc, char **argv) {
               (unsigned long long)bench.written, (unsigned long long)bench.answered,
               (unsigned long long)bench.cycle);
   bench.dut->final();
+#if VM_COVERAGE
+  bench.context->coveragep()->write("coverage.dat");
+#endif
   if (bench.errors) {
     std::printf("FAIL %u errors\n", bench.errors);
     return 1;
