@@ -156,19 +156,16 @@ module bzm_amo_alu_fadd
                                  place_guard[k] && (place_sticky[k] || place_mant[k][0])));
     end
 
-    // The larger input is normal, so only the right and level placements can overflow,
-    // and a left placement below the normal range is exact.
-    if (stage_q.exp == 8'd254 || (stage_q.exp == 8'd253 && place_round[RIGHT][24])) begin
+    // A rounding carry leaves a zero fraction, so an exponent that it takes to 255 is
+    // already infinity. Only a carry out of the sum at exponent 254 is forced. The larger
+    // input is normal, so a left placement below the normal range is exact.
+    if (stage_q.exp == 8'd254) begin
       place_sum[RIGHT] = {stage_q.sign, 8'hFF, 23'd0};
     end else begin
       place_sum[RIGHT] = {stage_q.sign, place_round[RIGHT][24] ? exp_up2 : exp_up, place_round[RIGHT][22:0]};
     end
-    if (stage_q.exp == 8'd254 && place_round[LEVEL][24]) begin
-      place_sum[LEVEL] = {stage_q.sign, 8'hFF, 23'd0};
-    end else begin
-      place_sum[LEVEL] = {stage_q.sign, place_round[LEVEL][24] ? exp_up : stage_q.exp,
-                          place_round[LEVEL][22:0]};
-    end
+    place_sum[LEVEL] = {stage_q.sign, place_round[LEVEL][24] ? exp_up : stage_q.exp,
+                        place_round[LEVEL][22:0]};
     if (stage_q.exp == 8'd1) begin
       place_sum[LEFT] = {stage_q.sign, 31'd0};
     end else begin
