@@ -140,29 +140,31 @@ The layout estimate adds wires, the clock tree and port buffers after repair.
 ==========================  ==========  =================  ===============  ========================
 port budgets                target      netlist view       layout estimate  make target
 ==========================  ==========  =================  ===============  ========================
-ALU's own                   at least 0  -112.5 ps, 40      meets, 3 ps      ``make amo-alu-synth``
+ALU's own                   at least 0  -137.8 ps, 124     meets, 3 ps      ``make amo-alu-synth``
                                         failing endpoints  to spare
-unit's 40% on every port    at least 0  -254.0 ps, 477     meets, 3 ps      ``make amo-alu-synth``
+unit's 40% on every port    at least 0  -278.6 ps, 627     meets, 0 ps      ``make amo-alu-synth``
                                         failing endpoints  to spare         with ``AMO_ALU_SDC``
 ==========================  ==========  =================  ===============  ========================
 
 The netlist view misses 2.5 ns. With the ALU's own budgets the worst paths are:
 
-* -112.5 ps into W. The F32 second stage: the 28-bit sum, the rounding
+* -137.8 ps into W. The F32 second stage: the 28-bit sum, the rounding
   increment of a placement, then the result select.
-* -6.5 ps into S. A 64-bit integer pair: the add with its carry select, then
+* -67.6 ps into S. A 64-bit integer pair: the add with its carry select, then
   the operation's result select.
+* -32.1 ps into the F32 first stage: the exponent difference, the alignment
+  shift and the sticky bit.
 
 With the unit's budgets every input arrives 700 ps later, and the F32 first
-stage (-254.0 ps, the exponent difference, the alignment shift and the sticky
-bit), W (-154.2 ps) and S (-135.2 ps) miss.
+stage (-278.6 ps), W (-173.8 ps) and S (-137.2 ps) miss by more.
 
 The synthesizer maps every adder to a chain of full adders, also those written
 as prefix trees, and meets the clock in its layout estimate, so the netlist view
-moves by tens of picoseconds between runs of similar RTL. We measured seven
+moves by tens of picoseconds between runs of similar RTL. We measured eight
 versions. The first gave -253.7 ps with the unit's budgets. With the ALU's own
-budgets the later ones gave -286.6, -294.4, -270.9, -175.7, -223.7 and -112.5 ps,
-and we kept the last, which guesses the leading zeros of a cancellation from the
-operands beside the adder. A third F32 stage is not a way out, because the local
-atomic's response would then miss the six-cycle target and dependent F32
-additions would run at one in three cycles, below 0.45.
+budgets the later ones gave -286.6, -294.4, -270.9, -175.7, -223.7, -112.5 and
+-137.8 ps. The last two guess the leading zeros of a cancellation from the
+operands beside the adder, and the last, which is the RTL here, also drops two
+overflow checks that a rounding carry already covers. A third F32 stage is not
+a way out, because the local atomic's response would then miss the six-cycle
+target and dependent F32 additions would run at one in three cycles, below 0.45.
