@@ -106,7 +106,7 @@ final chunk against a C++ reference written from the operation table (host F32
 addition with the flush and NaN rules applied around it). The model offers each
 operation with the RAM contents of the cycle before, holds it until taken,
 stalls the response port at random and fills idle entries with new data, so
-results of a freed entry must not be forwarded. Each seed runs 47 F32 edge pairs
+results of a freed entry must not be forwarded. Each seed runs 50 F32 edge pairs
 in both orders (subnormals, overflow to infinity, inf + -inf, NaN inputs, ties
 to even, exact cancellation, signed zeros), then the rates below, then 80,000
 cycles of random operations of every type on hot and spread entries.
