@@ -154,11 +154,17 @@ const std::vector<Pair> edge_pairs = {
     {F_MIN, 0x80800001u, "underflow to -0"},
     {0x00800001u, 0x80800000u, "underflow to +0"},
     {0x00C00000u, 0x80800000u, "difference of normals is subnormal"},
+    {0x00E00000u, 0x80800000u, "one place of cancellation below normal"},
     {0x01000000u, 0x80800001u, "cancellation to min normal range"},
+    {0x01000000u, 0x80C00000u, "cancellation to exponent zero"},
+    {0x01500000u, 0x81200000u, "cancellation below normal, exact guess"},
+    {0x01C00000u, 0x81200000u, "cancellation to exponent one"},
     {F_MAX, F_MAX, "overflow to inf"},
     {0xFF7FFFFFu, 0xFF7FFFFFu, "overflow to -inf"},
-    {F_MAX, 0x73000000u, "max + half ulp ties to even, stays"},
+    {F_MAX, 0x73000000u, "max + half ulp ties to even and overflows"},
     {F_MAX, 0x73800000u, "max + one ulp overflows"},
+    {F_MAX, 0x72FFFFFFu, "max + just under half ulp stays"},
+    {0x7F000000u, 0x7F000000u, "carry out at exponent 254 overflows"},
     {F_INF, F_NINF, "inf + -inf"},
     {F_NINF, F_INF, "-inf + inf"},
     {F_INF, F_INF, "inf + inf"},
@@ -582,6 +588,9 @@ int main(int argc, char **argv) {
               (unsigned long long)bench.written, (unsigned long long)bench.answered,
               (unsigned long long)bench.cycle);
   bench.dut->final();
+#if VM_COVERAGE
+  bench.context->coveragep()->write("coverage.dat");
+#endif
   if (bench.errors) {
     std::printf("FAIL %u errors\n", bench.errors);
     return 1;
