@@ -89,7 +89,8 @@ module bzm_amo_far
     SLOT_DROP       = 3'd3,
     SLOT_DROP_WAIT  = 3'd4,
     SLOT_ACTIVE     = 3'd5,  // lanes may issue
-    SLOT_FAILED     = 3'd6   // drop answered with error
+    SLOT_FAILED     = 3'd6,  // drop answered with error
+    SLOT_RESERVED   = 3'd7   // taken for the request in the input register
   } slot_state_e;
 
   typedef logic [LANES-1:0][LANE_BITS-1:0] lanes_t;
@@ -137,6 +138,21 @@ module bzm_amo_far
   logic        [     TXNS-1:0][     SEQ_W-1:0]  txn_r_seq_r;
   logic        [FAR_CNT_W-1:0]                  outstanding_r;
 
+  // INPUT REGISTER
+  logic in_valid_r;
+  far_req_t in_r;
+  logic [FAR_SLOT_W-1:0] in_slot_r;  // slot reserved when it was taken
+
+  // ISSUE REGISTER, BETWEEN THE CHOICE AND AW/W
+  logic pick_valid_r;
+  logic [FAR_REQ_W-1:0] pick_entry_r;
+  logic [LANE_W-1:0] pick_lane_r;
+
+  // R RESULT, WRITTEN THE CYCLE AFTER ITS MATCH
+  logic r_write_r;
+  logic [TXN_W-1:0] r_write_txn_r;
+  logic [BUS_WORDS-1:0][LANE_BITS-1:0] r_write_data_r;
+
   // PORT REGISTERS
   logic ready_r;
   logic axi_ready_r;  // B and R taken from cycle 1 on
@@ -168,18 +184,20 @@ module bzm_amo_far
   logic r_error_r;
 
   // TAKE
-  // The chunk is compared with the slot tags in the cycle I2 offers it. A request of a
-  // chunk with a slot joins it; otherwise it takes the lowest free slot.
+  // I2's offer is late in the cycle, so it is only registered here, and the lowest free
+  // slot is reserved with its chunk so that o_tags holds the line from the next cycle.
+  // There the request joins the chunk's slot if it has one, and the reserved slot is
+  // given back with a wake pulse.
   logic take;
   logic [FAR_SLOTS-1:0] slot_hit;
   logic hit_any;
   logic [FAR_SLOT_W-1:0] hit_slot;
   logic [FAR_SLOT_W-1:0] free_slot;
   logic [FAR_REQ_W-1:0] free_entry;
-  logic [FAR_SLOT_W-1:0] take_slot;
-  logic take_alloc;
-  logic take_wide;
-  logic [LANES-1:0] take_lanes;
+  logic joins;  // the request in the input register joins an existing slot
+  logic [FAR_SLOT_W-1:0] in_slot;
+  logic in_wide;
+  logic [LANES-1:0] in_lanes;
 
   assign take = i_req_valid && o_req_ready;
 
@@ -187,7 +205,8 @@ module bzm_amo_far
     hit_slot  = '0;
     free_slot = '0;
     for (int s = FAR_SLOTS - 1; s >= 0; s--) begin
-      slot_hit[s] = slot_state_r[s] != SLOT_FREE && slot_chunk_r[s] == i_req.req.chunk;
+      slot_hit[s] = slot_state_r[s] != SLOT_FREE && slot_state_r[s] != SLOT_RESERVED
+                 && slot_chunk_r[s] == in_r.req.chunk;
       if (slot_hit[s]) hit_slot = FAR_SLOT_W'(s);
       if (slot_state_r[s] == SLOT_FREE) free_slot = FAR_SLOT_W'(s);
     end
@@ -199,21 +218,20 @@ module bzm_amo_far
     end
   end
 
-  assign take_slot  = hit_any ? hit_slot : free_slot;
-  assign take_alloc = take && !hit_any;
-  assign take_wide  = is_wide_type(i_req.req.amo_type);
+  assign joins   = in_valid_r && hit_any;
+  assign in_slot = hit_any ? hit_slot : in_slot_r;
+  assign in_wide = is_wide_type(in_r.req.amo_type);
 
   // whole lanes are checked at decode, so the first byte of a lane stands for it
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      take_lanes[l] = take_wide ? (l % 2 == 0) && i_req.req.mask[8*(l/2)] : i_req.req.mask[4*l];
+      in_lanes[l] = in_wide ? (l % 2 == 0) && in_r.req.mask[8*(l/2)] : in_r.req.mask[4*l];
     end
   end
 
   // ISSUE CHOICE
-  // An entry issues once its slot is active and no older entry of its slot has lanes left,
-  // so the lanes of one chunk reach AXI in the order the atomics were taken. The oldest
-  // such entry issues its lowest lane.
+  // The oldest entry whose slot is active issues its lowest lane. Entries of one slot are
+  // all eligible or none, so the lanes of one chunk reach AXI in the order they were taken.
   logic [FAR_REQS-1:0] issuing;
   logic [FAR_REQS-1:0] eligible;
   logic [FAR_REQS-1:0] pick;
@@ -230,9 +248,6 @@ module bzm_amo_far
     end
     for (int e = 0; e < FAR_REQS; e++) begin
       eligible[e] = issuing[e] && slot_state_r[req_slot_r[e]] == SLOT_ACTIVE;
-      for (int f = 0; f < FAR_REQS; f++) begin
-        if (issuing[f] && older_r[f][e] && req_slot_r[f] == req_slot_r[e]) eligible[e] = 1'b0;
-      end
     end
     for (int e = 0; e < FAR_REQS; e++) begin
       pick[e] = eligible[e];
@@ -256,9 +271,13 @@ module bzm_amo_far
     end
   end
 
+  // A lane is chosen into the issue register, which AW/W take in the next cycle.
+  logic load;
+
   assign txn_room = !(&txn_valid_r);
   assign can_load = (!awvalid_r || i_awready) && (!wvalid_r || i_wready);
-  assign issue    = |pick && txn_room && can_load;
+  assign load     = pick_valid_r && can_load;
+  assign issue    = |pick && txn_room && (!pick_valid_r || load);
 
   // AXI ENCODING
   logic [LANE_BITS-1:0] x_lo;
@@ -279,15 +298,15 @@ module bzm_amo_far
   logic [BUS_WORDS-1:0][LANE_BITS-1:0] enc_data;
   logic [BUS_WORDS-1:0] enc_words;
 
-  assign x_lo       = req_operand_r[pick_entry][pick_lane];
-  assign x_hi       = req_operand_r[pick_entry][pick_lane|LANE_W'(1)];
-  assign c_lo       = req_cmp_r[pick_entry][pick_lane];
-  assign c_hi       = req_cmp_r[pick_entry][pick_lane|LANE_W'(1)];
-  assign enc_wide   = is_wide_type(req_amo_type_r[pick_entry]);
-  assign enc_atomic = req_atomic_r[pick_entry];
-  assign enc_signed = req_amo_type_r[pick_entry] == TYPE_S32 || req_amo_type_r[pick_entry] == TYPE_S64;
-  assign enc_addr   = {slot_chunk_r[req_slot_r[pick_entry]], pick_lane, 2'b00};
-  assign enc_word   = pick_lane[BUS_WORD_W-1:0];
+  assign x_lo       = req_operand_r[pick_entry_r][pick_lane_r];
+  assign x_hi       = req_operand_r[pick_entry_r][pick_lane_r|LANE_W'(1)];
+  assign c_lo       = req_cmp_r[pick_entry_r][pick_lane_r];
+  assign c_hi       = req_cmp_r[pick_entry_r][pick_lane_r|LANE_W'(1)];
+  assign enc_wide   = is_wide_type(req_amo_type_r[pick_entry_r]);
+  assign enc_atomic = req_atomic_r[pick_entry_r];
+  assign enc_signed = req_amo_type_r[pick_entry_r] == TYPE_S32 || req_amo_type_r[pick_entry_r] == TYPE_S64;
+  assign enc_addr   = {slot_chunk_r[req_slot_r[pick_entry_r]], pick_lane_r, 2'b00};
+  assign enc_word   = pick_lane_r[BUS_WORD_W-1:0];
 
   always_comb begin
     logic [AXI_ATOP_W-1:0] base;
@@ -297,9 +316,9 @@ module bzm_amo_far
     enc_user_signed = 1'b0;
     enc_cas         = 1'b0;
     enc_invert      = 1'b0;
-    case (req_amo_op_r[pick_entry])
+    case (req_amo_op_r[pick_entry_r])
       AMO_ADD: begin
-        if (req_amo_type_r[pick_entry] == TYPE_F32) enc_user_op = USER_OP_FADD;
+        if (req_amo_type_r[pick_entry_r] == TYPE_F32) enc_user_op = USER_OP_FADD;
         enc_atop[2:0] = ATOP_ADD;
       end
       AMO_MIN:  enc_atop[2:0] = enc_signed ? ATOP_SMIN : ATOP_UMIN;
@@ -435,7 +454,7 @@ module bzm_amo_far
     end
     for (int s = 0; s < FAR_SLOTS; s++) begin
       slot_release[s] = (slot_state_r[s] == SLOT_ACTIVE || slot_state_r[s] == SLOT_FAILED)
-                      && !slot_used[s] && !(take && hit_any && hit_slot == FAR_SLOT_W'(s));
+                      && !slot_used[s] && !(joins && hit_slot == FAR_SLOT_W'(s));
     end
   end
 
@@ -468,18 +487,25 @@ module bzm_amo_far
   assign drop_load  = drop_any && (!drop_valid_r || i_drop_ready);
 
   // NEXT READY
-  logic [FAR_REQS-1:0] entry_valid_nxt;
+  // A request taken in the next cycle needs a free slot then and a free entry the cycle
+  // after, so one more of each is kept while this cycle's take is still on its way.
+  logic [FAR_REQS-1:0] entry_free_nxt;
   logic [FAR_SLOTS-1:0] slot_free_nxt;
+  logic entry_room;
+  logic slot_room;
 
   always_comb begin
-    entry_valid_nxt = req_valid_r;
-    if (take) entry_valid_nxt[free_entry] = 1'b1;
-    if (rsp_load) entry_valid_nxt[done_entry] = 1'b0;
+    entry_free_nxt = ~req_valid_r;
+    if (in_valid_r) entry_free_nxt[free_entry] = 1'b0;
+    if (rsp_load) entry_free_nxt[done_entry] = 1'b1;
     for (int s = 0; s < FAR_SLOTS; s++) begin
-      slot_free_nxt[s] = (slot_state_r[s] == SLOT_FREE && !(take_alloc && free_slot == FAR_SLOT_W'(s)))
-                       || slot_release[s];
+      slot_free_nxt[s] = slot_state_r[s] == SLOT_FREE || slot_release[s]
+                       || (slot_state_r[s] == SLOT_RESERVED && joins);
     end
   end
+
+  assign entry_room = (entry_free_nxt & (entry_free_nxt - 1'b1)) != '0 || (|entry_free_nxt && !take);
+  assign slot_room  = (slot_free_nxt & (slot_free_nxt - 1'b1)) != '0 || (|slot_free_nxt && !take);
 
   // SLOT REGISTERS
   always_ff @(posedge i_clk) begin
@@ -493,10 +519,10 @@ module bzm_amo_far
     end else begin
       for (int s = 0; s < FAR_SLOTS; s++) begin
         case (slot_state_r[s])
-          SLOT_FREE: begin
-            if (take_alloc && free_slot == FAR_SLOT_W'(s)) begin
-              slot_state_r[s] <= i_req.buf_hit ? SLOT_EVICT : SLOT_DROP;
-            end
+          SLOT_FREE: if (take && free_slot == FAR_SLOT_W'(s)) slot_state_r[s] <= SLOT_RESERVED;
+          SLOT_RESERVED: begin
+            if (joins) slot_state_r[s] <= SLOT_FREE;
+            else slot_state_r[s] <= in_r.buf_hit ? SLOT_EVICT : SLOT_DROP;
           end
           SLOT_EVICT: if (evict_load && evict_pick == FAR_SLOT_W'(s)) slot_state_r[s] <= SLOT_EVICT_WAIT;
           SLOT_EVICT_WAIT: begin
@@ -513,12 +539,12 @@ module bzm_amo_far
           SLOT_ACTIVE, SLOT_FAILED: if (slot_release[s]) slot_state_r[s] <= SLOT_FREE;
           default: slot_state_r[s] <= SLOT_FREE;
         endcase
+        wake_r[s] <= slot_release[s] || (slot_state_r[s] == SLOT_RESERVED && joins);
       end
-      wake_r <= slot_release;
 
       if (issue) begin
         b_issue_r[req_slot_r[pick_entry]] <= b_issue_r[req_slot_r[pick_entry]] + 1'b1;
-        if (enc_atomic) r_issue_r[req_slot_r[pick_entry]] <= r_issue_r[req_slot_r[pick_entry]] + 1'b1;
+        if (req_atomic_r[pick_entry]) r_issue_r[req_slot_r[pick_entry]] <= r_issue_r[req_slot_r[pick_entry]] + 1'b1;
       end
       if (|b_match) b_expect_r[b_id_r] <= b_expect_r[b_id_r] + 1'b1;
       if (|r_match) r_expect_r[r_id_r] <= r_expect_r[r_id_r] + 1'b1;
@@ -526,9 +552,11 @@ module bzm_amo_far
   end
 
   always_ff @(posedge i_clk) begin
-    if (take_alloc) begin
+    if (take) begin
       slot_chunk_r[free_slot] <= i_req.req.chunk;
       slot_entry_r[free_slot] <= i_req.buf_entry;
+      in_r                    <= i_req;
+      in_slot_r               <= free_slot;
     end
   end
 
@@ -539,10 +567,10 @@ module bzm_amo_far
       req_to_issue_r <= '0;
       req_pending_r  <= '0;
     end else begin
-      if (take) begin
+      if (in_valid_r) begin
         req_valid_r[free_entry]    <= 1'b1;
-        req_to_issue_r[free_entry] <= take_lanes;
-        req_pending_r[free_entry]  <= take_lanes;
+        req_to_issue_r[free_entry] <= in_lanes;
+        req_pending_r[free_entry]  <= in_lanes;
       end
       if (issue) req_to_issue_r[pick_entry][pick_lane] <= 1'b0;
       if (retire) req_pending_r[txn_entry_r[retire_txn]][txn_lane_r[retire_txn]] <= 1'b0;
@@ -557,27 +585,27 @@ module bzm_amo_far
   end
 
   always_ff @(posedge i_clk) begin
-    if (take) begin
+    if (in_valid_r) begin
       for (int f = 0; f < FAR_REQS; f++) begin
         older_r[f][free_entry] <= 1'b1;
         older_r[free_entry][f] <= 1'b0;
       end
-      req_slot_r[free_entry]     <= take_slot;
-      req_atomic_r[free_entry]   <= i_req.req.op == REQ_ATOMIC;
-      req_amo_op_r[free_entry]   <= i_req.req.amo_op;
-      req_amo_type_r[free_entry] <= i_req.req.amo_type;
-      req_acquire_r[free_entry]  <= i_req.req.sem[0];
-      req_scope_r[free_entry]    <= i_req.req.scope;
-      req_id_r[free_entry]       <= i_req.req.id;
-      req_tag_r[free_entry]      <= i_req.req.tag;
-      req_operand_r[free_entry]  <= i_req.req.data;
-      req_cmp_r[free_entry]      <= i_req.req.cmp;
+      req_slot_r[free_entry]     <= in_slot;
+      req_atomic_r[free_entry]   <= in_r.req.op == REQ_ATOMIC;
+      req_amo_op_r[free_entry]   <= in_r.req.amo_op;
+      req_amo_type_r[free_entry] <= in_r.req.amo_type;
+      req_acquire_r[free_entry]  <= in_r.req.sem[0];
+      req_scope_r[free_entry]    <= in_r.req.scope;
+      req_id_r[free_entry]       <= in_r.req.id;
+      req_tag_r[free_entry]      <= in_r.req.tag;
+      req_operand_r[free_entry]  <= in_r.req.data;
+      req_cmp_r[free_entry]      <= in_r.req.cmp;
     end
   end
 
-  // Started, error and result bits are written by take, issue, retire and R in one place.
+  // Started, error and result bits are written by allocation, issue, retire and R in one place.
   always_ff @(posedge i_clk) begin
-    if (take) begin
+    if (in_valid_r) begin
       req_started_r[free_entry] <= 1'b0;
       req_error_r[free_entry]   <= 1'b0;
       req_result_r[free_entry]  <= '0;
@@ -587,12 +615,12 @@ module bzm_amo_far
     for (int e = 0; e < FAR_REQS; e++) begin
       if (req_failed[e]) req_error_r[e] <= 1'b1;
     end
-    if (|r_match) begin
-      req_result_r[txn_entry_r[r_txn]][txn_lane_r[r_txn]] <=
-          r_data_r[txn_lane_r[r_txn][BUS_WORD_W-1:0]];
-      if (txn_wide_r[r_txn]) begin
-        req_result_r[txn_entry_r[r_txn]][txn_lane_r[r_txn]|LANE_W'(1)] <=
-            r_data_r[txn_lane_r[r_txn][BUS_WORD_W-1:0]|BUS_WORD_W'(1)];
+    if (r_write_r) begin
+      req_result_r[txn_entry_r[r_write_txn_r]][txn_lane_r[r_write_txn_r]] <=
+          r_write_data_r[txn_lane_r[r_write_txn_r][BUS_WORD_W-1:0]];
+      if (txn_wide_r[r_write_txn_r]) begin
+        req_result_r[txn_entry_r[r_write_txn_r]][txn_lane_r[r_write_txn_r]|LANE_W'(1)] <=
+            r_write_data_r[txn_lane_r[r_write_txn_r][BUS_WORD_W-1:0]|BUS_WORD_W'(1)];
       end
     end
   end
@@ -614,8 +642,8 @@ module bzm_amo_far
       txn_slot_r[free_txn]   <= req_slot_r[pick_entry];
       txn_entry_r[free_txn]  <= pick_entry;
       txn_lane_r[free_txn]   <= pick_lane;
-      txn_wide_r[free_txn]   <= enc_wide;
-      txn_has_r_r[free_txn]  <= enc_atomic;
+      txn_wide_r[free_txn]   <= is_wide_type(req_amo_type_r[pick_entry]);
+      txn_has_r_r[free_txn]  <= req_atomic_r[pick_entry];
       txn_b_seq_r[free_txn]  <= b_issue_r[req_slot_r[pick_entry]];
       txn_r_seq_r[free_txn]  <= r_issue_r[req_slot_r[pick_entry]];
       txn_b_done_r[free_txn] <= 1'b0;
@@ -637,14 +665,17 @@ module bzm_amo_far
   // AXI REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      awvalid_r   <= 1'b0;
-      wvalid_r    <= 1'b0;
-      axi_ready_r <= 1'b0;
-      b_valid_r   <= 1'b0;
-      r_valid_r   <= 1'b0;
+      awvalid_r    <= 1'b0;
+      wvalid_r     <= 1'b0;
+      axi_ready_r  <= 1'b0;
+      b_valid_r    <= 1'b0;
+      r_valid_r    <= 1'b0;
+      r_write_r    <= 1'b0;
+      pick_valid_r <= 1'b0;
+      in_valid_r   <= 1'b0;
     end else begin
       axi_ready_r <= 1'b1;
-      if (issue) begin
+      if (load) begin
         awvalid_r <= 1'b1;
         wvalid_r  <= 1'b1;
       end else begin
@@ -653,16 +684,24 @@ module bzm_amo_far
       end
       b_valid_r <= i_bvalid && o_bready;
       r_valid_r <= i_rvalid && o_rready;
+      r_write_r <= |r_match;
+      if (issue) pick_valid_r <= 1'b1;
+      else if (load) pick_valid_r <= 1'b0;
+      in_valid_r <= take;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (issue) begin
-      awid_r   <= req_slot_r[pick_entry];
+      pick_entry_r <= pick_entry;
+      pick_lane_r  <= pick_lane;
+    end
+    if (load) begin
+      awid_r   <= req_slot_r[pick_entry_r];
       awaddr_r <= enc_addr;
       awsize_r <= enc_size;
       awatop_r <= enc_atop;
-      awuser_r <= {enc_user_signed, enc_user_op, req_scope_r[pick_entry]};
+      awuser_r <= {enc_user_signed, enc_user_op, req_scope_r[pick_entry_r]};
       wdata_r  <= enc_data;
       for (int k = 0; k < BUS_WORDS; k++) begin
         wstrb_r[4*k+:4] <= {4{enc_words[k]}};
@@ -673,6 +712,8 @@ module bzm_amo_far
     r_id_r    <= i_rid;
     r_data_r  <= i_rdata;
     r_error_r <= i_rresp[1];
+    r_write_txn_r  <= r_txn;
+    r_write_data_r <= r_data_r;
   end
 
   // EVICTION, DROP AND RESPONSE REGISTERS
@@ -695,7 +736,7 @@ module bzm_amo_far
       else if (i_drop_ready) drop_valid_r <= 1'b0;
       if (rsp_load) rsp_valid_r <= 1'b1;
       else if (i_rsp_ready) rsp_valid_r <= 1'b0;
-      ready_r <= !(&entry_valid_nxt) && |slot_free_nxt;
+      ready_r <= entry_room && slot_room;
     end
   end
 
@@ -729,6 +770,7 @@ module bzm_amo_far
     for (int e = 0; e < FAR_REQS; e++) begin
       if (req_valid_r[e]) o_busy_ids[req_id_r[e]] = 1'b1;
     end
+    if (in_valid_r) o_busy_ids[in_r.req.id] = 1'b1;
     if (rsp_valid_r) o_busy_ids[rsp_r.rsp.id] = 1'b1;
   end
 
@@ -766,20 +808,26 @@ module bzm_amo_far
   // Fields checked before the far engine, byte mask bits inside a lane, and the low
   // response bit, since EXOKAY is taken as OKAY.
   logic unused_inputs;
-  assign unused_inputs = ^{i_req.req.cls, i_req.req.sem[1], i_req.req.policy, i_req.req.rel_error,
-                           i_req.req.mask, i_rlast, i_evict_done_entry, i_bresp[0], i_rresp[0]};
+  assign unused_inputs = ^{in_r.req.cls, in_r.req.sem[1], in_r.req.policy, in_r.req.rel_error,
+                           in_r.req.mask, in_r.buf_entry, i_rlast, i_evict_done_entry, i_bresp[0],
+                           i_rresp[0]};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [FAR_SLOTS-1:0] slot_dup;
   logic [FAR_SLOTS-1:0] slot_is_free;
+  logic [FAR_SLOTS-1:0] slot_is_reserved;
 
   always_comb begin
     slot_dup = '0;
-    for (int s = 0; s < FAR_SLOTS; s++) slot_is_free[s] = slot_state_r[s] == SLOT_FREE;
+    for (int s = 0; s < FAR_SLOTS; s++) begin
+      slot_is_free[s]     = slot_state_r[s] == SLOT_FREE;
+      slot_is_reserved[s] = slot_state_r[s] == SLOT_RESERVED;
+    end
     for (int s = 0; s < FAR_SLOTS; s++) begin
       for (int u = s + 1; u < FAR_SLOTS; u++) begin
         if (slot_state_r[s] != SLOT_FREE && slot_state_r[u] != SLOT_FREE
+            && slot_state_r[s] != SLOT_RESERVED && slot_state_r[u] != SLOT_RESERVED
             && slot_chunk_r[s] == slot_chunk_r[u]) slot_dup[s] = 1'b1;
       end
     end
@@ -828,9 +876,16 @@ module bzm_amo_far
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rvalid |-> i_rlast)
   else $error("bzm_amo_far: R of an atomic without RLAST");
   a_take_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> slot_state_r[free_slot] == SLOT_FREE)
+  else $error("bzm_amo_far: request taken without a free slot");
+  a_entry_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_valid_r |-> !req_valid_r[free_entry])
+  else $error("bzm_amo_far: request registered without a free entry");
+  a_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take |-> !req_valid_r[free_entry] && (hit_any || slot_state_r[free_slot] == SLOT_FREE))
-  else $error("bzm_amo_far: request taken without a free entry or slot");
+    (in_valid_r ? slot_state_r[in_slot_r] == SLOT_RESERVED && $onehot(slot_is_reserved)
+                : slot_is_reserved == '0))
+  else $error("bzm_amo_far: reserved slot without its request");
   a_take_far :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take |-> i_req.req.cls == CLASS_FAR && (i_req.req.op == REQ_ATOMIC || i_req.req.op == REQ_REDUCE))
@@ -852,7 +907,7 @@ module bzm_amo_far
   c_drop_failed :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_drop_error);
   c_join :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) take && hit_any);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) joins);
 `endif
 
 endmodule

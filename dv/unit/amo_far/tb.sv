@@ -323,7 +323,9 @@ module tb;
     r.req.scope = bzm_pkg::scope_e'(rnd(3));
     r.req.id = REQ_ID_W'(rnd(REQUESTERS - 1));
     r.req.tag = TXN_TAG_W'(tag_next);
+    // A chunk under a far slot has no buffer entry, since its local atomics are held.
     r.buf_hit = rnd(4) == 0;
+    for (int s = 0; s < FAR_SLOTS; s++) if (tags[s].valid && tags[s].chunk == r.req.chunk) r.buf_hit = 0;
     r.buf_entry = BUF_W'(rnd(BUF_ENTRIES));
     return r;
   endfunction
