@@ -155,6 +155,8 @@ module bzm_amo_far
 
   // PORT REGISTERS
   logic ready_r;
+  logic evt_far_r;  // events registered, so no input reaches an output
+  logic evt_drop_error_r;
   logic axi_ready_r;  // B and R taken from cycle 1 on
   logic awvalid_r;
   logic wvalid_r;
@@ -724,7 +726,11 @@ module bzm_amo_far
       drop_valid_r  <= 1'b0;
       rsp_valid_r   <= 1'b0;
       ready_r       <= 1'b0;
+      evt_far_r        <= 1'b0;
+      evt_drop_error_r <= 1'b0;
     end else begin
+      evt_far_r        <= issue && !req_started_r[pick_entry];
+      evt_drop_error_r <= i_drop_done_valid && i_drop_done.error;
       if (evict_load) begin
         evict_valid_r <= 1'b1;
         evict_busy_r  <= 1'b1;
@@ -800,10 +806,10 @@ module bzm_amo_far
   assign o_bready         = axi_ready_r;
   assign o_rready         = axi_ready_r;
 
-  assign o_evt_far        = issue && !req_started_r[pick_entry];
+  assign o_evt_far        = evt_far_r;
   assign o_evt_pending    = outstanding_r;
   assign o_evt_far_error  = retire && txn_error_r[retire_txn];
-  assign o_evt_drop_error = i_drop_done_valid && i_drop_done.error;
+  assign o_evt_drop_error = evt_drop_error_r;
 
   // Fields checked before the far engine, byte mask bits inside a lane, and the low
   // response bit, since EXOKAY is taken as OKAY.

@@ -226,6 +226,7 @@ module tb;
   } expect_t;
 
   expect_t expected[int];  // by tag
+  longint aw_order[chunk_t][$];  // lane addresses of each chunk in the order they must issue
 
   // Atomics of one chunk reach memory in the order they were taken, so the reference
   // performs each in full when it is taken.
@@ -251,6 +252,7 @@ module tb;
         logic [63:0] result;
         logic lane_error;
         if (!r.req.mask[4*l]) continue;
+        aw_order[r.req.chunk].push_back((longint'(r.req.chunk) << 6) + 4 * l);
         old = {wide ? ref_mem[word_of(r.req.chunk, l+1)] : 32'h0, ref_mem[word_of(r.req.chunk, l)]};
         x = {wide ? r.req.data[32*(l+1)+:32] : 32'h0, r.req.data[32*l+:32]};
         c = {wide ? r.req.cmp[32*(l+1)+:32] : 32'h0, r.req.cmp[32*l+:32]};
@@ -493,6 +495,8 @@ module tb;
     end
   endtask
 
+  far_tag_t [FAR_SLOTS-1:0] tags_seen = '0;
+
   // OBSERVE AT THE CLOCK EDGE
   logic aw_wait_r = 0;
   logic w_wait_r = 0;
@@ -556,9 +560,17 @@ module tb;
       if (drop_done_valid && !drop_done.error) slot_dropped[drop_done.slot] = 1;
       for (int s = 0; s < FAR_SLOTS; s++) if (wake[s]) slot_dropped[s] = 0;
 
+      // slots freed with their wake pulse
+      for (int s = 0; s < FAR_SLOTS; s++) begin
+        if (wake[s] != (tags_seen[s].valid && !tags[s].valid)) fail($sformatf("slot %0d freed without its wake, or woken while held", s));
+      end
+      tags_seen = tags;
+
       // AW and W
       if (awvalid && awready) begin
         aw_t aw;
+        if (aw_order[chunk_of(awaddr)].size() == 0) fail($sformatf("AW %h that no request asked for", awaddr));
+        else if (aw_order[chunk_of(awaddr)].pop_front() != longint'(awaddr)) fail($sformatf("AW %h out of its chunk's order", awaddr));
         if (!slot_dropped[awid]) fail($sformatf("AW on ID %0d before its drop was answered", awid));
         if (chunk_of(awaddr) != slot_chunk[awid]) fail($sformatf("AW of chunk %h on the ID of chunk %h", chunk_of(awaddr), slot_chunk[awid]));
         if (awlen != 0 || awburst != AXI_BURST_INCR || awcache != AXI_CACHE || awprot != AXI_PROT) fail("AW attributes");
