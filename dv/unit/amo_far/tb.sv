@@ -291,6 +291,7 @@ module tb;
   bit took = 0;
   int unsigned source_chunks = CHUNKS;  // chunk indices below this are drawn
   bit full_lanes = 0;
+  bit directed = 0;  // the sequence drives the request port itself
 
   function automatic far_req_t make_request(input int unsigned chunk_index);
     far_req_t r;
@@ -652,8 +653,9 @@ module tb;
       rvalid <= 1'b0;
     end else begin
       // request offer, changed at random while not taken
-      if (took) req_valid <= 1'b0;
-      if (!source_on || taken_count >= take_limit) begin
+      if (directed) begin
+        if (took) req_valid <= 1'b0;
+      end else if (!source_on || taken_count >= take_limit) begin
         req_valid <= 1'b0;
       end else if (!req_valid || took || rnd(4) == 0) begin
         req_valid <= rnd(10) < 8;
@@ -717,6 +719,82 @@ module tb;
   end
 
   // TEST SEQUENCE
+  // One lane of a REDUCE on a new chunk, then a second one while the slot is active. Every
+  // port is ready and memory answers in 10 cycles.
+  function automatic far_req_t one_lane(input int unsigned lane);
+    far_req_t r;
+    r = '0;
+    r.req.cls = CLASS_FAR;
+    r.req.op = REQ_REDUCE;
+    r.req.amo_op = AMO_ADD;
+    r.req.amo_type = TYPE_U32;
+    r.req.chunk = chunk_at(0);
+    r.req.mask[4*lane+:4] = 4'hF;
+    r.req.data[32*lane+:32] = 32'd1;
+    r.req.id = 6'd9;
+    r.req.tag = TXN_TAG_W'(tag_next);
+    return r;
+  endfunction
+
+  task automatic directed_timing();
+    int n;
+    int t_take;
+    int t_drop;
+    int t_done;
+    int t_aw;
+    int t_take2;
+    int t_aw2;
+    int t_b;
+    int t_rsp;
+    int aws;
+    int bs;
+    directed = 1;
+    ready_permille = 1000;
+    lat_min = 10;
+    lat_max = 10;
+    {t_take, t_drop, t_done, t_aw, t_take2, t_aw2, t_b, t_rsp} = {8{-1}};
+    aws = 0;
+    bs = 0;
+    @(negedge clk);
+    req_valid <= 1'b1;
+    req <= one_lane(0);
+    for (n = 0; n < 200 && t_rsp < 0; n++) begin
+      @(posedge clk);
+      if (req_valid && req_ready) begin
+        if (t_take < 0) t_take = n;
+        else t_take2 = n;
+      end
+      if (drop_valid && t_drop < 0) t_drop = n;
+      if (drop_done_valid && t_done < 0) t_done = n;
+      if (awvalid && awready) begin
+        aws++;
+        if (aws == 1) t_aw = n;
+        if (aws == 2) t_aw2 = n;
+      end
+      if (bvalid && bready) begin
+        bs++;
+        if (bs == 2) t_b = n;
+      end
+      if (rsp_valid && bs == 2 && t_rsp < 0) t_rsp = n;
+      @(negedge clk);
+      if (t_aw >= 0 && t_take2 < 0 && !req_valid) begin
+        req_valid <= 1'b1;
+        req <= one_lane(1);
+      end
+    end
+    $display("timing: take %0d, drop offered %0d, drop answered %0d, AW %0d; second take %0d, AW %0d; last B %0d, response %0d",
+             t_take, t_drop, t_done, t_aw, t_take2, t_aw2, t_b, t_rsp);
+    if (t_drop != t_take + 3) fail($sformatf("drop offered %0d cycles after the take, expected 3", t_drop - t_take));
+    if (t_aw != t_done + 3) fail($sformatf("first AW %0d cycles after the drop's answer, expected 3", t_aw - t_done));
+    if (t_aw2 != t_take2 + 4) fail($sformatf("AW %0d cycles after the take on an active slot, expected 4", t_aw2 - t_take2));
+    if (t_rsp != t_b + 4) fail($sformatf("response %0d cycles after the last B, expected 4", t_rsp - t_b));
+    directed = 0;
+    ready_permille = 700;
+    lat_min = 2;
+    lat_max = 40;
+    wait_quiet(1000);
+  endtask
+
   task automatic wait_quiet(input int unsigned limit);
     int unsigned waited;
     waited = 0;
@@ -754,6 +832,9 @@ module tb;
     #1 rst_n = 1'b1;
     @(posedge clk);
     if (req_ready) fail("ready in cycle 0");
+
+    // DIRECTED TIMING
+    directed_timing();
 
     // OUTSTANDING LIMIT
     // Requests of every lane, more than 32 in all, with memory stalled: exactly 32 AWs go out.
