@@ -122,6 +122,7 @@ module bzm_amo_far
   logic        [ FAR_REQS-1:0][     LANES-1:0]  req_to_issue_r;
   logic        [ FAR_REQS-1:0][     LANES-1:0]  req_pending_r;
   logic        [ FAR_REQS-1:0]                  req_started_r;
+  logic        [ FAR_REQS-1:0]                  req_active_r;  // its slot is active
   logic        [ FAR_REQS-1:0]                  req_error_r;
 
   // AXI TRANSACTIONS IN FLIGHT
@@ -143,10 +144,10 @@ module bzm_amo_far
   far_req_t in_r;
   logic [FAR_SLOT_W-1:0] in_slot_r;  // slot reserved when it was taken
 
-  // ISSUE REGISTER, BETWEEN THE CHOICE AND AW/W
-  logic pick_valid_r;
-  logic [FAR_REQ_W-1:0] pick_entry_r;
-  logic [LANE_W-1:0] pick_lane_r;
+  // ISSUE QUEUE, BETWEEN THE CHOICE AND AW/W
+  logic [1:0] queue_count_r;
+  logic [1:0][FAR_REQ_W-1:0] queue_entry_r;
+  logic [1:0][LANE_W-1:0] queue_lane_r;
 
   // R RESULT, WRITTEN THE CYCLE AFTER ITS MATCH
   logic r_write_r;
@@ -234,22 +235,27 @@ module bzm_amo_far
   // ISSUE CHOICE
   // The oldest entry whose slot is active issues its lowest lane. Entries of one slot are
   // all eligible or none, so the lanes of one chunk reach AXI in the order they were taken.
-  logic [FAR_REQS-1:0] issuing;
+  // The choice only clears its lane and enters a queue of two, which AW/W empty, so no
+  // AXI ready and no lane encoder lies on the path through the age compare.
   logic [FAR_REQS-1:0] eligible;
   logic [FAR_REQS-1:0] pick;
+  logic [FAR_REQS-1:0][LANES-1:0] lowest;  // lowest lane to issue, one-hot
+  logic [FAR_REQS-1:0][FAR_SLOTS-1:0] entry_slot;  // slot of each entry, one-hot
+  logic [FAR_SLOTS-1:0] issue_slot;
   logic [FAR_REQ_W-1:0] pick_entry;
   logic [LANE_W-1:0] pick_lane;
   logic can_load;
   logic [TXN_W-1:0] free_txn;
   logic txn_room;
   logic issue;
+  logic load;
 
   always_comb begin
     for (int e = 0; e < FAR_REQS; e++) begin
-      issuing[e] = req_valid_r[e] && |req_to_issue_r[e];
-    end
-    for (int e = 0; e < FAR_REQS; e++) begin
-      eligible[e] = issuing[e] && slot_state_r[req_slot_r[e]] == SLOT_ACTIVE;
+      eligible[e]   = req_valid_r[e] && |req_to_issue_r[e] && req_active_r[e];
+      lowest[e]     = req_to_issue_r[e] & ~(req_to_issue_r[e] - 1'b1);
+      entry_slot[e] = '0;
+      entry_slot[e][req_slot_r[e]] = 1'b1;
     end
     for (int e = 0; e < FAR_REQS; e++) begin
       pick[e] = eligible[e];
@@ -259,12 +265,14 @@ module bzm_amo_far
     end
 
     pick_entry = '0;
+    issue_slot = '0;
     for (int e = FAR_REQS - 1; e >= 0; e--) begin
       if (pick[e]) pick_entry = FAR_REQ_W'(e);
+      if (pick[e]) issue_slot = entry_slot[e];
     end
     pick_lane = '0;
     for (int l = LANES - 1; l >= 0; l--) begin
-      if (req_to_issue_r[pick_entry][l]) pick_lane = LANE_W'(l);
+      if (lowest[pick_entry][l]) pick_lane = LANE_W'(l);
     end
 
     free_txn = '0;
@@ -273,13 +281,10 @@ module bzm_amo_far
     end
   end
 
-  // A lane is chosen into the issue register, which AW/W take in the next cycle.
-  logic load;
-
   assign txn_room = !(&txn_valid_r);
+  assign issue    = |pick && txn_room && queue_count_r != 2'd2;
   assign can_load = (!awvalid_r || i_awready) && (!wvalid_r || i_wready);
-  assign load     = pick_valid_r && can_load;
-  assign issue    = |pick && txn_room && (!pick_valid_r || load);
+  assign load     = queue_count_r != 2'd0 && can_load;
 
   // AXI ENCODING
   logic [LANE_BITS-1:0] x_lo;
@@ -300,15 +305,20 @@ module bzm_amo_far
   logic [BUS_WORDS-1:0][LANE_BITS-1:0] enc_data;
   logic [BUS_WORDS-1:0] enc_words;
 
-  assign x_lo       = req_operand_r[pick_entry_r][pick_lane_r];
-  assign x_hi       = req_operand_r[pick_entry_r][pick_lane_r|LANE_W'(1)];
-  assign c_lo       = req_cmp_r[pick_entry_r][pick_lane_r];
-  assign c_hi       = req_cmp_r[pick_entry_r][pick_lane_r|LANE_W'(1)];
-  assign enc_wide   = is_wide_type(req_amo_type_r[pick_entry_r]);
-  assign enc_atomic = req_atomic_r[pick_entry_r];
-  assign enc_signed = req_amo_type_r[pick_entry_r] == TYPE_S32 || req_amo_type_r[pick_entry_r] == TYPE_S64;
-  assign enc_addr   = {slot_chunk_r[req_slot_r[pick_entry_r]], pick_lane_r, 2'b00};
-  assign enc_word   = pick_lane_r[BUS_WORD_W-1:0];
+  logic [FAR_REQ_W-1:0] head_entry;
+  logic [LANE_W-1:0] head_lane;
+
+  assign head_entry = queue_entry_r[0];
+  assign head_lane  = queue_lane_r[0];
+  assign x_lo       = req_operand_r[head_entry][head_lane];
+  assign x_hi       = req_operand_r[head_entry][head_lane|LANE_W'(1)];
+  assign c_lo       = req_cmp_r[head_entry][head_lane];
+  assign c_hi       = req_cmp_r[head_entry][head_lane|LANE_W'(1)];
+  assign enc_wide   = is_wide_type(req_amo_type_r[head_entry]);
+  assign enc_atomic = req_atomic_r[head_entry];
+  assign enc_signed = req_amo_type_r[head_entry] == TYPE_S32 || req_amo_type_r[head_entry] == TYPE_S64;
+  assign enc_addr   = {slot_chunk_r[req_slot_r[head_entry]], head_lane, 2'b00};
+  assign enc_word   = head_lane[BUS_WORD_W-1:0];
 
   always_comb begin
     logic [AXI_ATOP_W-1:0] base;
@@ -318,9 +328,9 @@ module bzm_amo_far
     enc_user_signed = 1'b0;
     enc_cas         = 1'b0;
     enc_invert      = 1'b0;
-    case (req_amo_op_r[pick_entry_r])
+    case (req_amo_op_r[head_entry])
       AMO_ADD: begin
-        if (req_amo_type_r[pick_entry_r] == TYPE_F32) enc_user_op = USER_OP_FADD;
+        if (req_amo_type_r[head_entry] == TYPE_F32) enc_user_op = USER_OP_FADD;
         enc_atop[2:0] = ATOP_ADD;
       end
       AMO_MIN:  enc_atop[2:0] = enc_signed ? ATOP_SMIN : ATOP_UMIN;
@@ -445,6 +455,10 @@ module bzm_amo_far
 
   assign rsp_load = |req_done && (!rsp_valid_r || i_rsp_ready);
 
+  logic drop_ok;
+
+  assign drop_ok = i_drop_done_valid && !i_drop_done.error;
+
   // SLOT RELEASE
   logic [FAR_SLOTS-1:0] slot_used;
   logic [FAR_SLOTS-1:0] slot_release;
@@ -544,9 +558,11 @@ module bzm_amo_far
         wake_r[s] <= slot_release[s] || (slot_state_r[s] == SLOT_RESERVED && joins);
       end
 
-      if (issue) begin
-        b_issue_r[req_slot_r[pick_entry]] <= b_issue_r[req_slot_r[pick_entry]] + 1'b1;
-        if (req_atomic_r[pick_entry]) r_issue_r[req_slot_r[pick_entry]] <= r_issue_r[req_slot_r[pick_entry]] + 1'b1;
+      for (int s = 0; s < FAR_SLOTS; s++) begin
+        if (issue && issue_slot[s]) begin
+          b_issue_r[s] <= b_issue_r[s] + 1'b1;
+          if (|(pick & req_atomic_r)) r_issue_r[s] <= r_issue_r[s] + 1'b1;
+        end
       end
       if (|b_match) b_expect_r[b_id_r] <= b_expect_r[b_id_r] + 1'b1;
       if (|r_match) r_expect_r[r_id_r] <= r_expect_r[r_id_r] + 1'b1;
@@ -566,15 +582,23 @@ module bzm_amo_far
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_valid_r    <= '0;
+      req_active_r   <= '0;
       req_to_issue_r <= '0;
       req_pending_r  <= '0;
     end else begin
+      for (int e = 0; e < FAR_REQS; e++) begin
+        if (drop_ok && req_slot_r[e] == i_drop_done.slot) req_active_r[e] <= 1'b1;
+      end
       if (in_valid_r) begin
+        req_active_r[free_entry]   <= slot_state_r[in_slot] == SLOT_ACTIVE
+                                   || (drop_ok && i_drop_done.slot == in_slot);
         req_valid_r[free_entry]    <= 1'b1;
         req_to_issue_r[free_entry] <= in_lanes;
         req_pending_r[free_entry]  <= in_lanes;
       end
-      if (issue) req_to_issue_r[pick_entry][pick_lane] <= 1'b0;
+      for (int e = 0; e < FAR_REQS; e++) begin
+        if (issue && pick[e]) req_to_issue_r[e] <= req_to_issue_r[e] & ~lowest[e];
+      end
       if (retire) req_pending_r[txn_entry_r[retire_txn]][txn_lane_r[retire_txn]] <= 1'b0;
       for (int e = 0; e < FAR_REQS; e++) begin
         if (req_failed[e]) begin
@@ -612,7 +636,9 @@ module bzm_amo_far
       req_error_r[free_entry]   <= 1'b0;
       req_result_r[free_entry]  <= '0;
     end
-    if (issue) req_started_r[pick_entry] <= 1'b1;
+    for (int e = 0; e < FAR_REQS; e++) begin
+      if (issue && pick[e]) req_started_r[e] <= 1'b1;
+    end
     if (retire && txn_error_r[retire_txn]) req_error_r[txn_entry_r[retire_txn]] <= 1'b1;
     for (int e = 0; e < FAR_REQS; e++) begin
       if (req_failed[e]) req_error_r[e] <= 1'b1;
@@ -673,7 +699,7 @@ module bzm_amo_far
       b_valid_r    <= 1'b0;
       r_valid_r    <= 1'b0;
       r_write_r    <= 1'b0;
-      pick_valid_r <= 1'b0;
+      queue_count_r <= '0;
       in_valid_r   <= 1'b0;
     end else begin
       axi_ready_r <= 1'b1;
@@ -687,23 +713,26 @@ module bzm_amo_far
       b_valid_r <= i_bvalid && o_bready;
       r_valid_r <= i_rvalid && o_rready;
       r_write_r <= |r_match;
-      if (issue) pick_valid_r <= 1'b1;
-      else if (load) pick_valid_r <= 1'b0;
+      queue_count_r <= queue_count_r + 2'(issue) - 2'(load);
       in_valid_r <= take;
     end
   end
 
   always_ff @(posedge i_clk) begin
+    if (load) begin
+      queue_entry_r[0] <= queue_entry_r[1];
+      queue_lane_r[0]  <= queue_lane_r[1];
+    end
     if (issue) begin
-      pick_entry_r <= pick_entry;
-      pick_lane_r  <= pick_lane;
+      queue_entry_r[queue_count_r-2'(load)] <= pick_entry;
+      queue_lane_r[queue_count_r-2'(load)]  <= pick_lane;
     end
     if (load) begin
-      awid_r   <= req_slot_r[pick_entry_r];
+      awid_r   <= req_slot_r[head_entry];
       awaddr_r <= enc_addr;
       awsize_r <= enc_size;
       awatop_r <= enc_atop;
-      awuser_r <= {enc_user_signed, enc_user_op, req_scope_r[pick_entry_r]};
+      awuser_r <= {enc_user_signed, enc_user_op, req_scope_r[head_entry]};
       wdata_r  <= enc_data;
       for (int k = 0; k < BUS_WORDS; k++) begin
         wstrb_r[4*k+:4] <= {4{enc_words[k]}};
@@ -729,7 +758,7 @@ module bzm_amo_far
       evt_far_r        <= 1'b0;
       evt_drop_error_r <= 1'b0;
     end else begin
-      evt_far_r        <= issue && !req_started_r[pick_entry];
+      evt_far_r        <= issue && |(pick & ~req_started_r);
       evt_drop_error_r <= i_drop_done_valid && i_drop_done.error;
       if (evict_load) begin
         evict_valid_r <= 1'b1;
