@@ -130,5 +130,7 @@
 #define BZM_AMO_OWN_TAG_WRITE          1u
 #define BZM_AMO_OWN_TAG_DROP           2u
 #define BZM_AMO_OWN_TAG_RELEASE        3u
+#define BZM_AMO_OWN_TAG_WRITE_SECOND   4u
+#define BZM_AMO_OWN_TAG_WRITE_THIRD    5u
 
 #endif

@@ -309,7 +309,8 @@ slot of the chunk, ``AWADDR`` the address of the lane's first byte, and
 the 256-bit bus (address modulo 32), and ``WSTRB`` marks them. Lanes of one
 request are issued in ascending lane order. Transactions with one ``AWID`` must
 be performed by memory in the order of their AW, which is the order of the
-atomics of the chunk.
+atomics of the chunk, and their B and R responses come in that order, as AXI
+requires for one ID.
 
 ==========  ===========  ========================  =========  =========  ==========
 operation   type         AWATOP                    AWUSER     AWSIZE     W data
@@ -362,7 +363,12 @@ tag[7:5]      request                 tag[4:0]
 1             write (WRITE)           buffer entry
 2             drop (DROP)             far slot
 3             own release (RELEASE)   0
+4             second write (WRITE)    buffer entry
+5             third write (WRITE)     buffer entry
 ============  ======================  ===========================================
+
+A write takes the lowest of codes 1, 4 and 5 that no unanswered write of its
+entry holds, so the unit's outstanding requests never share an id and a tag.
 
 Semantics
 ---------
@@ -574,7 +580,8 @@ offset             name                    access  fields (reset value)
 0x010              IRQ_ENABLE              RW      bits as ERR_STATUS (reset 0)
 0x018              CNT_CTRL                WO      write 1 to [0] clears every counter; reads 0
 0x020              CNT_LOCAL               RO      local atomics performed
-0x024              CNT_FAR                 RO      far atomics issued
+0x024              CNT_FAR                 RO      AXI atomics issued (one per lane of a far
+                                                   atomic)
 0x028              CNT_REDUCE              RO      REDUCE requests accepted and not refused
 0x02C              CNT_BUF_HIT             RO      local atomics that found their chunk valid
                                                    when they first left the request stage

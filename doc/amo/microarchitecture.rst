@@ -107,7 +107,8 @@ bzm_amo_in
 ~~~~~~~~~~
 
 The two-place stage with a registered ready, decode, checks, region lookup and
-class. Requests that need a release part (a RELEASE, or an atomic with RELEASE
+class. The head is always place 0, and the younger request moves up when the head
+leaves, so ``o_dec`` comes straight from flops. Requests that need a release part (a RELEASE, or an atomic with RELEASE
 or ACQ_REL semantics) run its steps at the head of the stage, so ``o_dec_valid``
 stays low until they are done. The step machine issues one fence at a time.
 Refused requests leave as error responses without reaching I2.
@@ -198,17 +199,39 @@ bzm_amo_buf
 
 The 32 entries: tags, states, per-byte dirty bits, busy counts, write counts,
 ages and the write-back flag in flops, and data in a 32 x 512 bit 1R1W RAM behind
-``bzm_ram_1r1w``. The RAM's read port serves L1 first, and a write-out or the
-copy of a write takes it in a cycle where L1 is empty or forwarded. Victim choice
-and the next free entry are registered, so ``o_alloc_entry`` is a flop.
-``o_alloc_ok`` is low in a cycle where that entry took an operation, an
+``bzm_ram_1r1w`` (``bzm_amo_buf_pick`` makes the victim and write choices).
+Victim choice and the next free entry are registered, so ``o_alloc_entry`` is a
+flop. ``o_alloc_ok`` is low in a cycle where that entry took an operation, an
 allocation, a clean or a free in the cycle before, so I2 never allocates an entry
 that its previous decision used. An entry that takes an operation in a cycle is
 not freed in that cycle by any other cause (acquire part, far eviction, region
-change). Fill data
-and ALU results share the write port. An ALU result goes first, but a fill that
-has waited a cycle takes the port and the ALU stalls for that cycle, because a
-waiting fill holds the slice's answer port of ``bzm_amo_down``.
+change).
+
+* Victim. The lowest free entry, else the oldest allocated clean entry with no
+  operation, write or eviction in progress. When there is none, the oldest dirty
+  entry without operations is written to make room, unless a clean entry only
+  waits for a write answer.
+* Writes. They are chosen round robin, and those that a request waits for (a clean
+  from I2, an eviction, a release flush, leaving write-back) go ahead of age-limit
+  and room writes. At most one write is between its choice and the slice port at a
+  time, and an entry has at most three unanswered.
+* Read port. L1 reads first. The copy of a write takes the port in a cycle where
+  L1 has nothing to read, or stops one operation after it has waited a cycle.
+* Write port. ALU results go first. A fill that has waited a cycle for the port
+  stops new operations until it is written, because a waiting fill holds the
+  slice's answer port of ``bzm_amo_down``.
+* Age limit. With AGE_LIMIT = L, the write is offered L + 4 cycles after
+  ``o_tags`` first shows the entry dirty (measured by ``make unit-amo-buf`` for L
+  = 5, 25 and 45). L = 0 writes nothing.
+* An eviction of an entry that is already free is answered 2 cycles after it is
+  taken.
+* ``o_wake`` and ``o_fail`` are flop outputs. They pulse in the first cycle whose
+  ``o_tags`` show the change (fetch done, write answered, operations done, dirty
+  bytes copied, entry freed or failed).
+* Timing seen by the ALU. An operation taken by I2 in cycle k is in L1 in k+1 (RAM
+  read), and ``o_alu`` is offered from k+2 with ``old`` the RAM output.
+  ``o_op_ready`` depends on ``i_alu_ready`` in the same cycle.
+* Readies are low from the first reset edge through cycle 0.
 
 ======================  =========  =====  =====================================================
 port                    dir        width  meaning
@@ -264,12 +287,17 @@ port                    dir        width  meaning
 bzm_amo_alu
 ~~~~~~~~~~~
 
-Sixteen 32-bit lanes, paired for 64-bit types, in two stages. The ALU keeps the
-entry and chunk of its last two results and uses them instead of ``old`` when a
-new operation names the same entry, so consecutive operations on one chunk see
-each other. An F32 operation that depends on the one just ahead stalls L2 for one
-cycle. Every operation produces exactly one result write, also when no byte
-changes. The pipeline stalls when ``i_rsp_ready`` is low.
+Sixteen 32-bit lanes, paired for 64-bit types, in two stages
+(``bzm_amo_alu_fadd`` is the F32 adder, ``bzm_amo_alu_pkg`` its records). An
+operation taken in cycle t (L2) gives its ``o_wr_valid`` pulse and ``o_rsp_valid``
+in t+2, for integer and F32 operations alike, one write per operation, also when
+no byte changes. ``old`` misses every result written from the cycle of the L1
+read on, so the ALU forwards exactly those results of the same entry and never an
+older remembered one, because an entry can be freed and refilled with another
+chunk between two operations on it. An operation on the entry of the F32
+operation just taken waits one cycle. ``o_ready`` depends on ``i_rsp_ready`` and
+``i_op.entry`` in the same cycle, and the pipeline stalls while ``i_rsp_ready`` is
+low.
 
 ======================  =========  =====  =====================================================
 port                    dir        width  meaning
@@ -287,7 +315,7 @@ port                    dir        width  meaning
 bzm_amo_far
 ~~~~~~~~~~~
 
-The far engine holds 32 slots (chunk, state, outstanding count), 16 request
+The far engine holds 32 slots (chunk, state, outstanding count), 32 request
 entries that gather lane results, per-requester counts of far atomics queued or
 outstanding, and the AW/W issue and B/R return of up to 32 AXI atomics. A new
 chunk's slot runs the eviction and the drop before its first lane is issued.
@@ -318,7 +346,7 @@ port                    dir        width  meaning
 ``o_w*``, ``i_wready``  --         --     AXI W
 ``i_b*``, ``o_bready``  --         --     AXI B
 ``i_r*``, ``o_rready``  --         --     AXI R
-``o_evt_far``           out        1      a far atomic issued its first lane
+``o_evt_far``           out        1      an AXI atomic issued (one per lane)
 ``o_evt_pending``       out        6      AXI atomics outstanding this cycle
 ``o_evt_far_error``     out        1      an AXI atomic ended with SLVERR or DECERR
 ``o_evt_drop_error``    out        1      a drop answered with error

@@ -21,6 +21,7 @@ package bzm_amo_pkg;
   localparam int unsigned BUF_W = 5;
   localparam int unsigned BUF_CNT_W = 6;
   localparam int unsigned BUF_WRITES_W = 2;  // unit writes in flight per entry, at most 3
+  localparam int unsigned BUF_WRITES = 3;
   localparam int unsigned HOLD_ENTRIES = 16;
   localparam int unsigned HOLD_W = 4;
   localparam int unsigned HOLD_CNT_W = 5;
@@ -28,8 +29,8 @@ package bzm_amo_pkg;
   localparam int unsigned FAR_CNT_W = 6;
   localparam int unsigned FAR_SLOTS = 32;  // chunks in far hold, one AXI ID each
   localparam int unsigned FAR_SLOT_W = 5;
-  localparam int unsigned FAR_REQS = 16;  // far requests gathering lane results
-  localparam int unsigned FAR_REQ_W = 4;
+  localparam int unsigned FAR_REQS = 32;  // far requests gathering lane results
+  localparam int unsigned FAR_REQ_W = 5;
   localparam int unsigned FENCE_ENTRIES = 8;  // acquire parts parked in the router
   localparam int unsigned FENCE_W = 3;
   localparam int unsigned PASS_SLOTS = 256;  // downstream tags of requester-id requests
@@ -131,7 +132,9 @@ package bzm_amo_pkg;
     OWN_FETCH   = 3'd0,  // low bits: buffer entry
     OWN_WRITE   = 3'd1,  // low bits: buffer entry
     OWN_DROP    = 3'd2,  // low bits: far slot
-    OWN_RELEASE = 3'd3
+    OWN_RELEASE = 3'd3,
+    OWN_WRITE_SECOND = 3'd4,  // a second write of the entry in flight
+    OWN_WRITE_THIRD  = 3'd5   // a third write of the entry in flight
   } own_kind_e;  // tag[7:5]
 
   typedef logic [CHUNK_W-1:0] chunk_t;
@@ -278,7 +281,7 @@ package bzm_amo_pkg;
   // REGISTERS AND EVENTS
   typedef struct packed {
     logic local_atomic;  // an ATOMIC or REDUCE performed in the buffer
-    logic far_atomic;  // an ATOMIC or REDUCE sent to the AXI master
+    logic far_atomic;  // an AXI atomic issued, one per lane
     logic reduce;  // a REDUCE accepted
     logic buf_hit;  // a local atomic found its chunk valid in the buffer
     logic buf_miss;  // a local atomic allocated an entry

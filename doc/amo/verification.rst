@@ -1,0 +1,139 @@
+Atomic and reduction unit verification
+======================================
+
+The unit is verified by a C++ testbench (``dv/amo``) written from the atomic and
+reduction unit interface specification, in the style of the slice's. It drives
+``bzm_amo_top`` under Verilator and under the simulator, alone with a model of
+the slice behind it, and in front of the real slice through the testbench top
+``bzm_amo_slice_tb``. Every run starts from a random initial state whose seed is
+printed, and the list runner fails a run whose log does not show it.
+
+Models
+------
+
+We keep four models, each checked on its own by ``make amo-model-test`` without
+the RTL.
+
+* The operations of the specification's tables (``amo_ops``): every operation and
+  type, INC and DEC in the type's ordering, CAS on all bits, and F32 ADD with round
+  to nearest even, flushed subnormals and the one canonical NaN. F32 ADD is written
+  twice, once with integer arithmetic and once through the host's double
+  arithmetic, and the self-test compares the two on four million operand pairs
+  besides the directed edge cases.
+* An AXI memory (``far_mem``) that performs AtomicStore, AtomicLoad, AtomicSwap
+  and AtomicCompare with the AWUSER operations, 40 to 400 cycles after the AW, in
+  AW order per ID and in any order across IDs. It injects SLVERR and DECERR, runs a
+  remote agent that adds to the same words, and checks every AW against the
+  specification's AXI encodings.
+* A model of the slice (``slice_port``) that follows the slice's "Where requests
+  meet": requests of one group to one line take effect in acceptance order, other
+  requests in any order after a random latency. Its contents are sectors cached
+  over the shared memory. Write-through writes and the dirty bytes of a dropped
+  sector reach memory after 40 to 400 cycles, and a DROP or RELEASE is answered
+  only once the writes it waits for are in memory. It checks the unit's own
+  requests (ops, scopes, masks and tags), the uniqueness of the passed tags and the
+  limit of three releases per id.
+* A memory behind the real slice (``slice_mem``) over the same store, for the runs
+  in front of the slice.
+
+Scoreboard
+----------
+
+The scoreboard (``amo_board``) accepts every value that some order of the
+performed operations allows. For each word it keeps the states the word can be in
+after some order of the operations accepted so far, with interchangeable
+operations counted rather than listed. An ATOMIC's old values, a REDUCE's
+acknowledgement, a plain write, a remote add and an error each narrow the states,
+and a run fails when none is left. A plain read may return any value the word held
+between its acceptance and its answer. Where the specification fixes the order
+(atomics of one chunk are performed in acceptance order) the tests also check each
+old value against that order. Every request must be answered exactly once, with
+the right response op and zero data outside the mask and on every error.
+
+The harness also checks that passed requests reach the slice unchanged apart from
+the tag, that a passed read returns the slice's data, that no far atomic is
+performed on a chunk without an answered drop since the unit's last fetch or write
+of it, that far atomics of a chunk keep one AXI ID, and that no port takes a
+transfer in reset.
+
+Tests
+-----
+
+The lists are ``dv/amo/tests.list`` (the unit alone) and
+``dv/amo/tests_slice.list`` (in front of the slice).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - case
+     - tests
+   * - Every operation and type with lane masks, CAS matching and failing
+     - ``amo_ops_local``, ``amo_ops_far``, ``amo_ops_lanes_hot``
+   * - Every cell of the placement table
+     - ``amo_placement``
+   * - Refused requests, fetch, far, drop and own release errors
+     - ``amo_errors_refused``, ``amo_errors_fetch``, ``amo_errors_far``,
+       ``amo_errors_drop``, ``amo_review_a4_error``
+   * - Registers, interrupt and counters
+     - ``amo_registers``
+   * - Reset under traffic, a request and an APB access in the first cycles
+     - ``amo_reset_traffic``
+   * - Hold queue full, buffer full with every entry pinned, 33 far atomics
+     - ``amo_hold_full``, ``amo_buffer_pinned``, ``amo_far_limit``
+   * - A plain write and a plain read meeting a buffered chunk
+     - ``amo_plain_meets_buffer``
+   * - Design review findings A1 to A5
+     - ``amo_review_a1_write``, ``amo_review_a1_drop``, ``amo_review_a2``,
+       ``amo_review_a3``, ``amo_review_a4``, ``amo_review_a5``
+   * - Use cases 1 to 4 (use case 5 is the error tests)
+     - ``amo_uc1_local``, ``amo_uc1_far``, ``amo_uc2_histogram``,
+       ``amo_uc3_far_counters``, ``amo_uc4_region_change``
+
+Targets
+-------
+
+Each target of the specification's Targets table has a make target that prints
+its figure and fails when the figure misses the target.
+
+=================================================  ===========================
+figure                                             make target
+=================================================  ===========================
+pass-through rate, cycles added to a request and   ``amo-target-pass``
+to a response
+hot reductions                                     ``amo-target-hot-reduce``
+hot atomics with return on one word                ``amo-target-hot-atomic``
+F32 ADD on one word and on 16 chunks               ``amo-target-f32``
+far atomics outstanding                            ``amo-target-far``
+local atomic latency                               ``amo-target-latency``
+=================================================  ===========================
+
+We read three of the targets as follows. The hot reductions use 63 requesters,
+since id 63 is the unit's own. The far target needs a peak of 32 AXI atomics
+outstanding and a mean of at least 0.95 times 32 over 40,000 cycles. CNT_FAR is
+taken to count AXI transactions, because CNT_FAR_PENDING over CNT_FAR is their
+mean latency.
+
+Status
+------
+
+The testbench has not yet run against the unit's RTL, so no figure has been
+measured. It was brought up against a stand-in unit kept outside the repository,
+which performs every atomic far and one request at a time. Against it, alone, the
+use cases and the tests of A1, A3 and A4 pass, and in front of a slice with DROP
+the use cases 1 to 3 and the tests of A3 and A4 pass. Its missing buffer,
+registers, semantics and parallelism fail the others (the operation tests fail
+only because it answers too few requests to reach every operation and type). With
+deliberate faults in copies of the stand-in (no drop before a far atomic, unsigned
+INC for signed types, the old value of the wrong byte lanes) the operation test
+failed in each case.
+
+Limits of the testbench:
+
+* The search of orders grows with the number of different operations in flight on
+  one word. Past 60,000 states the run fails. The random tests keep at most four
+  requests in flight where operations are mixed.
+* The slice model has no fills in flight or evictions, and an ACQUIRE wider than
+  DIE simply drops the clean sectors of regions that are not write-back.
+* A DIE read of a word that the remote agent writes may return a stale copy, so
+  the final values of such words are read after an ACQUIRE at DEVICE scope.
