@@ -121,7 +121,6 @@ module bzm_amo_far
   lanes_t      [ FAR_REQS-1:0]                  req_result_r;
   logic        [ FAR_REQS-1:0][     LANES-1:0]  req_to_issue_r;
   logic        [ FAR_REQS-1:0][     LANES-1:0]  req_pending_r;
-  logic        [ FAR_REQS-1:0]                  req_started_r;
   logic        [ FAR_REQS-1:0]                  req_active_r;  // its slot is active
   logic        [ FAR_REQS-1:0]                  req_error_r;
 
@@ -629,15 +628,11 @@ module bzm_amo_far
     end
   end
 
-  // Started, error and result bits are written by allocation, issue, retire and R in one place.
+  // Error and result bits are written by allocation, retire and R in one place.
   always_ff @(posedge i_clk) begin
     if (in_valid_r) begin
-      req_started_r[free_entry] <= 1'b0;
       req_error_r[free_entry]   <= 1'b0;
       req_result_r[free_entry]  <= '0;
-    end
-    for (int e = 0; e < FAR_REQS; e++) begin
-      if (issue && pick[e]) req_started_r[e] <= 1'b1;
     end
     if (retire && txn_error_r[retire_txn]) req_error_r[txn_entry_r[retire_txn]] <= 1'b1;
     for (int e = 0; e < FAR_REQS; e++) begin
@@ -758,7 +753,7 @@ module bzm_amo_far
       evt_far_r        <= 1'b0;
       evt_drop_error_r <= 1'b0;
     end else begin
-      evt_far_r        <= issue && |(pick & ~req_started_r);
+      evt_far_r        <= issue;
       evt_drop_error_r <= i_drop_done_valid && i_drop_done.error;
       if (evict_load) begin
         evict_valid_r <= 1'b1;

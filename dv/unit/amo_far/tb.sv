@@ -162,7 +162,6 @@ module tb;
   // CHECKS
   int errors = 0;
   longint cycle = 0;
-  int unsigned drop_failed_requests = 0;
 
   task automatic fail(input string message);
     errors++;
@@ -240,7 +239,6 @@ module tb;
     e.op = r.req.op == REQ_ATOMIC ? bzm_pkg::RSP_READ_DATA : bzm_pkg::RSP_WRITE_ACK;
     e.data = '0;
     e.error = chunk_index == DROP_ERROR_CHUNK;
-    if (e.error) drop_failed_requests++;
     e.acquire = r.req.sem[0];
     e.scope = r.req.scope;
     e.taken = cycle;
@@ -368,6 +366,7 @@ module tb;
   longint b_last[FAR_SLOTS];
   longint r_last[FAR_SLOTS];
   int outstanding = 0;  // AWs taken whose B and R (if any) have not both come
+  int unsigned aw_count = 0;
   int txn_next = 0;
   int txn_owed[int];
   int max_outstanding = 0;
@@ -581,6 +580,7 @@ module tb;
         aw.atop = awatop;
         aw.user = awuser;
         aw_queue.push_back(aw);
+        aw_count++;
         outstanding++;
         if (outstanding > max_outstanding) max_outstanding = outstanding;
       end
@@ -888,8 +888,7 @@ module tb;
     $display("error answers %0d, AXI errors %0d, drop errors %0d", error_answers, error_txns, drop_errors);
     if (answered_count != taken_count) fail("not every request answered once");
     if (error_txns == 0 || drop_errors == 0) fail("no AXI error or no drop error was met");
-    if (evt_far_count != taken_count - drop_failed_requests)
-      fail($sformatf("%0d far atomic events, expected %0d", evt_far_count, taken_count - drop_failed_requests));
+    if (evt_far_count != aw_count) fail($sformatf("%0d far atomic events, expected one per AW (%0d)", evt_far_count, aw_count));
     if (evt_far_error_count != error_txns)
       fail($sformatf("%0d far error events, expected %0d", evt_far_error_count, error_txns));
     if (evt_drop_error_count != drop_errors)
