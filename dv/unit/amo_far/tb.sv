@@ -11,6 +11,7 @@ module tb;
   localparam int unsigned STALL_REQUESTS = 5;  // at least 40 lanes, more than 32
   localparam int unsigned SHORT_REQUESTS = 1500;
   localparam int unsigned LONG_REQUESTS = 600;
+  localparam int unsigned SINGLE_REQUESTS = 600;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -289,6 +290,7 @@ module tb;
   bit took = 0;
   int unsigned source_chunks = CHUNKS;  // chunk indices below this are drawn
   bit full_lanes = 0;
+  bit single_lane = 0;
   bit directed = 0;  // the sequence drives the request port itself
 
   function automatic far_req_t make_request(input int unsigned chunk_index);
@@ -311,6 +313,7 @@ module tb;
       if (full_lanes || rnd(3) == 0) r.req.mask[4*l+:4] = 4'hF;
       if (wide && r.req.mask[4*l]) r.req.mask[4*(l+1)+:4] = 4'hF;
     end
+    if (single_lane) r.req.mask = '0;
     if (r.req.mask == '0) begin
       if (wide) r.req.mask[8*rnd(PAIRS)+:8] = 8'hFF;
       else r.req.mask[4*rnd(LANES)+:4] = 4'hF;
@@ -874,6 +877,20 @@ module tb;
     $display("far pending: %0d.%02d AXI atomics in flight on average over %0d cycles",
              pending_sum / pending_cycles, (pending_sum * 100 / pending_cycles) % 100, pending_cycles);
     source_on = 0;
+    wait_quiet(40000);
+
+    // SINGLE LANES, 40 TO 400 CYCLES
+    // Each request holds one entry for one AXI atomic, so 32 outstanding need 32 entries.
+    pending_sum = 0;
+    pending_cycles = 0;
+    single_lane = 1;
+    take_limit += SINGLE_REQUESTS;
+    source_on = 1;
+    while (taken_count < take_limit) @(posedge clk);
+    $display("far pending single lane: %0d.%02d AXI atomics in flight on average over %0d cycles",
+             pending_sum / pending_cycles, (pending_sum * 100 / pending_cycles) % 100, pending_cycles);
+    source_on = 0;
+    single_lane = 0;
     wait_quiet(40000);
 
     // FINAL MEMORY
