@@ -131,6 +131,7 @@ module bzm_amo_far
   logic        [     TXNS-1:0][    LANE_W-1:0]  txn_lane_r;
   logic        [     TXNS-1:0]                  txn_wide_r;
   logic        [     TXNS-1:0]                  txn_has_r_r;  // returns the old value on R
+  logic        [     TXNS-1:0]                  txn_sent_r;  // taken by AW/W
   logic        [     TXNS-1:0]                  txn_b_done_r;
   logic        [     TXNS-1:0]                  txn_r_done_r;
   logic        [     TXNS-1:0]                  txn_error_r;
@@ -147,6 +148,7 @@ module bzm_amo_far
   logic [1:0] queue_count_r;
   logic [1:0][FAR_REQ_W-1:0] queue_entry_r;
   logic [1:0][LANE_W-1:0] queue_lane_r;
+  logic [1:0][TXN_W-1:0] queue_txn_r;
 
   // R RESULT, WRITTEN THE CYCLE AFTER ITS MATCH
   logic r_write_r;
@@ -239,8 +241,6 @@ module bzm_amo_far
   logic [FAR_REQS-1:0] eligible;
   logic [FAR_REQS-1:0] pick;
   logic [FAR_REQS-1:0][LANES-1:0] lowest;  // lowest lane to issue, one-hot
-  logic [FAR_REQS-1:0][FAR_SLOTS-1:0] entry_slot;  // slot of each entry, one-hot
-  logic [FAR_SLOTS-1:0] issue_slot;
   logic [FAR_REQ_W-1:0] pick_entry;
   logic [LANE_W-1:0] pick_lane;
   logic can_load;
@@ -253,8 +253,6 @@ module bzm_amo_far
     for (int e = 0; e < FAR_REQS; e++) begin
       eligible[e]   = req_valid_r[e] && |req_to_issue_r[e] && req_active_r[e];
       lowest[e]     = req_to_issue_r[e] & ~(req_to_issue_r[e] - 1'b1);
-      entry_slot[e] = '0;
-      entry_slot[e][req_slot_r[e]] = 1'b1;
     end
     for (int e = 0; e < FAR_REQS; e++) begin
       pick[e] = eligible[e];
@@ -264,10 +262,8 @@ module bzm_amo_far
     end
 
     pick_entry = '0;
-    issue_slot = '0;
     for (int e = FAR_REQS - 1; e >= 0; e--) begin
       if (pick[e]) pick_entry = FAR_REQ_W'(e);
-      if (pick[e]) issue_slot = entry_slot[e];
     end
     pick_lane = '0;
     for (int l = LANES - 1; l >= 0; l--) begin
@@ -307,8 +303,13 @@ module bzm_amo_far
   logic [FAR_REQ_W-1:0] head_entry;
   logic [LANE_W-1:0] head_lane;
 
+  logic [TXN_W-1:0] head_txn;
+  logic [FAR_SLOT_W-1:0] head_slot;
+
   assign head_entry = queue_entry_r[0];
   assign head_lane  = queue_lane_r[0];
+  assign head_txn   = queue_txn_r[0];
+  assign head_slot  = req_slot_r[head_entry];
   assign x_lo       = req_operand_r[head_entry][head_lane];
   assign x_hi       = req_operand_r[head_entry][head_lane|LANE_W'(1)];
   assign c_lo       = req_cmp_r[head_entry][head_lane];
@@ -406,9 +407,9 @@ module bzm_amo_far
   always_comb begin
     r_txn = '0;
     for (int t = 0; t < TXNS; t++) begin
-      b_match[t] = b_valid_r && txn_valid_r[t] && !txn_b_done_r[t] && txn_slot_r[t] == b_id_r
+      b_match[t] = b_valid_r && txn_valid_r[t] && txn_sent_r[t] && !txn_b_done_r[t] && txn_slot_r[t] == b_id_r
                 && txn_b_seq_r[t] == b_expect_r[b_id_r];
-      r_match[t] = r_valid_r && txn_valid_r[t] && txn_has_r_r[t] && !txn_r_done_r[t]
+      r_match[t] = r_valid_r && txn_valid_r[t] && txn_sent_r[t] && txn_has_r_r[t] && !txn_r_done_r[t]
                 && txn_slot_r[t] == r_id_r && txn_r_seq_r[t] == r_expect_r[r_id_r];
     end
     for (int t = TXNS - 1; t >= 0; t--) begin
@@ -557,11 +558,9 @@ module bzm_amo_far
         wake_r[s] <= slot_release[s] || (slot_state_r[s] == SLOT_RESERVED && joins);
       end
 
-      for (int s = 0; s < FAR_SLOTS; s++) begin
-        if (issue && issue_slot[s]) begin
-          b_issue_r[s] <= b_issue_r[s] + 1'b1;
-          if (|(pick & req_atomic_r)) r_issue_r[s] <= r_issue_r[s] + 1'b1;
-        end
+      if (load) begin
+        b_issue_r[head_slot] <= b_issue_r[head_slot] + 1'b1;
+        if (enc_atomic) r_issue_r[head_slot] <= r_issue_r[head_slot] + 1'b1;
       end
       if (|b_match) b_expect_r[b_id_r] <= b_expect_r[b_id_r] + 1'b1;
       if (|r_match) r_expect_r[r_id_r] <= r_expect_r[r_id_r] + 1'b1;
@@ -660,18 +659,24 @@ module bzm_amo_far
     end
   end
 
+  // A transaction is counted from its choice, and its fields and sequence numbers are
+  // written when AW/W take it from the queue, which is the order memory sees.
   always_ff @(posedge i_clk) begin
     if (issue) begin
-      txn_slot_r[free_txn]   <= req_slot_r[pick_entry];
-      txn_entry_r[free_txn]  <= pick_entry;
-      txn_lane_r[free_txn]   <= pick_lane;
-      txn_wide_r[free_txn]   <= is_wide_type(req_amo_type_r[pick_entry]);
-      txn_has_r_r[free_txn]  <= req_atomic_r[pick_entry];
-      txn_b_seq_r[free_txn]  <= b_issue_r[req_slot_r[pick_entry]];
-      txn_r_seq_r[free_txn]  <= r_issue_r[req_slot_r[pick_entry]];
+      txn_sent_r[free_txn]   <= 1'b0;
       txn_b_done_r[free_txn] <= 1'b0;
       txn_r_done_r[free_txn] <= 1'b0;
       txn_error_r[free_txn]  <= 1'b0;
+    end
+    if (load) begin
+      txn_sent_r[head_txn]  <= 1'b1;
+      txn_slot_r[head_txn]  <= head_slot;
+      txn_entry_r[head_txn] <= head_entry;
+      txn_lane_r[head_txn]  <= head_lane;
+      txn_wide_r[head_txn]  <= enc_wide;
+      txn_has_r_r[head_txn] <= enc_atomic;
+      txn_b_seq_r[head_txn] <= b_issue_r[head_slot];
+      txn_r_seq_r[head_txn] <= r_issue_r[head_slot];
     end
     for (int t = 0; t < TXNS; t++) begin
       if (b_match[t]) begin
@@ -717,13 +722,15 @@ module bzm_amo_far
     if (load) begin
       queue_entry_r[0] <= queue_entry_r[1];
       queue_lane_r[0]  <= queue_lane_r[1];
+      queue_txn_r[0]   <= queue_txn_r[1];
     end
     if (issue) begin
       queue_entry_r[queue_count_r-2'(load)] <= pick_entry;
       queue_lane_r[queue_count_r-2'(load)]  <= pick_lane;
+      queue_txn_r[queue_count_r-2'(load)]   <= free_txn;
     end
     if (load) begin
-      awid_r   <= req_slot_r[head_entry];
+      awid_r   <= head_slot;
       awaddr_r <= enc_addr;
       awsize_r <= enc_size;
       awatop_r <= enc_atop;
