@@ -2,25 +2,25 @@
 module bzm_amo_csr
   import bzm_amo_pkg::*;
 (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
-    input  logic                                     i_psel,
-    input  logic                                     i_penable,
-    input  logic                                     i_pwrite,
-    input  logic             [       APB_ADDR_W-1:0] i_paddr,
-    input  logic             [       APB_DATA_W-1:0] i_pwdata,
-    output logic             [       APB_DATA_W-1:0] o_prdata,
-    output logic                                     o_pready,
-    output logic                                     o_pslverr,
-    output logic                                     o_irq,
-    output logic                                     o_enable,
-    output bzm_pkg::policy_e                         o_default_policy,
-    output bzm_pkg::region_t [bzm_pkg::REGIONS-1:0]  o_regions,
-    output logic             [            AGE_W-1:0] o_age_limit,
-    output logic                                     o_leave_wb,
-    output logic                                     o_region_change,
-    input  logic                                     i_flush_busy,
-    input  amo_events_t                              i_events
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic                                    i_psel,
+    input  logic                                    i_penable,
+    input  logic                                    i_pwrite,
+    input  logic             [      APB_ADDR_W-1:0] i_paddr,
+    input  logic             [      APB_DATA_W-1:0] i_pwdata,
+    output logic             [      APB_DATA_W-1:0] o_prdata,
+    output logic                                    o_pready,
+    output logic                                    o_pslverr,
+    output logic                                    o_irq,
+    output logic                                    o_enable,
+    output bzm_pkg::policy_e                        o_default_policy,
+    output bzm_pkg::region_t [bzm_pkg::REGIONS-1:0] o_regions,
+    output logic             [           AGE_W-1:0] o_age_limit,
+    output logic                                    o_leave_wb,
+    output logic                                    o_region_change,
+    input  logic                                    i_flush_busy,
+    input  amo_events_t                             i_events
 );
 
   localparam int unsigned REGIONS = bzm_pkg::REGIONS;
@@ -81,30 +81,30 @@ module bzm_amo_csr
   localparam int unsigned CNT_REFUSED = 10;
 
   // STATE
-  logic                                     enable_r;
-  bzm_pkg::policy_e                         default_policy_r;
-  logic             [            AGE_W-1:0] age_limit_r;
-  logic             [         ERR_BITS-1:0] err_status_r;
-  logic             [         ERR_BITS-1:0] irq_enable_r;
-  logic             [         COUNTERS-1:0][CNT_W-1:0] count_r;
-  bzm_pkg::region_t [          REGIONS-1:0] regions_r;
-  logic             [          REGIONS-1:0][PAGE_W-1:0] base_stage_r;
-  logic             [          REGIONS-1:0][PAGE_W-1:0] limit_stage_r;
-  logic             [       APB_DATA_W-1:0] prdata_r;
-  logic                                     pslverr_r;
-  logic                                     pready_r;
-  logic                                     leave_wb_r;
-  logic                                     region_change_r;
+  logic                                          enable_r;
+  bzm_pkg::policy_e                              default_policy_r;
+  logic             [     AGE_W-1:0]             age_limit_r;
+  logic             [  ERR_BITS-1:0]             err_status_r;
+  logic             [  ERR_BITS-1:0]             irq_enable_r;
+  logic             [  COUNTERS-1:0][ CNT_W-1:0] count_r;
+  bzm_pkg::region_t [   REGIONS-1:0]             regions_r;
+  logic             [   REGIONS-1:0][PAGE_W-1:0] base_stage_r;
+  logic             [   REGIONS-1:0][PAGE_W-1:0] limit_stage_r;
+  logic             [APB_DATA_W-1:0]             prdata_r;
+  logic                                          pslverr_r;
+  logic                                          pready_r;
+  logic                                          leave_wb_r;
+  logic                                          region_change_r;
 
   // ADDRESS DECODE
-  logic                  in_region_block;
-  logic [  REGION_W-1:0] region_index;
-  logic [           2:0] region_word;
-  logic                  mapped;
-  logic                  writable;
-  logic [APB_DATA_W-1:0] read_value;
-  logic [    PAGE_W-1:0] base_staged;
-  logic [    PAGE_W-1:0] limit_staged;
+  logic                                          in_region_block;
+  logic             [  REGION_W-1:0]             region_index;
+  logic             [           2:0]             region_word;
+  logic                                          mapped;
+  logic                                          writable;
+  logic             [APB_DATA_W-1:0]             read_value;
+  logic             [    PAGE_W-1:0]             base_staged;
+  logic             [    PAGE_W-1:0]             limit_staged;
 
   assign in_region_block = i_paddr[1:0] == 2'b00 && i_paddr[APB_ADDR_W-1:8] == REGION_BLOCK;
   assign region_index    = i_paddr[5+:REGION_W];
@@ -182,16 +182,16 @@ module bzm_amo_csr
   assign write_setup = setup && i_pwrite && mapped && writable;
 
   // WRITE STROBES
-  logic                write_ctrl_r;
-  logic                write_age_limit_r;
-  logic                write_err_status_r;
-  logic                write_irq_enable_r;
-  logic                count_clear_r;
-  logic                write_region_r;
-  logic [REGION_W-1:0] write_region_index_r;
-  logic [         2:0] write_region_word_r;
-  logic [  PAGE_W-1:0] write_base_staged;
-  logic [  PAGE_W-1:0] write_limit_staged;
+  logic                 write_ctrl_r;
+  logic                 write_age_limit_r;
+  logic                 write_err_status_r;
+  logic                 write_irq_enable_r;
+  logic                 count_clear_r;
+  logic                 write_region_r;
+  logic [ REGION_W-1:0] write_region_index_r;
+  logic [          2:0] write_region_word_r;
+  logic [   PAGE_W-1:0] write_base_staged;
+  logic [   PAGE_W-1:0] write_limit_staged;
   logic [PAGE_LO_W-1:0] page_lo;
   logic [PAGE_HI_W-1:0] page_hi;
 
@@ -219,7 +219,7 @@ module bzm_amo_csr
   // COUNTERS
   // Events are registered on entry, so a counter takes an event one cycle after it
   // happens. The clear drops the registered events with the count.
-  amo_events_t                         events_r;
+  amo_events_t                           events_r;
   logic        [COUNTERS-1:0][CNT_W-1:0] increment;
 
   always_comb begin
@@ -370,8 +370,14 @@ module bzm_amo_csr
   else $error("bzm_amo_csr: APB setup phase not followed by a stable access phase");
   a_write_select_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {write_ctrl_r, write_age_limit_r, write_err_status_r, write_irq_enable_r, count_clear_r,
-       write_region_r}
+      {
+        write_ctrl_r,
+        write_age_limit_r,
+        write_err_status_r,
+        write_irq_enable_r,
+        count_clear_r,
+        write_region_r
+      }
   ))
   else $error("bzm_amo_csr: more than one register selected for a write");
   a_write_in_access :
@@ -391,8 +397,11 @@ module bzm_amo_csr
     i_events.far_pending <= FAR_CNT_W'(FAR_OUTSTANDING))
   else $error("bzm_amo_csr: more far atomics pending than the far engine holds");
   a_apb_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown({i_psel, i_events}) && (!i_psel || !$isunknown({i_penable, i_pwrite, i_paddr})))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_psel, i_events}
+  ) && (!i_psel || !$isunknown(
+      {i_penable, i_pwrite, i_paddr}
+  )))
   else $error("bzm_amo_csr: unknown APB control or event");
 
   c_leave_wb :

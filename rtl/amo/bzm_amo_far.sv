@@ -96,48 +96,48 @@ module bzm_amo_far
   typedef logic [LANES-1:0][LANE_BITS-1:0] lanes_t;
 
   // SLOT STATE
-  slot_state_e [FAR_SLOTS-1:0]             slot_state_r;
-  chunk_t      [FAR_SLOTS-1:0]             slot_chunk_r;
-  logic        [FAR_SLOTS-1:0][ BUF_W-1:0] slot_entry_r;
-  logic        [FAR_SLOTS-1:0][ SEQ_W-1:0] b_issue_r;
-  logic        [FAR_SLOTS-1:0][ SEQ_W-1:0] r_issue_r;
-  logic        [FAR_SLOTS-1:0][ SEQ_W-1:0] b_expect_r;
-  logic        [FAR_SLOTS-1:0][ SEQ_W-1:0] r_expect_r;
-  logic        [FAR_SLOTS-1:0]             wake_r;
+  slot_state_e [FAR_SLOTS-1:0] slot_state_r;
+  chunk_t [FAR_SLOTS-1:0] slot_chunk_r;
+  logic [FAR_SLOTS-1:0][BUF_W-1:0] slot_entry_r;
+  logic [FAR_SLOTS-1:0][SEQ_W-1:0] b_issue_r;
+  logic [FAR_SLOTS-1:0][SEQ_W-1:0] r_issue_r;
+  logic [FAR_SLOTS-1:0][SEQ_W-1:0] b_expect_r;
+  logic [FAR_SLOTS-1:0][SEQ_W-1:0] r_expect_r;
+  logic [FAR_SLOTS-1:0] wake_r;
 
   // REQUEST ENTRIES
-  logic        [ FAR_REQS-1:0]                  req_valid_r;
-  logic        [ FAR_REQS-1:0][ FAR_REQS-1:0]   older_r;  // [f][e]: f was taken before e
-  logic        [ FAR_REQS-1:0][FAR_SLOT_W-1:0]  req_slot_r;
-  logic        [ FAR_REQS-1:0]                  req_atomic_r;  // ATOMIC, else REDUCE
-  logic        [ FAR_REQS-1:0][           3:0]  req_amo_op_r;
-  logic        [ FAR_REQS-1:0][           2:0]  req_amo_type_r;
-  logic        [ FAR_REQS-1:0]                  req_acquire_r;
-  bzm_pkg::scope_e [FAR_REQS-1:0]               req_scope_r;
-  logic        [ FAR_REQS-1:0][  REQ_ID_W-1:0]  req_id_r;
-  logic        [ FAR_REQS-1:0][ TXN_TAG_W-1:0]  req_tag_r;
-  lanes_t      [ FAR_REQS-1:0]                  req_operand_r;
-  lanes_t      [ FAR_REQS-1:0]                  req_cmp_r;
-  lanes_t      [ FAR_REQS-1:0]                  req_result_r;
-  logic        [ FAR_REQS-1:0][     LANES-1:0]  req_to_issue_r;
-  logic        [ FAR_REQS-1:0][     LANES-1:0]  req_pending_r;
-  logic        [ FAR_REQS-1:0]                  req_active_r;  // its slot is active
-  logic        [ FAR_REQS-1:0]                  req_error_r;
+  logic [FAR_REQS-1:0] req_valid_r;
+  logic [FAR_REQS-1:0][FAR_REQS-1:0] older_r;  // [f][e]: f was taken before e
+  logic [FAR_REQS-1:0][FAR_SLOT_W-1:0] req_slot_r;
+  logic [FAR_REQS-1:0] req_atomic_r;  // ATOMIC, else REDUCE
+  logic [FAR_REQS-1:0][3:0] req_amo_op_r;
+  logic [FAR_REQS-1:0][2:0] req_amo_type_r;
+  logic [FAR_REQS-1:0] req_acquire_r;
+  bzm_pkg::scope_e [FAR_REQS-1:0] req_scope_r;
+  logic [FAR_REQS-1:0][REQ_ID_W-1:0] req_id_r;
+  logic [FAR_REQS-1:0][TXN_TAG_W-1:0] req_tag_r;
+  lanes_t [FAR_REQS-1:0] req_operand_r;
+  lanes_t [FAR_REQS-1:0] req_cmp_r;
+  lanes_t [FAR_REQS-1:0] req_result_r;
+  logic [FAR_REQS-1:0][LANES-1:0] req_to_issue_r;
+  logic [FAR_REQS-1:0][LANES-1:0] req_pending_r;
+  logic [FAR_REQS-1:0] req_active_r;  // its slot is active
+  logic [FAR_REQS-1:0] req_error_r;
 
   // AXI TRANSACTIONS IN FLIGHT
-  logic        [     TXNS-1:0]                  txn_valid_r;
-  logic        [     TXNS-1:0][FAR_SLOT_W-1:0]  txn_slot_r;
-  logic        [     TXNS-1:0][ FAR_REQ_W-1:0]  txn_entry_r;
-  logic        [     TXNS-1:0][    LANE_W-1:0]  txn_lane_r;
-  logic        [     TXNS-1:0]                  txn_wide_r;
-  logic        [     TXNS-1:0]                  txn_has_r_r;  // returns the old value on R
-  logic        [     TXNS-1:0]                  txn_sent_r;  // taken by AW/W
-  logic        [     TXNS-1:0]                  txn_b_done_r;
-  logic        [     TXNS-1:0]                  txn_r_done_r;
-  logic        [     TXNS-1:0]                  txn_error_r;
-  logic        [     TXNS-1:0][     SEQ_W-1:0]  txn_b_seq_r;
-  logic        [     TXNS-1:0][     SEQ_W-1:0]  txn_r_seq_r;
-  logic        [FAR_CNT_W-1:0]                  outstanding_r;
+  logic [TXNS-1:0] txn_valid_r;
+  logic [TXNS-1:0][FAR_SLOT_W-1:0] txn_slot_r;
+  logic [TXNS-1:0][FAR_REQ_W-1:0] txn_entry_r;
+  logic [TXNS-1:0][LANE_W-1:0] txn_lane_r;
+  logic [TXNS-1:0] txn_wide_r;
+  logic [TXNS-1:0] txn_has_r_r;  // returns the old value on R
+  logic [TXNS-1:0] txn_sent_r;  // taken by AW/W
+  logic [TXNS-1:0] txn_b_done_r;
+  logic [TXNS-1:0] txn_r_done_r;
+  logic [TXNS-1:0] txn_error_r;
+  logic [TXNS-1:0][SEQ_W-1:0] txn_b_seq_r;
+  logic [TXNS-1:0][SEQ_W-1:0] txn_r_seq_r;
+  logic [FAR_CNT_W-1:0] outstanding_r;
 
   // INPUT REGISTER
   logic in_valid_r;
@@ -251,8 +251,8 @@ module bzm_amo_far
 
   always_comb begin
     for (int e = 0; e < FAR_REQS; e++) begin
-      eligible[e]   = req_valid_r[e] && |req_to_issue_r[e] && req_active_r[e];
-      lowest[e]     = req_to_issue_r[e] & ~(req_to_issue_r[e] - 1'b1);
+      eligible[e] = req_valid_r[e] && |req_to_issue_r[e] && req_active_r[e];
+      lowest[e]   = req_to_issue_r[e] & ~(req_to_issue_r[e] - 1'b1);
     end
     for (int e = 0; e < FAR_REQS; e++) begin
       pick[e] = eligible[e];
@@ -307,18 +307,18 @@ module bzm_amo_far
   logic [FAR_SLOT_W-1:0] head_slot;
 
   assign head_entry = queue_entry_r[0];
-  assign head_lane  = queue_lane_r[0];
-  assign head_txn   = queue_txn_r[0];
-  assign head_slot  = req_slot_r[head_entry];
-  assign x_lo       = req_operand_r[head_entry][head_lane];
-  assign x_hi       = req_operand_r[head_entry][head_lane|LANE_W'(1)];
-  assign c_lo       = req_cmp_r[head_entry][head_lane];
-  assign c_hi       = req_cmp_r[head_entry][head_lane|LANE_W'(1)];
-  assign enc_wide   = is_wide_type(req_amo_type_r[head_entry]);
+  assign head_lane = queue_lane_r[0];
+  assign head_txn = queue_txn_r[0];
+  assign head_slot = req_slot_r[head_entry];
+  assign x_lo = req_operand_r[head_entry][head_lane];
+  assign x_hi = req_operand_r[head_entry][head_lane|LANE_W'(1)];
+  assign c_lo = req_cmp_r[head_entry][head_lane];
+  assign c_hi = req_cmp_r[head_entry][head_lane|LANE_W'(1)];
+  assign enc_wide = is_wide_type(req_amo_type_r[head_entry]);
   assign enc_atomic = req_atomic_r[head_entry];
-  assign enc_signed = req_amo_type_r[head_entry] == TYPE_S32 || req_amo_type_r[head_entry] == TYPE_S64;
-  assign enc_addr   = {slot_chunk_r[req_slot_r[head_entry]], head_lane, 2'b00};
-  assign enc_word   = head_lane[BUS_WORD_W-1:0];
+  assign enc_signed = req_amo_type_r[head_entry] inside {TYPE_S32, TYPE_S64};
+  assign enc_addr = {slot_chunk_r[req_slot_r[head_entry]], head_lane, 2'b00};
+  assign enc_word = head_lane[BUS_WORD_W-1:0];
 
   always_comb begin
     logic [AXI_ATOP_W-1:0] base;
@@ -354,7 +354,7 @@ module bzm_amo_far
         enc_atop = ATOP_COMPARE;
         enc_cas  = 1'b1;
       end
-      default: ;
+      default:  ;
     endcase
     enc_size = 3'd2 + 3'(enc_wide) + 3'(enc_cas);
   end
@@ -363,8 +363,8 @@ module bzm_amo_far
   // the window of twice the lane size.
   always_comb begin
     logic [BUS_WORD_W-1:0] swap_word;
-    logic [LANE_BITS-1:0] v_lo;
-    logic [LANE_BITS-1:0] v_hi;
+    logic [ LANE_BITS-1:0] v_lo;
+    logic [ LANE_BITS-1:0] v_hi;
     v_lo      = enc_invert ? ~x_lo : x_lo;
     v_hi      = enc_invert ? ~x_hi : x_hi;
     swap_word = enc_word ^ (enc_wide ? BUS_WORD_W'(2) : BUS_WORD_W'(1));
@@ -400,17 +400,18 @@ module bzm_amo_far
   // B AND R MATCH
   // Memory answers each ID in AW order, so a sequence number per slot and channel names
   // the transaction.
-  logic [TXNS-1:0] b_match;
-  logic [TXNS-1:0] r_match;
+  logic [ TXNS-1:0] b_match;
+  logic [ TXNS-1:0] r_match;
   logic [TXN_W-1:0] r_txn;
 
   always_comb begin
     r_txn = '0;
     for (int t = 0; t < TXNS; t++) begin
-      b_match[t] = b_valid_r && txn_valid_r[t] && txn_sent_r[t] && !txn_b_done_r[t] && txn_slot_r[t] == b_id_r
-                && txn_b_seq_r[t] == b_expect_r[b_id_r];
-      r_match[t] = r_valid_r && txn_valid_r[t] && txn_sent_r[t] && txn_has_r_r[t] && !txn_r_done_r[t]
-                && txn_slot_r[t] == r_id_r && txn_r_seq_r[t] == r_expect_r[r_id_r];
+      b_match[t] = b_valid_r && txn_valid_r[t] && txn_sent_r[t] && !txn_b_done_r[t]
+                && txn_slot_r[t] == b_id_r && txn_b_seq_r[t] == b_expect_r[b_id_r];
+      r_match[t] = r_valid_r && txn_valid_r[t] && txn_sent_r[t] && txn_has_r_r[t]
+                && !txn_r_done_r[t] && txn_slot_r[t] == r_id_r
+                && txn_r_seq_r[t] == r_expect_r[r_id_r];
     end
     for (int t = TXNS - 1; t >= 0; t--) begin
       if (r_match[t]) r_txn = TXN_W'(t);
@@ -520,8 +521,9 @@ module bzm_amo_far
     end
   end
 
-  assign entry_room = (entry_free_nxt & (entry_free_nxt - 1'b1)) != '0 || (|entry_free_nxt && !take);
-  assign slot_room  = (slot_free_nxt & (slot_free_nxt - 1'b1)) != '0 || (|slot_free_nxt && !take);
+  assign entry_room = (entry_free_nxt & (entry_free_nxt - 1'b1)) != '0
+                    || (|entry_free_nxt && !take);
+  assign slot_room = (slot_free_nxt & (slot_free_nxt - 1'b1)) != '0 || (|slot_free_nxt && !take);
 
   // SLOT REGISTERS
   always_ff @(posedge i_clk) begin
@@ -540,13 +542,15 @@ module bzm_amo_far
             if (joins) slot_state_r[s] <= SLOT_FREE;
             else slot_state_r[s] <= in_r.buf_hit ? SLOT_EVICT : SLOT_DROP;
           end
-          SLOT_EVICT: if (evict_load && evict_pick == FAR_SLOT_W'(s)) slot_state_r[s] <= SLOT_EVICT_WAIT;
+          SLOT_EVICT:
+          if (evict_load && evict_pick == FAR_SLOT_W'(s)) slot_state_r[s] <= SLOT_EVICT_WAIT;
           SLOT_EVICT_WAIT: begin
             if (i_evict_done_valid && evict_busy_r && evict_slot_r == FAR_SLOT_W'(s)) begin
               slot_state_r[s] <= SLOT_DROP;
             end
           end
-          SLOT_DROP: if (drop_load && drop_pick == FAR_SLOT_W'(s)) slot_state_r[s] <= SLOT_DROP_WAIT;
+          SLOT_DROP:
+          if (drop_load && drop_pick == FAR_SLOT_W'(s)) slot_state_r[s] <= SLOT_DROP_WAIT;
           SLOT_DROP_WAIT: begin
             if (i_drop_done_valid && i_drop_done.slot == FAR_SLOT_W'(s)) begin
               slot_state_r[s] <= i_drop_done.error ? SLOT_FAILED : SLOT_ACTIVE;
@@ -590,9 +594,9 @@ module bzm_amo_far
       if (in_valid_r) begin
         req_active_r[free_entry]   <= slot_state_r[in_slot] == SLOT_ACTIVE
                                    || (drop_ok && i_drop_done.slot == in_slot);
-        req_valid_r[free_entry]    <= 1'b1;
+        req_valid_r[free_entry] <= 1'b1;
         req_to_issue_r[free_entry] <= in_lanes;
-        req_pending_r[free_entry]  <= in_lanes;
+        req_pending_r[free_entry] <= in_lanes;
       end
       for (int e = 0; e < FAR_REQS; e++) begin
         if (issue && pick[e]) req_to_issue_r[e] <= req_to_issue_r[e] & ~lowest[e];
@@ -630,8 +634,8 @@ module bzm_amo_far
   // Error and result bits are written by allocation, retire and R in one place.
   always_ff @(posedge i_clk) begin
     if (in_valid_r) begin
-      req_error_r[free_entry]   <= 1'b0;
-      req_result_r[free_entry]  <= '0;
+      req_error_r[free_entry]  <= 1'b0;
+      req_result_r[free_entry] <= '0;
     end
     if (retire && txn_error_r[retire_txn]) req_error_r[txn_entry_r[retire_txn]] <= 1'b1;
     for (int e = 0; e < FAR_REQS; e++) begin
@@ -693,14 +697,14 @@ module bzm_amo_far
   // AXI REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      awvalid_r    <= 1'b0;
-      wvalid_r     <= 1'b0;
-      axi_ready_r  <= 1'b0;
-      b_valid_r    <= 1'b0;
-      r_valid_r    <= 1'b0;
-      r_write_r    <= 1'b0;
+      awvalid_r     <= 1'b0;
+      wvalid_r      <= 1'b0;
+      axi_ready_r   <= 1'b0;
+      b_valid_r     <= 1'b0;
+      r_valid_r     <= 1'b0;
+      r_write_r     <= 1'b0;
       queue_count_r <= '0;
-      in_valid_r   <= 1'b0;
+      in_valid_r    <= 1'b0;
     end else begin
       axi_ready_r <= 1'b1;
       if (load) begin
@@ -752,11 +756,11 @@ module bzm_amo_far
   // EVICTION, DROP AND RESPONSE REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      evict_valid_r <= 1'b0;
-      evict_busy_r  <= 1'b0;
-      drop_valid_r  <= 1'b0;
-      rsp_valid_r   <= 1'b0;
-      ready_r       <= 1'b0;
+      evict_valid_r    <= 1'b0;
+      evict_busy_r     <= 1'b0;
+      drop_valid_r     <= 1'b0;
+      rsp_valid_r      <= 1'b0;
+      ready_r          <= 1'b0;
       evt_far_r        <= 1'b0;
       evt_drop_error_r <= 1'b0;
     end else begin
@@ -787,13 +791,14 @@ module bzm_amo_far
       drop_r.chunk <= slot_chunk_r[drop_pick];
     end
     if (rsp_load) begin
-      rsp_r.rsp.op    <= req_atomic_r[done_entry] ? bzm_pkg::RSP_READ_DATA : bzm_pkg::RSP_WRITE_ACK;
-      rsp_r.rsp.id    <= req_id_r[done_entry];
-      rsp_r.rsp.tag   <= req_tag_r[done_entry];
-      rsp_r.rsp.data  <= req_atomic_r[done_entry] && !req_error_r[done_entry] ? req_result_r[done_entry] : '0;
+      rsp_r.rsp.op <= req_atomic_r[done_entry] ? bzm_pkg::RSP_READ_DATA : bzm_pkg::RSP_WRITE_ACK;
+      rsp_r.rsp.id <= req_id_r[done_entry];
+      rsp_r.rsp.tag <= req_tag_r[done_entry];
+      rsp_r.rsp.data <= req_atomic_r[done_entry] && !req_error_r[done_entry]
+                      ? req_result_r[done_entry] : '0;
       rsp_r.rsp.error <= req_error_r[done_entry];
-      rsp_r.acquire   <= req_acquire_r[done_entry];
-      rsp_r.scope     <= req_scope_r[done_entry];
+      rsp_r.acquire <= req_acquire_r[done_entry];
+      rsp_r.scope <= req_scope_r[done_entry];
     end
   end
 
@@ -865,43 +870,58 @@ module bzm_amo_far
       for (int u = s + 1; u < FAR_SLOTS; u++) begin
         if (slot_state_r[s] != SLOT_FREE && slot_state_r[u] != SLOT_FREE
             && slot_state_r[s] != SLOT_RESERVED && slot_state_r[u] != SLOT_RESERVED
-            && slot_chunk_r[s] == slot_chunk_r[u]) slot_dup[s] = 1'b1;
+            && slot_chunk_r[s] == slot_chunk_r[u])
+          slot_dup[s] = 1'b1;
       end
     end
   end
 
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_awvalid && !i_awready |=> o_awvalid && $stable({o_awid, o_awaddr, o_awsize, o_awatop, o_awuser}))
+    o_awvalid && !i_awready |=> o_awvalid && $stable(
+      {o_awid, o_awaddr, o_awsize, o_awatop, o_awuser}
+  ))
   else $error("bzm_amo_far: AW changed before it was accepted");
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wvalid && !i_wready |=> o_wvalid && $stable({o_wdata, o_wstrb}))
+    o_wvalid && !i_wready |=> o_wvalid && $stable(
+      {o_wdata, o_wstrb}
+  ))
   else $error("bzm_amo_far: W changed before it was accepted");
   a_evict_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_evict_valid && !i_evict_ready |=> o_evict_valid && $stable(o_evict_entry))
+    o_evict_valid && !i_evict_ready |=> o_evict_valid && $stable(
+      o_evict_entry
+  ))
   else $error("bzm_amo_far: eviction changed before it was taken");
   a_drop_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_drop_valid && !i_drop_ready |=> o_drop_valid && $stable(o_drop))
+    o_drop_valid && !i_drop_ready |=> o_drop_valid && $stable(
+      o_drop
+  ))
   else $error("bzm_amo_far: drop changed before it was taken");
   a_rsp_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(o_rsp))
+    o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(
+      o_rsp
+  ))
   else $error("bzm_amo_far: response changed before it was taken");
   a_outstanding_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r <= FAR_CNT_W'(FAR_OUTSTANDING))
   else $error("bzm_amo_far: more than 32 AXI atomics outstanding");
   a_outstanding_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r == FAR_CNT_W'($countones(txn_valid_r)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r == FAR_CNT_W'($countones(
+      txn_valid_r
+  )))
   else $error("bzm_amo_far: outstanding count differs from the transaction table");
   a_one_slot_per_chunk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_dup == '0)
   else $error("bzm_amo_far: two slots hold one chunk");
   a_id_per_chunk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_awvalid |-> slot_state_r[o_awid] == SLOT_ACTIVE && chunk_of(o_awaddr) == slot_chunk_r[o_awid])
+    o_awvalid |-> slot_state_r[o_awid] == SLOT_ACTIVE && chunk_of(
+      o_awaddr
+  ) == slot_chunk_r[o_awid])
   else $error("bzm_amo_far: AW of a chunk under another slot's ID or before its drop");
   a_b_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_valid_r |-> $onehot(b_match))
@@ -920,8 +940,9 @@ module bzm_amo_far
   else $error("bzm_amo_far: request registered without a free entry");
   a_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (in_valid_r ? slot_state_r[in_slot_r] == SLOT_RESERVED && $onehot(slot_is_reserved)
-                : slot_is_reserved == '0))
+    (in_valid_r ? slot_state_r[in_slot_r] == SLOT_RESERVED && $onehot(
+      slot_is_reserved
+  ) : slot_is_reserved == '0))
   else $error("bzm_amo_far: reserved slot without its request");
   a_take_far :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

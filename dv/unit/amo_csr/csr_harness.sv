@@ -15,10 +15,10 @@ module amo_csr_harness
     output logic                                      o_irq,
     output logic                                      o_enable,
     output logic [                               1:0] o_default_policy,
-    output logic [             bzm_pkg::REGIONS-1:0] o_region_enable,
-    output logic [                               1:0] o_region_policy[bzm_pkg::REGIONS],
-    output logic [ADDR_W-bzm_pkg::REGION_GRAIN_W-1:0] o_region_base  [bzm_pkg::REGIONS],
-    output logic [ADDR_W-bzm_pkg::REGION_GRAIN_W-1:0] o_region_limit [bzm_pkg::REGIONS],
+    output logic [              bzm_pkg::REGIONS-1:0] o_region_enable,
+    output logic [                               1:0] o_region_policy [bzm_pkg::REGIONS],
+    output logic [ADDR_W-bzm_pkg::REGION_GRAIN_W-1:0] o_region_base   [bzm_pkg::REGIONS],
+    output logic [ADDR_W-bzm_pkg::REGION_GRAIN_W-1:0] o_region_limit  [bzm_pkg::REGIONS],
     output logic [                         AGE_W-1:0] o_age_limit,
     output logic                                      o_leave_wb,
     output logic                                      o_region_change,
@@ -37,9 +37,9 @@ module amo_csr_harness
     input  logic                                      i_drop_error
 );
 
-  amo_events_t                                events;
+  amo_events_t                             events;
   bzm_pkg::region_t [bzm_pkg::REGIONS-1:0] regions;
-  bzm_pkg::policy_e                          default_policy;
+  bzm_pkg::policy_e                        default_policy;
 
   always_comb begin
     events               = '0;

@@ -19,55 +19,55 @@ module tb;
   always #5 clk = ~clk;
 
   // DUT PORTS
-  logic                                req_valid;
-  logic                                req_ready;
-  far_req_t                            req;
-  far_tag_t     [     FAR_SLOTS-1:0]   tags;
-  logic         [     FAR_SLOTS-1:0]   wake;
-  logic         [    REQUESTERS-1:0]   busy_ids;
-  logic                                evict_valid;
-  logic                                evict_ready;
-  logic         [         BUF_W-1:0]   evict_entry;
-  logic                                evict_done_valid;
-  logic         [         BUF_W-1:0]   evict_done_entry;
-  logic                                drop_valid;
-  logic                                drop_ready;
-  drop_t                               drop;
-  logic                                drop_done_valid;
-  drop_done_t                          drop_done;
-  logic                                rsp_valid;
-  logic                                rsp_ready;
-  amo_rsp_t                            rsp;
-  logic                                awvalid;
-  logic                                awready;
-  logic         [      AXI_ID_W-1:0]   awid;
-  logic         [        ADDR_W-1:0]   awaddr;
-  logic         [     AXI_LEN_W-1:0]   awlen;
-  logic         [               2:0]   awsize;
-  logic         [               1:0]   awburst;
-  logic         [               3:0]   awcache;
-  logic         [               2:0]   awprot;
-  logic         [    AXI_ATOP_W-1:0]   awatop;
-  logic         [    AXI_USER_W-1:0]   awuser;
-  logic                                wvalid;
-  logic                                wready;
-  logic         [    AXI_DATA_W-1:0]   wdata;
-  logic         [    AXI_STRB_W-1:0]   wstrb;
-  logic                                wlast;
-  logic                                bvalid;
-  logic                                bready;
-  logic         [      AXI_ID_W-1:0]   bid;
-  logic         [               1:0]   bresp;
-  logic                                rvalid;
-  logic                                rready;
-  logic         [      AXI_ID_W-1:0]   rid;
-  logic         [    AXI_DATA_W-1:0]   rdata;
-  logic         [               1:0]   rresp;
-  logic                                rlast;
-  logic                                evt_far;
-  logic         [     FAR_CNT_W-1:0]   evt_pending;
-  logic                                evt_far_error;
-  logic                                evt_drop_error;
+  logic                        req_valid;
+  logic                        req_ready;
+  far_req_t                    req;
+  far_tag_t   [ FAR_SLOTS-1:0] tags;
+  logic       [ FAR_SLOTS-1:0] wake;
+  logic       [REQUESTERS-1:0] busy_ids;
+  logic                        evict_valid;
+  logic                        evict_ready;
+  logic       [     BUF_W-1:0] evict_entry;
+  logic                        evict_done_valid;
+  logic       [     BUF_W-1:0] evict_done_entry;
+  logic                        drop_valid;
+  logic                        drop_ready;
+  drop_t                       drop;
+  logic                        drop_done_valid;
+  drop_done_t                  drop_done;
+  logic                        rsp_valid;
+  logic                        rsp_ready;
+  amo_rsp_t                    rsp;
+  logic                        awvalid;
+  logic                        awready;
+  logic       [  AXI_ID_W-1:0] awid;
+  logic       [    ADDR_W-1:0] awaddr;
+  logic       [ AXI_LEN_W-1:0] awlen;
+  logic       [           2:0] awsize;
+  logic       [           1:0] awburst;
+  logic       [           3:0] awcache;
+  logic       [           2:0] awprot;
+  logic       [AXI_ATOP_W-1:0] awatop;
+  logic       [AXI_USER_W-1:0] awuser;
+  logic                        wvalid;
+  logic                        wready;
+  logic       [AXI_DATA_W-1:0] wdata;
+  logic       [AXI_STRB_W-1:0] wstrb;
+  logic                        wlast;
+  logic                        bvalid;
+  logic                        bready;
+  logic       [  AXI_ID_W-1:0] bid;
+  logic       [           1:0] bresp;
+  logic                        rvalid;
+  logic                        rready;
+  logic       [  AXI_ID_W-1:0] rid;
+  logic       [AXI_DATA_W-1:0] rdata;
+  logic       [           1:0] rresp;
+  logic                        rlast;
+  logic                        evt_far;
+  logic       [ FAR_CNT_W-1:0] evt_pending;
+  logic                        evt_far_error;
+  logic                        evt_drop_error;
 
   bzm_amo_far u_dut (
       .i_clk             (clk),
@@ -193,14 +193,15 @@ module tb;
     if (wide) less = signed_type ? $signed(old) < $signed(x) : old < x;
     else less = signed_type ? $signed(old[31:0]) < $signed(x[31:0]) : old[31:0] < x[31:0];
     case (amo_op)
-      AMO_ADD:  result = amo_type == TYPE_F32 ? 64'(int_to_f32(f32_to_int(old[31:0]) + f32_to_int(x[31:0])))
-                                              : old + x;
-      AMO_MIN:  result = less ? old : x;
-      AMO_MAX:  result = less ? x : old;
-      AMO_AND:  result = old & x;
-      AMO_OR:   result = old | x;
-      AMO_XOR:  result = old ^ x;
-      AMO_INC:  result = !less ? 64'd0 : old + 1;
+      AMO_ADD:
+      result = amo_type == TYPE_F32 ? 64'(int_to_f32(f32_to_int(old[31:0]) + f32_to_int(x[31:0]))) :
+          old + x;
+      AMO_MIN: result = less ? old : x;
+      AMO_MAX: result = less ? x : old;
+      AMO_AND: result = old & x;
+      AMO_OR: result = old | x;
+      AMO_XOR: result = old ^ x;
+      AMO_INC: result = !less ? 64'd0 : old + 1;
       AMO_DEC: begin
         logic zero;
         logic greater;
@@ -209,8 +210,8 @@ module tb;
         result = zero || greater ? x : old - 1;
       end
       AMO_EXCH: result = x;
-      AMO_CAS:  result = (wide ? old == c : old[31:0] == c[31:0]) ? x : old;
-      default:  result = old;
+      AMO_CAS: result = (wide ? old == c : old[31:0] == c[31:0]) ? x : old;
+      default: result = old;
     endcase
     return wide ? result : {32'h0, result[31:0]};
   endfunction
@@ -270,7 +271,8 @@ module tb;
       end
     end
     if (e.error) e.data = '0;
-    if (expected.exists(int'(r.req.tag))) fail($sformatf("tag %0d reused while outstanding", r.req.tag));
+    if (expected.exists(int'(r.req.tag)))
+      fail($sformatf("tag %0d reused while outstanding", r.req.tag));
     expected[int'(r.req.tag)] = e;
   endtask
 
@@ -303,10 +305,10 @@ module tb;
     r.req.op = rnd(2) == 0 ? REQ_REDUCE : REQ_ATOMIC;
     if (chunk_index == F32_CHUNK) begin
       r.req.amo_type = TYPE_F32;
-      r.req.amo_op = AMO_ADD;
+      r.req.amo_op   = AMO_ADD;
     end else begin
       r.req.amo_type = 3'(rnd(4));
-      r.req.amo_op = 4'(rnd(r.req.op == REQ_REDUCE ? 8 : 10));
+      r.req.amo_op   = 4'(rnd(r.req.op == REQ_REDUCE ? 8 : 10));
     end
     wide = is_wide_type(r.req.amo_type);
     for (int l = 0; l < LANES; l += (wide ? 2 : 1)) begin
@@ -320,7 +322,8 @@ module tb;
     end
     for (int l = 0; l < LANES; l++) begin
       if (chunk_index == F32_CHUNK) r.req.data[32*l+:32] = int_to_f32(rnd(40));
-      else r.req.data[32*l+:32] = rnd(4) == 0 ? rnd32() : (rnd(2) == 0 ? 32'(rnd(8)) : -32'(rnd(4)));
+      else
+        r.req.data[32*l+:32] = rnd(4) == 0 ? rnd32() : (rnd(2) == 0 ? 32'(rnd(8)) : -32'(rnd(4)));
       r.req.cmp[32*l+:32] = 32'(rnd(4));
     end
     r.req.sem = sem_e'(rnd(4));
@@ -329,7 +332,8 @@ module tb;
     r.req.tag = TXN_TAG_W'(tag_next);
     // A chunk under a far slot has no buffer entry, since its local atomics are held.
     r.buf_hit = rnd(4) == 0;
-    for (int s = 0; s < FAR_SLOTS; s++) if (tags[s].valid && tags[s].chunk == r.req.chunk) r.buf_hit = 0;
+    for (int s = 0; s < FAR_SLOTS; s++)
+    if (tags[s].valid && tags[s].chunk == r.req.chunk) r.buf_hit = 0;
     r.buf_entry = BUF_W'(rnd(BUF_ENTRIES));
     return r;
   endfunction
@@ -376,8 +380,9 @@ module tb;
   longint pending_sum = 0;
   longint pending_cycles = 0;
 
-  function automatic logic [63:0] axi_apply(input aw_t aw, input logic [63:0] old, input logic [63:0] x,
-                                            input logic [63:0] c, input int unsigned bytes);
+  function automatic logic [63:0] axi_apply(input aw_t aw, input logic [63:0] old,
+                                            input logic [63:0] x, input logic [63:0] c,
+                                            input int unsigned bytes);
     logic [63:0] mask;
     logic signed_compare;
     logic less;
@@ -390,18 +395,18 @@ module tb;
     if (aw.atop == ATOP_SWAP) return x;
     if (aw.atop == ATOP_COMPARE) return old == c ? x : old;
     case (aw.user[3:2])
-      USER_OP_INC:  return (!less ? 64'd0 : old + 1) & mask;
-      USER_OP_DEC:  return ((old == 0 || (!less && old != x)) ? x : old - 1) & mask;
+      USER_OP_INC: return (!less ? 64'd0 : old + 1) & mask;
+      USER_OP_DEC: return ((old == 0 || (!less && old != x)) ? x : old - 1) & mask;
       USER_OP_FADD: return 64'(int_to_f32(f32_to_int(old[31:0]) + f32_to_int(x[31:0])));
       default: ;
     endcase
     case (aw.atop[2:0])
-      ATOP_ADD:  result = old + x;
-      ATOP_CLR:  result = old & ~x;
-      ATOP_EOR:  result = old ^ x;
-      ATOP_SET:  result = old | x;
+      ATOP_ADD: result = old + x;
+      ATOP_CLR: result = old & ~x;
+      ATOP_EOR: result = old ^ x;
+      ATOP_SET: result = old | x;
       ATOP_SMAX, ATOP_UMAX: result = less ? x : old;
-      default:   result = less ? old : x;
+      default: result = less ? old : x;
     endcase
     return result & mask;
   endfunction
@@ -423,14 +428,15 @@ module tb;
     logic [5:0] lane_offset;
     bit compare;
     compare = aw.atop == ATOP_COMPARE;
-    bytes = compare ? (1 << (aw.size - 1)) : (1 << aw.size);
-    offset = int'(aw.addr[4:0]);
-    window = compare ? 2 * bytes : bytes;
+    bytes   = compare ? (1 << (aw.size - 1)) : (1 << aw.size);
+    offset  = int'(aw.addr[4:0]);
+    window  = compare ? 2 * bytes : bytes;
     if (offset % bytes != 0) fail($sformatf("AWADDR %h not aligned to %0d bytes", aw.addr, bytes));
     swap_offset = (offset & ~(window - 1)) + ((offset % window == 0) ? bytes : 0);
     strb = '0;
-    for (int b = 0; b < int'(window); b++) strb[(offset & ~(window - 1)) + b] = 1'b1;
-    if (w.strb != strb) fail($sformatf("WSTRB %h for AWADDR %h size %0d", w.strb, aw.addr, aw.size));
+    for (int b = 0; b < int'(window); b++) strb[(offset&~(window-1))+b] = 1'b1;
+    if (w.strb != strb)
+      fail($sformatf("WSTRB %h for AWADDR %h size %0d", w.strb, aw.addr, aw.size));
     x = '0;
     c = '0;
     for (int b = 0; b < int'(bytes); b++) begin
@@ -452,7 +458,8 @@ module tb;
       axi_mem[word] = result[31:0];
       if (bytes == 8) axi_mem[word+1] = result[63:32];
     end
-    beat.resp = error ? (rnd(2) == 0 ? 2'b10 : 2'b11) : (rnd(4) == 0 ? AXI_RESP_EXOKAY : AXI_RESP_OKAY);
+    beat.resp = error ?
+        (rnd(2) == 0 ? 2'b10 : 2'b11) : (rnd(4) == 0 ? AXI_RESP_EXOKAY : AXI_RESP_OKAY);
     beat.data = {8{rnd32()}};
     beat.txn = txn_next;
     txn_owed[txn_next] = aw.atop[5] ? 2 : 1;
@@ -511,7 +518,8 @@ module tb;
       cycle++;
 
       // stability of AW and W
-      if (aw_wait_r && (!awvalid || {awid, awaddr, awsize, awatop, awuser} != aw_seen_r)) fail("AW changed before AWREADY");
+      if (aw_wait_r && (!awvalid || {awid, awaddr, awsize, awatop, awuser} != aw_seen_r))
+        fail("AW changed before AWREADY");
       if (w_wait_r && (!wvalid || {wdata, wstrb} != w_seen_r)) fail("W changed before WREADY");
       aw_wait_r <= awvalid && !awready;
       w_wait_r  <= wvalid && !wready;
@@ -523,7 +531,8 @@ module tb;
       if (took) begin
         bit slot_exists;
         slot_exists = 0;
-        for (int s = 0; s < FAR_SLOTS; s++) if (tags[s].valid && tags[s].chunk == req.req.chunk) slot_exists = 1;
+        for (int s = 0; s < FAR_SLOTS; s++)
+        if (tags[s].valid && tags[s].chunk == req.req.chunk) slot_exists = 1;
         if (!slot_exists && req.buf_hit) begin
           chunk_owes_evict[req.req.chunk] = 1;
           evict_owed_entry[req.req.chunk] = req.buf_entry;
@@ -540,7 +549,8 @@ module tb;
         else begin
           chunk_t c;
           c = evicting_chunk.pop_front();
-          if (evict_entry != BUF_W'(evict_owed_entry[c])) fail($sformatf("evicted entry %0d, expected %0d", evict_entry, evict_owed_entry[c]));
+          if (evict_entry != BUF_W'(evict_owed_entry[c]))
+            fail($sformatf("evicted entry %0d, expected %0d", evict_entry, evict_owed_entry[c]));
           evict_held = evict_entry;
           evict_due = cycle + 2 + rnd(12);
           chunk_owes_evict[c] = 0;
@@ -551,9 +561,10 @@ module tb;
       // drop
       if (drop_valid && drop_ready) begin
         drop_wait_t d;
-        if (chunk_owes_evict.exists(drop.chunk) && chunk_owes_evict[drop.chunk]) fail("drop before the chunk's eviction");
-        d.due = cycle + 3 + rnd(30);
-        d.slot = drop.slot;
+        if (chunk_owes_evict.exists(drop.chunk) && chunk_owes_evict[drop.chunk])
+          fail("drop before the chunk's eviction");
+        d.due   = cycle + 3 + rnd(30);
+        d.slot  = drop.slot;
         d.error = int'(drop.chunk - BASE_CHUNK) == DROP_ERROR_CHUNK;
         if (d.error) drop_errors++;
         drop_waits.push_back(d);
@@ -565,19 +576,25 @@ module tb;
 
       // slots freed with their wake pulse
       for (int s = 0; s < FAR_SLOTS; s++) begin
-        if (wake[s] != (tags_seen[s].valid && !tags[s].valid)) fail($sformatf("slot %0d freed without its wake, or woken while held", s));
+        if (wake[s] != (tags_seen[s].valid && !tags[s].valid))
+          fail($sformatf("slot %0d freed without its wake, or woken while held", s));
       end
       tags_seen = tags;
 
       // AW and W
       if (awvalid && awready) begin
         aw_t aw;
-        if (aw_order[chunk_of(awaddr)].size() == 0) fail($sformatf("AW %h that no request asked for", awaddr));
-        else if (aw_order[chunk_of(awaddr)].pop_front() != longint'(awaddr)) fail($sformatf("AW %h out of its chunk's order", awaddr));
+        if (aw_order[chunk_of(awaddr)].size() == 0)
+          fail($sformatf("AW %h that no request asked for", awaddr));
+        else if (aw_order[chunk_of(awaddr)].pop_front() != longint'(awaddr))
+          fail($sformatf("AW %h out of its chunk's order", awaddr));
         if (!slot_dropped[awid]) fail($sformatf("AW on ID %0d before its drop was answered", awid));
-        if (chunk_of(awaddr) != slot_chunk[awid]) fail($sformatf("AW of chunk %h on the ID of chunk %h", chunk_of(awaddr), slot_chunk[awid]));
-        if (awlen != 0 || awburst != AXI_BURST_INCR || awcache != AXI_CACHE || awprot != AXI_PROT) fail("AW attributes");
-        aw.id = awid;
+        if (chunk_of(awaddr) != slot_chunk[awid])
+          fail($sformatf("AW of chunk %h on the ID of chunk %h", chunk_of(awaddr), slot_chunk[awid]
+               ));
+        if (awlen != 0 || awburst != AXI_BURST_INCR || awcache != AXI_CACHE || awprot != AXI_PROT)
+          fail("AW attributes");
+        aw.id   = awid;
         aw.addr = awaddr;
         aw.size = awsize;
         aw.atop = awatop;
@@ -594,7 +611,8 @@ module tb;
         w.strb = wstrb;
         w_queue.push_back(w);
       end
-      while (aw_queue.size() > 0 && w_queue.size() > 0) axi_perform(aw_queue.pop_front(), w_queue.pop_front());
+      while (aw_queue.size() > 0 && w_queue.size() > 0)
+      axi_perform(aw_queue.pop_front(), w_queue.pop_front());
 
       // B and R
       if (bvalid && bready) beat_taken(b_queue[bid].pop_front());
@@ -604,16 +622,29 @@ module tb;
       if (rsp_valid && rsp_ready) begin
         int t;
         t = int'(rsp.rsp.tag);
-        if (!expected.exists(t)) fail($sformatf("response with tag %0d that is not outstanding", t));
+        if (!expected.exists(t))
+          fail($sformatf("response with tag %0d that is not outstanding", t));
         else begin
           expect_t e;
           e = expected[t];
           if (rsp.rsp.id != e.id || rsp.rsp.op != e.op || rsp.rsp.error != e.error
               || rsp.acquire != e.acquire || rsp.scope != e.scope)
-            fail($sformatf("tag %0d: id %0d op %0d error %0d acquire %0d scope %0d, expected %0d %0d %0d %0d %0d",
-                           t, rsp.rsp.id, rsp.rsp.op, rsp.rsp.error, rsp.acquire, rsp.scope,
-                           e.id, e.op, e.error, e.acquire, e.scope));
-          if (rsp.rsp.data != e.data) fail($sformatf("tag %0d: data %h, expected %h", t, rsp.rsp.data, e.data));
+            fail($sformatf(
+                 "tag %0d: id %0d op %0d error %0d acquire %0d scope %0d, expected %0d %0d %0d %0d %0d",
+                 t,
+                 rsp.rsp.id,
+                 rsp.rsp.op,
+                 rsp.rsp.error,
+                 rsp.acquire,
+                 rsp.scope,
+                 e.id,
+                 e.op,
+                 e.error,
+                 e.acquire,
+                 e.scope
+                 ));
+          if (rsp.rsp.data != e.data)
+            fail($sformatf("tag %0d: data %h, expected %h", t, rsp.rsp.data, e.data));
           expected.delete(t);
           answered_count++;
           if (rsp.rsp.error) error_answers++;
@@ -623,7 +654,8 @@ module tb;
       // requesters with far atomics queued or outstanding
       foreach (expected[t]) begin
         if (expected[t].taken < cycle && !busy_ids[expected[t].id])
-          fail($sformatf("requester %0d not marked busy with tag %0d outstanding", expected[t].id, t));
+          fail($sformatf("requester %0d not marked busy with tag %0d outstanding", expected[t].id, t
+               ));
       end
 
       evt_far_count += evt_far;
@@ -665,20 +697,20 @@ module tb;
         req <= make_request(rnd(source_chunks));
       end
 
-      evict_ready <= rnd(1000) < ready_permille;
-      drop_ready  <= rnd(1000) < ready_permille;
-      rsp_ready   <= rnd(1000) < ready_permille;
-      awready     <= rnd(1000) < ready_permille;
-      wready      <= rnd(1000) < ready_permille;
+      evict_ready      <= rnd(1000) < ready_permille;
+      drop_ready       <= rnd(1000) < ready_permille;
+      rsp_ready        <= rnd(1000) < ready_permille;
+      awready          <= rnd(1000) < ready_permille;
+      wready           <= rnd(1000) < ready_permille;
 
       evict_done_valid <= evict_due == cycle;
       evict_done_entry <= evict_held;
 
-      drop_done_valid <= 1'b0;
+      drop_done_valid  <= 1'b0;
       for (int i = 0; i < drop_waits.size(); i++) begin
         if (drop_waits[i].due <= cycle) begin
           drop_done_valid <= 1'b1;
-          drop_done.slot <= drop_waits[i].slot;
+          drop_done.slot  <= drop_waits[i].slot;
           drop_done.error <= drop_waits[i].error;
           drop_waits.delete(i);
           break;
@@ -785,12 +817,18 @@ module tb;
         req <= one_lane(1);
       end
     end
-    $display("timing: take %0d, drop offered %0d, drop answered %0d, AW %0d; second take %0d, AW %0d; last B %0d, response %0d",
-             t_take, t_drop, t_done, t_aw, t_take2, t_aw2, t_b, t_rsp);
-    if (t_drop != t_take + 3) fail($sformatf("drop offered %0d cycles after the take, expected 3", t_drop - t_take));
-    if (t_aw != t_done + 3) fail($sformatf("first AW %0d cycles after the drop's answer, expected 3", t_aw - t_done));
-    if (t_aw2 != t_take2 + 4) fail($sformatf("AW %0d cycles after the take on an active slot, expected 4", t_aw2 - t_take2));
-    if (t_rsp != t_b + 4) fail($sformatf("response %0d cycles after the last B, expected 4", t_rsp - t_b));
+    $display(
+        "timing: take %0d, drop offered %0d, drop answered %0d, AW %0d; second take %0d, AW %0d; last B %0d, response %0d",
+        t_take, t_drop, t_done, t_aw, t_take2, t_aw2, t_b, t_rsp);
+    if (t_drop != t_take + 3)
+      fail($sformatf("drop offered %0d cycles after the take, expected 3", t_drop - t_take));
+    if (t_aw != t_done + 3)
+      fail($sformatf("first AW %0d cycles after the drop's answer, expected 3", t_aw - t_done));
+    if (t_aw2 != t_take2 + 4)
+      fail($sformatf("AW %0d cycles after the take on an active slot, expected 4", t_aw2 - t_take2
+           ));
+    if (t_rsp != t_b + 4)
+      fail($sformatf("response %0d cycles after the last B, expected 4", t_rsp - t_b));
     directed = 0;
     ready_permille = 700;
     lat_min = 2;
@@ -805,7 +843,8 @@ module tb;
       @(posedge clk);
       waited++;
     end
-    if (expected.size() > 0) fail($sformatf("%0d requests unanswered after %0d cycles", expected.size(), limit));
+    if (expected.size() > 0)
+      fail($sformatf("%0d requests unanswered after %0d cycles", expected.size(), limit));
   endtask
 
   int unsigned stall_aw;
@@ -819,7 +858,8 @@ module tb;
     for (int k = 0; k < int'(CHUNKS); k++) begin
       for (int w = 0; w < 16; w++) begin
         logic [31:0] value;
-        value = k == int'(F32_CHUNK) ? int_to_f32(rnd(1000)) : (rnd(2) == 0 ? 32'(rnd(8)) : rnd32());
+        value = k == int'(F32_CHUNK) ?
+            int_to_f32(rnd(1000)) : (rnd(2) == 0 ? 32'(rnd(8)) : rnd32());
         ref_mem[word_of(chunk_at(k), w)] = value;
         axi_mem[word_of(chunk_at(k), w)] = value;
       end
@@ -851,8 +891,9 @@ module tb;
     repeat (300) @(posedge clk);
     stall_aw = max_outstanding;
     $display("outstanding limit: %0d AXI atomics in flight with memory stalled", stall_aw);
-    if (stall_aw != int'(FAR_OUTSTANDING)) fail($sformatf("%0d AXI atomics in flight, expected %0d", stall_aw, FAR_OUTSTANDING));
-    axi_stall = 0;
+    if (stall_aw != int'(FAR_OUTSTANDING))
+      fail($sformatf("%0d AXI atomics in flight, expected %0d", stall_aw, FAR_OUTSTANDING));
+    axi_stall  = 0;
     full_lanes = 0;
     wait_quiet(5000);
 
@@ -875,7 +916,8 @@ module tb;
     source_on = 1;
     while (taken_count < take_limit) @(posedge clk);
     $display("far pending: %0d.%02d AXI atomics in flight on average over %0d cycles",
-             pending_sum / pending_cycles, (pending_sum * 100 / pending_cycles) % 100, pending_cycles);
+             pending_sum / pending_cycles, (pending_sum * 100 / pending_cycles) % 100,
+             pending_cycles);
     source_on = 0;
     wait_quiet(40000);
 
@@ -888,24 +930,29 @@ module tb;
     source_on = 1;
     while (taken_count < take_limit) @(posedge clk);
     $display("far pending single lane: %0d.%02d AXI atomics in flight on average over %0d cycles",
-             pending_sum / pending_cycles, (pending_sum * 100 / pending_cycles) % 100, pending_cycles);
-    source_on = 0;
+             pending_sum / pending_cycles, (pending_sum * 100 / pending_cycles) % 100,
+             pending_cycles);
+    source_on   = 0;
     single_lane = 0;
     wait_quiet(40000);
 
     // FINAL MEMORY
     foreach (ref_mem[w]) begin
-      if (axi_mem[w] !== ref_mem[w]) fail($sformatf("word %h: memory %h, reference %h", w, axi_mem[w], ref_mem[w]));
+      if (axi_mem[w] !== ref_mem[w])
+        fail($sformatf("word %h: memory %h, reference %h", w, axi_mem[w], ref_mem[w]));
     end
     repeat (5) @(posedge clk);
-    for (int s = 0; s < int'(FAR_SLOTS); s++) if (tags[s].valid) fail($sformatf("slot %0d still held", s));
+    for (int s = 0; s < int'(FAR_SLOTS); s++)
+    if (tags[s].valid) fail($sformatf("slot %0d still held", s));
 
-    $display("requests %0d answered %0d drops %0d evictions %0d max outstanding %0d",
-             taken_count, answered_count, drops_taken, evicts_done, max_outstanding);
-    $display("error answers %0d, AXI errors %0d, drop errors %0d", error_answers, error_txns, drop_errors);
+    $display("requests %0d answered %0d drops %0d evictions %0d max outstanding %0d", taken_count,
+             answered_count, drops_taken, evicts_done, max_outstanding);
+    $display("error answers %0d, AXI errors %0d, drop errors %0d", error_answers, error_txns,
+             drop_errors);
     if (answered_count != taken_count) fail("not every request answered once");
     if (error_txns == 0 || drop_errors == 0) fail("no AXI error or no drop error was met");
-    if (evt_far_count != aw_count) fail($sformatf("%0d far atomic events, expected one per AW (%0d)", evt_far_count, aw_count));
+    if (evt_far_count != aw_count)
+      fail($sformatf("%0d far atomic events, expected one per AW (%0d)", evt_far_count, aw_count));
     if (evt_far_error_count != error_txns)
       fail($sformatf("%0d far error events, expected %0d", evt_far_error_count, error_txns));
     if (evt_drop_error_count != drop_errors)
