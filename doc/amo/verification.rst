@@ -108,9 +108,11 @@ far atomics outstanding                            ``amo-target-far``
 local atomic latency                               ``amo-target-latency``
 =================================================  ===========================
 
-We read two of the targets as follows. The hot reductions use 63 requesters,
+We read three of the targets as follows. The hot reductions use 63 requesters,
 since id 63 is the unit's own. The far target needs a peak of 32 AXI atomics
-outstanding and a mean of at least 0.95 times 32 over 40,000 cycles.
+outstanding and a mean of at least 0.95 times 32 over 40,000 cycles. CNT_FAR is
+taken to count AXI transactions, because CNT_FAR_PENDING over CNT_FAR is their
+mean latency.
 
 Status
 ------
