@@ -18,7 +18,8 @@ TOP         := bzm_top
 all: lint elab test
 
 # LINT
-lint: lint-verilator lint-slang
+# The slice and the atomic and reduction unit, each as its own top.
+lint: lint-verilator lint-slang amo-lint
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint.vlt -F $(RTL_SIM_F)
@@ -28,7 +29,7 @@ lint-slang:
 
 # ELABORATION CHECK
 # The macro models are read as trusted cells, so only the slice's own logic is judged.
-elab:
+elab: amo-elab
 	@mkdir -p $(BUILD)/elab
 	$(SYNTH_LINT) --top $(TOP) $(addprefix --ours ,$(MACRO_MODELS)) -F $(RTL_F) > $(BUILD)/elab/lint.log 2>&1 || (cat $(BUILD)/elab/lint.log; exit 1)
 	@cat $(BUILD)/elab/lint.log
@@ -38,7 +39,7 @@ include dv/unit/unit.mk
 -include dv/tb/tb.mk
 include dv/amo/amo.mk
 
-test: unit-test tb-test
+test: unit-test tb-test amo-test
 
 # MUTANTS
 # Units whose share of the mutant table runs, rows run at once and compile jobs of each row.
