@@ -460,6 +460,11 @@ The outcome of every meeting seen at the ports:
   the fill ends. It is answered when the fill that carries its bytes into the
   line completes, with that fill's status. Every other such write waits. A
   fill never overwrites a byte written after its read was issued.
+* A write-back write takes effect all at once. When it must fetch a sector
+  of a present line and also touches a sector that is valid there, it starts
+  the fill without becoming a target of it, waits for that fill, and then
+  writes all its bytes in one step. It is answered then, as a write into
+  valid sectors.
 * A write to a sector that a pending read will read from the array waits for
   that read to be answered, so a read never returns its own requester's later
   write.
@@ -540,6 +545,9 @@ whether or not the line has write-back writes waiting in O as write targets.
   write target under the rule of "Where requests meet". It waits instead when
   it also touches a valid sector or a sector that N does not fetch, or when a
   read target of N covers one of its sectors.
+* An entry that a write-back write started before writing (see "Where requests
+  meet") holds no bytes and answers nothing for that write. It is superseded
+  like any other, and the write then waits for N as well.
 * An acquire ordered before N's point of order still waits for O's fill, and
   one ordered after it waits for both when both are of its scope or wider.
 * A write target of O takes its status from the fill that carries its bytes
@@ -582,19 +590,14 @@ took write targets over by a supersede     bytes it carries also get an error re
                                            those entries whose half line holds write-target
                                            bytes (see Superseding)
 a write answered with an error             no effect: no read answered OKAY returns its
-                                           bytes, except as in the next row
-a write that allocates an entry on a       its bytes in the valid sectors take effect at
-present line and also covers a valid       once, so when the fill fails it is answered with
-sector                                     an error while those bytes stay (a known issue)
+                                           bytes
 a write answered OKAY                      every read accepted after the answer and answered
                                            OKAY returns its bytes until another write
-                                           overwrites them, except its bytes in a poisoned
-                                           sector (next rows)
+                                           overwrites them
 read of a poisoned sector                  error response
 full-sector write to a poisoned sector     clears the poison
-partial write to a poisoned sector         answered OKAY; the sector stays poisoned, so reads
-                                           of it get an error response and an eviction drops
-                                           the written bytes
+write-back write that covers part of a     error response, and no byte of the write is
+poisoned sector                            written in any sector; the poison stays
 eviction of a poisoned dirty sector        the sector is dropped; ERR_STATUS.POISON_DROP,
                                            CNT_POISON_DROP
 BRESP error                                ERR_STATUS.WR_ERR, CNT_WR_ERR, the line enters the

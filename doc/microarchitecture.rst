@@ -107,7 +107,16 @@ T2 outcomes:
 * Write-back write otherwise: a write into valid sectors is performed at T2 and
   answered there. Invalid sectors written whole are validated without a fetch.
   Invalid sectors written in part allocate an entry with the write as its first
-  (write) target.
+  (write) target, when the write touches no valid sector of the line.
+* Write-back write that must fetch and also touches a valid sector: it allocates
+  the entry with a quiet head target (``quiet`` in the allocation), writes
+  nothing and goes to the replay queue on ``WAKE_NAMED`` for that entry. The
+  walk passes the quiet target to the data unit without a response. The write
+  keeps its data buffer slot, and once the fill is done it passes T2 as a write
+  into valid sectors, so its bytes land together or not at all.
+* Write-back write that covers part of a poisoned sector: answered with an error
+  at T2 with no array or tag write, its data buffer slot freed and its write
+  counted as done. A full-sector write still clears the poison.
 * Write-through, streaming and uncached writes: a write buffer entry receives the
   bytes and the write is answered at T2. The array is updated where the sector
   is valid. Streaming and uncached writes never allocate.
