@@ -312,19 +312,26 @@ effect, against the RTL of the time.
        answered OKAY, a read of its bytes gets an error, and an eviction drops
        them, so a write told that it succeeded is never seen.
      - medium
-     - Not changed. The exception is stated in the errors table of the
-       interface specification, and the scoreboard accepts it explicitly: a
-       partial write answered OKAY into a sector that a failed fill may have
-       poisoned does not bind later reads. Only a whole-sector write clears
-       the poison.
-     - ``err_poison_drop``, ``poison_dirty_sectors``
-
-The check also fails ``write_error_on_valid_sector``, which the fix of W1 does
-not reach. A write that allocates an entry on a present line writes the
-sectors it covers that are already valid at once, so when the fill of its
-other sector fails it is answered with an error while its bytes stay in the
-valid sector. Holding those bytes back until the fill would need the write
-data kept past T2, so the case is listed as a known issue.
+     - A write-back write that covers part of a poisoned sector is answered
+       with an error at T2 and writes no byte in any sector. Only a
+       whole-sector write clears the poison. The scoreboard allows the error
+       on a line whose fill failed and holds every write answered OKAY to
+       later reads.
+     - ``write_into_poisoned_sector``, ``poison_dirty_sectors``,
+       ``err_poison_drop``
+   * - W3
+     - Sector 0 of a line is valid and dirty. A write of bytes 0 to 7 and 32
+       to 39 must fetch sector 1, so it allocates an entry and writes sector
+       0 at T2. The fill returns SLVERR, the write is answered with an error,
+       and reads of sector 0 return its bytes.
+     - high
+     - Such a write allocates the entry with a quiet head target that gets
+       no answer, writes nothing, and waits in the replay queue for that
+       entry. It keeps its write data slot, and once the line holds every
+       sector it touches it is performed in one T2 pass like a write hit, or
+       answered with an error under W2 when the fill poisoned a sector it
+       covers in part.
+     - ``write_error_on_valid_sector``
 
 Protocol model counterexamples
 ------------------------------

@@ -319,12 +319,21 @@ counters has a point.
    * - Read of a poisoned sector
      - ``bzm_req_decide.c_poisoned_read``
      - ``err_fill_slverr16``, ``poison_dirty_sectors``, ``evicted_line_reads_fail`` and 3 other tests
+   * - Partial write into a poisoned sector is answered with an error and
+       writes nothing
+     - ``bzm_req_decide.c_poisoned_partial_write``
+     - ``write_into_poisoned_sector``, ``write_target_spans_valid_sector``,
+       ``poison_dirty_sectors``
+   * - A write that must fetch and touches a valid sector lets the fill go
+       first and writes all its bytes afterwards
+     - ``bzm_req_decide.c_write_fetch_first``
+     - ``write_error_on_valid_sector``
    * - Full-sector write to a poisoned sector clears the poison
      - ``bzm_req_decide.c_poison_cleared``
      - ``err_fill_slverr16``, ``rand_errors``, ``read_waits_on_failed_write``, ``reset_errors_traffic``
    * - Eviction of a poisoned dirty sector drops it
      - ``bzm_req_decide.c_poison_dropped``
-     - ``err_poison_drop``, ``poison_dirty_sectors``
+     - ``err_poison_drop``
    * - BRESP error
      - ``bzm_wb.c_bresp_error``
      - ``err_bresp``, ``err_bresp_eviction``, ``err_fwt_full`` and 7 other tests
@@ -709,25 +718,34 @@ read returned those bytes before the fill failed. A write now joins a pending
 entry only when the entry fetches every sector the write touches and none of
 them is valid, and otherwise waits, so seed 8 passes and joined the
 regression list. ``write_target_spans_valid_sector`` runs that case directly:
-the spanning write must wait for the held fill, a read of the valid sector
-queues behind it, and after the failed fill the write is answered OKAY and
-seen in the valid sector while its bytes in the fetched sector fall on the
-poison. On a copy of the RTL without the join rule, both
-``write_target_spans_valid_sector`` and seed 8 of ``rand_errors`` fail with the
-scoreboard's error for a read that returned the bytes of a write answered with
-an error, and both pass on this tree, also on the simulator build.
-``write_error_on_valid_sector`` still fails the check: a write that
-allocates an entry on a present line writes the sectors it covers that are
-already valid at once, so when the fill of its other sector fails it is
-answered with an error while reads return its bytes in the valid sector. It
-is listed in ``dv/tests/known_issues.list``.
+the spanning write must wait for the held fill and a read of the valid sector
+queues behind it. After the failed fill the spanning write covers part of a
+poisoned sector, so it is answered with an error, and the queued and later
+reads of the valid sector return the earlier write. On a copy of the RTL
+without the join rule, both ``write_target_spans_valid_sector`` and seed 8 of
+``rand_errors`` failed with the scoreboard's error for a read that returned
+the bytes of a write answered with an error.
+
+``write_error_on_valid_sector`` covers a write that must fetch one sector of
+a present line and also touches a valid, dirty sector. Such a write used to
+write the valid sector at T2, so with SLVERR on the fill it was answered with
+an error while reads returned its bytes there. It now starts the fill with a
+quiet head target, waits for that entry, and passes T2 again once the line
+holds every sector it touches. The test passes and left the known-issue list.
+
+``write_into_poisoned_sector`` fails a fill to poison a line, clears sector 1
+with a whole-sector write, and then sends a write that covers part of the
+poisoned sector 0 and part of sector 1. It checks the error answer, that no
+AR or AW was issued for it, that sector 1 still holds the earlier write and
+sector 0 still reads with an error, and that a whole-sector write of sector 0
+then clears the poison.
 
 The scoreboard knows which sectors a failed fill may have poisoned (every
 sector of a burst with an error, until a whole-sector write answered OKAY
-after it). A partial write answered OKAY into such a sector is dropped with the
-poison by design, so it does not raise the lower bound of later reads. This
-is lenient where a later fill clears the poison, which the scoreboard does not
-follow.
+after it). It allows an error answer for a write on such a line, and it
+treats every write answered OKAY as binding for later reads in every sector,
+so a partial write into a poisoned sector that was answered OKAY and then
+dropped at eviction fails the next read of the refetched line.
 
 Request port (``dv/tb/tests_port.cpp``). While the harness holds
 ``i_req_valid`` high, the cycles in which a request is accepted are exactly the

@@ -599,7 +599,7 @@ module bzm_data
       issue_stage = d_stage;
     end
     if (w_go) begin
-      issue_stage.rsp  = 1'b1;
+      issue_stage.rsp  = !walk_r.quiet;
       issue_stage.head = w_head;
       issue_stage.src  = w_src;
       issue_stage.half = walk_r.target.half;
@@ -734,6 +734,10 @@ module bzm_data
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fill_ahead <= pending && walk_ahead_r <= pending)
   else $error("bzm_data: stage order count beyond the queued commands");
+  a_quiet_walk_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    walk_valid_r && walk_r.quiet |-> walk_r.target.is_write && w_banks == '0)
+  else $error("bzm_data: a walk without an answer reads the array");
   a_rsp_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(d_go && d_stage.rsp && w_go))
   else $error("bzm_data: two responses issued in one cycle");

@@ -74,6 +74,7 @@ module bzm_mshr
   logic [EPOCH_W-1:0] epoch_r[ENTRIES];
   logic [ENTRIES-1:0] closed_r;
   logic [ENTRIES-1:0] superseded_r;
+  logic [ENTRIES-1:0] quiet_r;  // the head target gets no answer
   logic [ENTRIES-1:0][SECTORS-1:0] fetch_r;
   logic [ENTRIES-1:0][SECTORS-1:0] copied_r;
   logic [ENTRIES-1:0][SECTORS-1:0] wt_r;
@@ -270,6 +271,7 @@ module bzm_mshr
       allocating_r  <= '0;
       closed_r      <= '0;
       superseded_r  <= '0;
+      quiet_r       <= '0;
       issued_r      <= '0;
       filled_r      <= '0;
       started_r     <= '0;
@@ -304,6 +306,7 @@ module bzm_mshr
           epoch_r[i]       <= i_alloc.epoch;
           closed_r[i]      <= i_alloc.closed;
           superseded_r[i]  <= 1'b0;
+          quiet_r[i]       <= i_alloc.quiet;
           fetch_r[i]       <= i_alloc.fetch;
           copied_r[i]      <= i_alloc.copied;
           wt_r[i]          <= i_alloc.wt_sectors;
@@ -696,6 +699,7 @@ module bzm_mshr
     o_walk.way        = way_r[walk_entry_r];
     o_walk.error      = walk_target.is_write ? walk_write_error : walk_read_error;
     o_walk.last       = walk_last;
+    o_walk.quiet      = quiet_r[walk_entry_r] && walk_slot_r == head_r[walk_entry_r];
   end
 
   assign o_walk_valid  = walk_valid_r;

@@ -469,8 +469,8 @@ module bzm_mshr_cam
   // UNUSED FIELDS
   logic unused_inputs;
   assign unused_inputs = ^{line_pick.way, owner_pick.entry, pin_pick.way, t2_valid_r,
-                           i_alloc.line, i_alloc.epoch, i_alloc.group, i_alloc.target.id,
-                           i_alloc.target.tag, i_merge.target.id, i_merge.target.tag,
+                           i_alloc.line, i_alloc.epoch, i_alloc.group, i_alloc.quiet,
+                           i_alloc.target.id, i_alloc.target.tag, i_merge.target.id, i_merge.target.tag,
                            i_close.slot, i_lookup.sectors, i_lookup.group, i_lookup.is_write,
                            i_lookup.is_read, i_lookup.is_release, i_lookup.id};
 

@@ -188,6 +188,7 @@ package bzm_pkg;
     logic [SECTORS-1:0]  wt_sectors;  // sectors holding write-target bytes
     logic [GROUP_W-1:0]  group;
     logic                supersede;  // takes over older pending entries of the line
+    logic                quiet;  // the first target is walked without an answer
     target_t             target;
   } mshr_alloc_t;
 
@@ -300,6 +301,7 @@ package bzm_pkg;
     logic [WAY_W-1:0]   way;
     logic               error;
     logic               last;
+    logic               quiet;  // no answer for this target
   } walk_t;
 
   typedef struct packed {

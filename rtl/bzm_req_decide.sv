@@ -68,6 +68,7 @@ module bzm_req_decide
     DO_WRITE_HIT,  // write-back write into valid sectors, full invalid ones validated
     DO_WRITE_TARGET,
     DO_ALLOC_WRITE,  // write-back partial write to invalid sectors, fetch and merge
+    DO_FETCH_FIRST,  // fetch for a write that also touches a valid sector, then replay it
     DO_VALIDATE,  // write-back full-sector write into a new victim way, no fetch
     DO_THROUGH  // write-through, streaming or uncached write
   } outcome_e;
@@ -144,6 +145,7 @@ module bzm_req_decide
   logic                     target_ok;
   logic       [SECTORS-1:0] conflict;
   logic       [SECTORS-1:0] partial_invalid;
+  logic       [SECTORS-1:0] poison_partial;  // a poisoned sector that the write leaves partly as it is
 
   // SUPERSEDING
   logic                     supersede;
@@ -243,6 +245,7 @@ module bzm_req_decide
   assign target_ok = i_target_free_count != '0;
   assign conflict = need & (i_mshr_t2.fill_sectors | i_mshr_t2.read_sectors | i_mshr_t2.wt_sectors);
   assign partial_invalid = need & ~valid & ~full;
+  assign poison_partial = need & ~full & poison;
 
   // SUPERSEDING
   // A new allocating entry takes over the array writes of the line's unfilled
@@ -269,6 +272,12 @@ module bzm_req_decide
   assign wt_join_ok = i_mshr_t2.alloc_entry_valid && i_mshr_t2.writer_valid
                    && (need & ~i_mshr_t2.writer_fetch) == '0 && (need & valid) == '0
                    && (need & i_mshr_t2.read_sectors) == '0;
+
+  // A write-back write that must fetch and also touches a valid sector lets a fill go
+  // first, because its bytes in the valid sector would be seen before a fill that may fail.
+  logic fetch_first;
+
+  assign fetch_first = is_write && present && (need & valid) != '0;
 
   // DECISION
   always_comb begin
@@ -349,6 +358,8 @@ module bzm_req_decide
           outcome   = DO_REQUEUE;
           wake.kind = WAKE_WB;
         end
+      end else if (poison_partial != '0) begin
+        outcome = DO_ERROR;
       end else if (present && partial_invalid == '0) begin
         outcome = DO_WRITE_HIT;
       end else if (present && i_mshr_t2.alloc_pending) begin
@@ -370,6 +381,10 @@ module bzm_req_decide
       end else if (!target_ok) begin
         outcome   = DO_REQUEUE;
         wake.kind = WAKE_TARGET;
+      end else if (fetch_first) begin
+        outcome    = DO_FETCH_FIRST;
+        wake.kind  = WAKE_NAMED;
+        wake.entry = i_mshr_free_entry;
       end else if (i_handover_busy) begin
         outcome   = DO_REQUEUE;
         wake.kind = WAKE_ORDER;
@@ -414,7 +429,8 @@ module bzm_req_decide
     o_mshr_alloc.copied      = allocating ? '0 : need & fresh;
     o_mshr_alloc.group       = id_group(req.id);
     o_mshr_alloc.supersede   = supersede;
-    o_mshr_alloc.wt_sectors  = is_write ? need : (supersede ? i_mshr_t2.wt_sectors : '0);
+    o_mshr_alloc.quiet       = fetch_first;
+    o_mshr_alloc.wt_sectors  = is_write ? (fetch_first ? '0 : need) : (supersede ? i_mshr_t2.wt_sectors : '0);
     o_mshr_alloc.target.is_write = is_write;
     o_mshr_alloc.target.id   = req.id;
     o_mshr_alloc.target.tag  = req.tag;
@@ -457,6 +473,8 @@ module bzm_req_decide
           o_dcmd.kind      = DCMD_RESP;
           o_dcmd.rsp       = 1'b1;
           o_dcmd.rsp_error = 1'b1;
+          o_dcmd.free_wdb  = is_write;
+          o_wr_done_valid  = is_write;
         end
 
         DO_FENCE: begin
@@ -562,11 +580,14 @@ module bzm_req_decide
               o_dcmd.victim_sectors = victim_dirty;
               o_wb_alloc_valid      = 1'b1;
             end
-          end else begin
-            o_tag_write.data.dirty  = need & ~alloc_fetch;
-            o_tag_write.mask.dirty  = need & ~alloc_fetch;
-            o_tag_write.mask.poison = full & ~alloc_fetch;
           end
+        end
+
+        // The write keeps its data slot and comes back once the line holds every
+        // sector it touches, so its bytes are written in one T2 pass.
+        DO_FETCH_FIRST: begin
+          o_mshr_alloc_valid = 1'b1;
+          o_plru_valid       = 1'b1;
         end
 
         DO_VALIDATE: begin
@@ -639,7 +660,8 @@ module bzm_req_decide
     o_rq_update.slot = i_t2.slot;
     o_rq_update.req = req;
     o_rq_update.wake = wake;
-    o_rq_update.requeue = outcome == DO_REQUEUE || (outcome == DO_FENCE && !i_t2_fence_result.accept);
+    o_rq_update.requeue = outcome == DO_REQUEUE || outcome == DO_FETCH_FIRST
+                       || (outcome == DO_FENCE && !i_t2_fence_result.accept);
     o_rq_update.valid = go && (i_replay || o_rq_update.requeue);
   end
 
@@ -729,6 +751,27 @@ module bzm_req_decide
     o_mshr_merge_valid && o_mshr_merge.target.is_write |->
     (need & valid) == '0 && (need & ~i_mshr_t2.writer_fetch) == '0)
   else $error("bzm_req_decide: write target touches a valid sector or one its entry does not fetch");
+  a_poisoned_write_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_decide && is_write && req.policy == POLICY_WB && poison_partial != '0 && conflict == '0 |->
+    o_dcmd_valid && o_dcmd.kind == DCMD_RESP && o_dcmd.rsp_error && !o_dcmd.array_write &&
+    !o_tag_write.valid && !o_mshr_alloc_valid && !o_mshr_merge_valid && !o_wb_alloc_valid)
+  else $error("bzm_req_decide: partial write into a poisoned sector takes effect");
+  a_error_write_frees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_decide && outcome == DO_ERROR && is_write |-> o_dcmd.free_wdb && o_wr_done_valid)
+  else $error("bzm_req_decide: write answered with error keeps its data slot or its count");
+  a_fetch_first_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mshr_alloc_valid && o_mshr_alloc.quiet |->
+    present && !o_mshr_alloc.supersede && o_mshr_alloc.wt_sectors == '0 && !o_dcmd_valid &&
+    !o_wr_done_valid && !o_tag_write.valid && o_rq_update.requeue && o_rq_update.wake.kind == WAKE_NAMED)
+  else $error("bzm_req_decide: fetch ahead of a write carries bytes or answers it");
+  a_write_bytes_unseen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_decide && is_write && o_dcmd_valid && o_dcmd.kind == DCMD_WRITE && o_dcmd.wt |->
+    (need & valid) == '0)
+  else $error("bzm_req_decide: write waiting for a fill writes into a valid sector");
   a_fetch_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mshr_alloc_valid |-> o_mshr_alloc.fetch != '0)
@@ -760,6 +803,8 @@ module bzm_req_decide
   cover property (@(posedge i_clk) disable iff (!i_rst_n) go && outcome == DO_VALIDATE);
   c_write_fetch :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) go && outcome == DO_ALLOC_WRITE);
+  c_write_fetch_first :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) go && outcome == DO_FETCH_FIRST);
   c_write_through :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) go && outcome == DO_THROUGH);
   c_write_through_update :
@@ -778,6 +823,9 @@ module bzm_req_decide
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_poison_drop);
   c_bad_request :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) go && outcome == DO_ERROR && req.bad);
+  c_poisoned_partial_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      go && outcome == DO_ERROR && is_write && poison_partial != '0);
   c_poisoned_read :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       go && outcome == DO_ERROR && !req.bad && poisoned != '0);

@@ -236,7 +236,7 @@ void RefModel::check_read(const Pending& p, const Response& rsp, uint64_t cycle)
       for (const Version& v : versions) {
         if (v.writer < 0) continue;
         bool failed = v.ack != kNever && !v.ok;
-        bool answered = v.ok && !v.on_poison && v.ack < p.accept;
+        bool answered = v.ok && v.ack < p.accept;
         bool group_order = (v.writer >> 2) == group && v.accept < p.accept && !failed;
         if (!answered && !group_order) continue;
         floor = std::max(floor, v.accept);
@@ -322,18 +322,14 @@ void RefModel::finish_write(const Pending& p, const Response& rsp, uint64_t cycl
       TB_ERROR("id %d tag %d: write of %llx answered with error, no error was injected on the line",
                req.id, req.tag, (unsigned long long)req.addr);
   }
-  // A partial write into a poisoned sector is answered OKAY and dropped with the poison, and a
-  // whole-sector write clears the poison.
+  // A whole-sector write answered OKAY clears the poison. A partial write into a poisoned sector
+  // is answered with an error and has no effect, so an OKAY answer binds later reads in every
+  // sector, and the error is allowed only on a line whose fill failed.
   int offset = int(req.addr & 64);
-  bool on_poison[kSectors] = {};
   for (int sector = offset / kSectorBytes; sector < (offset + kChunkBytes) / kSectorBytes; ++sector) {
     uint64_t sector_mask = 0xFFFFFFFFull << ((sector * kSectorBytes - offset));
-    if ((req.mask & sector_mask) == 0 || rsp.error) continue;
-    if ((req.mask & sector_mask) == sector_mask) {
-      if (state.poison_since[sector] < p.accept) state.poison_since[sector] = kNever;
-    } else if (state.poison_since[sector] != kNever && state.poison_since[sector] < cycle) {
-      on_poison[sector] = true;
-    }
+    if ((req.mask & sector_mask) == sector_mask && !rsp.error && state.poison_since[sector] < p.accept)
+      state.poison_since[sector] = kNever;
   }
   for (int i = 0; i < kChunkBytes; ++i) {
     if (!(req.mask >> i & 1)) continue;
@@ -341,7 +337,6 @@ void RefModel::finish_write(const Pending& p, const Response& rsp, uint64_t cycl
       if (v.serial == p.serial) {
         v.ack = cycle;
         v.ok = !rsp.error;
-        v.on_poison = on_poison[(offset + i) / kSectorBytes];
       }
   }
   if (state.relaxed) {
@@ -587,7 +582,7 @@ void RefModel::prune(uint64_t cycle) {
     for (auto& versions : state.bytes) {
       uint64_t floor = 0;
       for (const Version& v : versions)
-        if (v.writer >= 0 && v.ok && !v.on_poison && v.ack < oldest_read) floor = std::max(floor, v.accept);
+        if (v.writer >= 0 && v.ok && v.ack < oldest_read) floor = std::max(floor, v.accept);
       if (floor == 0) continue;
       versions.erase(std::remove_if(versions.begin(), versions.end(),
                                     [&](const Version& v) { return v.ack != kNever && v.ack < floor; }),

@@ -27,7 +27,6 @@ struct Version {
   uint64_t accept = 0;  // acceptance (local) or write cycle (remote)
   uint64_t ack = 0;  // answer cycle, kNever while the write is outstanding
   bool ok = true;  // answered without error
-  bool on_poison = false;  // answered OKAY into a sector that a failed fill may have poisoned
   int release_scope = kScopeDie;  // remote writes only
   uint64_t serial = 0;
 };

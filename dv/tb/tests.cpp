@@ -871,10 +871,8 @@ BZM_TEST(err_poison_drop) {
   uint64_t line = line_of(kWbBase) + 900 % kSets;
   h.model.track_line(line, false);
   h.mem->force_read_error(line, kRespSlvErr);
-  Response failed = transact(h, kOpRead, kScopeDie, line_addr(line), ~0ull, 1);
-  expect_error(failed, true, "read of a failed fill");
-  h.model.line_state(line).relaxed = true;  // the partial write below is dropped by design
-  transact(h, kOpWrite, kScopeDie, line_addr(line), 0xFF, 2);
+  Response failed = transact(h, kOpWrite, kScopeDie, line_addr(line), 0xFF, 2);
+  expect_error(failed, true, "partial write whose fill failed");
   uint64_t aw = h.mem->aw_count;
   for (int way = 1; way <= 20; ++way) {
     uint64_t other = line + uint64_t(way) * kSets;

@@ -1234,8 +1234,9 @@ BZM_TEST(counters_alloc_exact) {
 // DESIGN REVIEW, POISON WITH DIRTY SECTORS
 // Sector 0 of a write-back line is written whole, so it is dirty without a fetch. A read of the
 // high half misses, and its fill returns SLVERR, which poisons the sectors the burst brought. The
-// dirty sector still reads without error and is written back at eviction, while a partial write
-// into a poisoned sector leaves it dirty and poisoned, so the eviction drops it and counts it.
+// dirty sector still reads without error and is written back at eviction. A partial write into a
+// poisoned sector is answered with an error and leaves the sector clean, so the eviction neither
+// writes it back nor counts a drop.
 BZM_TEST(poison_dirty_sectors) {
   standard_setup(h);
   h.response_stall = 0.0;
@@ -1273,14 +1274,14 @@ BZM_TEST(poison_dirty_sectors) {
     if (sector == 0) expect_bytes(rsp, kLowSector, dirty, "dirty sector next to poisoned ones");
   }
 
-  // a partial write into the last poisoned sector keeps its poison
+  // a partial write into the last poisoned sector is refused and leaves it clean
   int poisoned = 3;
   while (poisoned > 0 && !brought[poisoned]) --poisoned;
-  h.model.line_state(line).relaxed = true;  // the partial write below is dropped by design
   uint8_t partial[kChunkBytes];
   random_bytes(h, partial);
   uint64_t poisoned_addr = addr + uint64_t(poisoned / 2) * 64;
-  transact(h, kOpWrite, kScopeDie, poisoned_addr, 0xFFull << (32 * (poisoned & 1)), 4, partial);
+  Response refused = transact(h, kOpWrite, kScopeDie, poisoned_addr, 0xFFull << (32 * (poisoned & 1)), 4, partial);
+  expect_error(refused, true, "partial write into a poisoned sector");
   uint8_t before[kSectorBytes];
   for (int i = 0; i < kSectorBytes; ++i) before[i] = h.mem->peek(addr + uint64_t(poisoned) * 32 + uint64_t(i));
 
@@ -1304,8 +1305,7 @@ BZM_TEST(poison_dirty_sectors) {
       break;
     }
   uint32_t drops = h.apb_read(kRegCntPoisonDrop);
-  if (drops != 1) TB_ERROR("CNT_POISON_DROP %u, expected 1 poisoned dirty sector dropped", drops);
-  if (!(h.apb_read(kRegErrStatus) & kErrPoisonDrop)) TB_ERROR("ERR_STATUS lacks POISON_DROP");
+  if (drops != 0) TB_ERROR("CNT_POISON_DROP %u, expected 0 with no poisoned sector dirty", drops);
   uint32_t fills_failed = h.apb_read(kRegCntRdErr);
   if (fills_failed != 1) TB_ERROR("CNT_RD_ERR %u, expected 1", fills_failed);
   Response again = transact(h, kOpRead, kScopeDie, addr, ~0ull, 6);

@@ -41,9 +41,9 @@ BZM_TEST(write_error_on_valid_sector) {
 // WRITE ACROSS A FETCHED AND A VALID SECTOR
 // Sector 1 is valid and dirty. W0 allocates an entry that fetches sector 0, whose fill is held
 // and then fails. W covers bytes of sectors 0 and 1, so it must wait for the fill instead of
-// joining the entry, and a read of sector 1 queues behind it. After the failed fill W goes
-// ahead: its bytes in sector 0 fall on the poison, and those in sector 1 are seen by the
-// queued read and by later reads.
+// joining the entry, and a read of sector 1 queues behind it. After the failed fill W covers
+// part of the poisoned sector 0, so it is answered with an error, and sector 1 keeps the
+// earlier whole-sector write for the queued read and for later reads.
 BZM_TEST(write_target_spans_valid_sector) {
   standard_setup(h);
   h.response_stall = 0.0;
@@ -80,9 +80,8 @@ BZM_TEST(write_target_spans_valid_sector) {
 
   h.mem->release_read_id(fill);
   expect_error(result(h, writer, first), true, "partial write of sector 0 with SLVERR on its fill");
-  expect_error(result(h, spanning_writer, write), false, "spanning write after the failed fill");
-  uint8_t expected[kChunkBytes];
-  for (int i = 0; i < kChunkBytes; ++i) expected[i] = (span >> i & 1) ? spanning[i] : whole[i];
+  expect_error(result(h, spanning_writer, write), true, "spanning write after the failed fill");
+  const uint8_t* expected = whole;
   Response rsp = result(h, checker, queued);
   expect_error(rsp, false, "read of sector 1 queued behind the spanning write");
   expect_bytes(rsp, 0xFFFFFFFF00000000ull, expected, "read of sector 1 queued behind the spanning write");
@@ -91,5 +90,53 @@ BZM_TEST(write_target_spans_valid_sector) {
   expect_bytes(rsp, 0xFFFFFFFF00000000ull, expected, "read of sector 1 after the spanning write");
   rsp = transact(h, kOpRead, kScopeDie, addr, 0xFFull, checker);
   expect_error(rsp, true, "read of the poisoned sector 0");
+  h.drain();
+}
+
+// PARTIAL WRITE INTO A POISONED SECTOR
+// A read of a missing line fails its fill, which poisons every sector of the line. A whole-sector
+// write then clears sector 1. A partial write W covering bytes of the poisoned sector 0 and of
+// sector 1 must be answered with an error and write no byte in either sector, and a
+// whole-sector write of sector 0 afterwards still clears the poison.
+BZM_TEST(write_into_poisoned_sector) {
+  standard_setup(h);
+  h.response_stall = 0.0;
+  const int reader = 8, writer = 16, checker = 40;
+  uint64_t line = line_of(kWbBase) + 470;
+  h.model.track_line(line, false);
+  uint64_t addr = line_addr(line);
+  uint8_t whole[kChunkBytes], partial[kChunkBytes], clearing[kChunkBytes];
+  random_chunk(h, whole);
+  random_chunk(h, partial);
+  random_chunk(h, clearing);
+  for (int i = 0; i < kChunkBytes; ++i)
+    if (partial[i] == whole[i]) partial[i] = uint8_t(whole[i] + 1);
+
+  h.mem->force_read_error(line, kRespSlvErr);
+  expect_error(transact(h, kOpRead, kScopeDie, addr, 0xFFull, reader), true, "read whose fill failed");
+  expect_error(transact(h, kOpWrite, kScopeDie, addr, 0xFFFFFFFF00000000ull, writer, whole), false,
+               "whole-sector write of the poisoned sector 1");
+
+  uint64_t ars = h.mem->ar_count, aws = h.mem->aw_count;
+  const uint64_t span = 0x000000FF000000FFull;  // bytes 0 to 7 and 32 to 39
+  expect_error(transact(h, kOpWrite, kScopeDie, addr, span, writer, partial), true,
+               "partial write into the poisoned sector 0");
+  if (h.mem->ar_count != ars || h.mem->aw_count != aws)
+    TB_ERROR("the refused write reached memory (%llu AR, %llu AW)",
+             (unsigned long long)(h.mem->ar_count - ars), (unsigned long long)(h.mem->aw_count - aws));
+
+  Response rsp = transact(h, kOpRead, kScopeDie, addr, 0xFFFFFFFF00000000ull, checker);
+  expect_error(rsp, false, "read of sector 1 after the refused write");
+  expect_bytes(rsp, 0xFFFFFFFF00000000ull, whole, "read of sector 1 after the refused write");
+  rsp = transact(h, kOpRead, kScopeDie, addr, 0xFFull, checker);
+  expect_error(rsp, true, "read of the poisoned sector 0 after the refused write");
+
+  expect_error(transact(h, kOpWrite, kScopeDie, addr, 0xFFFFFFFFull, writer, clearing), false,
+               "whole-sector write of the poisoned sector 0");
+  rsp = transact(h, kOpRead, kScopeDie, addr, ~0ull, checker);
+  expect_error(rsp, false, "read of the half line after the whole-sector writes");
+  uint8_t expected[kChunkBytes];
+  for (int i = 0; i < kChunkBytes; ++i) expected[i] = i < kSectorBytes ? clearing[i] : whole[i];
+  expect_bytes(rsp, ~0ull, expected, "read of the half line after the whole-sector writes");
   h.drain();
 }

@@ -89,6 +89,7 @@ module tb;
   logic [EPOCH_W-1:0] m_epoch[ENTRIES];
   bit m_closed[ENTRIES];
   bit m_superseded[ENTRIES];
+  bit m_quiet[ENTRIES];  // the head target is still to be walked without an answer
   logic [SECTORS-1:0] m_fetch[ENTRIES];
   logic [SECTORS-1:0] m_copied[ENTRIES];
   logic [SECTORS-1:0] m_wt[ENTRIES];
@@ -159,6 +160,7 @@ module tb;
   int chain_error_walks;  // write targets answered with a successor's error only
   int own_error_ok_walks;  // handed-over write targets answered OKAY after their entry's error
   int chain_error_reads;  // read targets answered with a successor's error
+  int quiet_walks;  // head targets walked without an answer
   int table_bypasses;
   int same_cycle_marks;
   int same_cycle_merges;
@@ -425,6 +427,12 @@ module tb;
         if (on_line(e, t2_line)) a.wt_sectors |= m_wt[e];
       end
     end
+    // A write that lets a fill go first is the entry's quiet head target.
+    if (a.allocating && !a.supersede && $urandom_range(0, 99) < 10) begin
+      is_write = 1;
+      a.quiet = 1'b1;
+      a.wt_sectors = '0;
+    end
     a.target = random_target(is_write);
   endfunction
 
@@ -503,6 +511,7 @@ module tb;
     m_epoch[e] = a.epoch;
     m_closed[e] = a.closed;
     m_superseded[e] = 0;
+    m_quiet[e] = a.quiet;
     m_fetch[e] = a.fetch;
     m_copied[e] = a.copied;
     m_wt[e] = a.wt_sectors;
@@ -724,6 +733,9 @@ module tb;
           fail($sformatf("walk last %0b for entry %0d", walk.last, e));
         if (walk.from_array != (m_allocating[e] && !m_superseded[e]))
           fail("walk from_array differs");
+        if (walk.quiet != m_quiet[e])
+          fail($sformatf("walk quiet %0b for entry %0d", walk.quiet, e));
+        if (walk_ready && walk.quiet) quiet_walks++;
         if (walk_ready && m_allocating[e] && m_superseded[e] && !walk.from_array)
           superseded_walks++;
         if (walk.set != line_set(m_line[e]) || walk.way != m_way[e] || walk.error != walk_status(e, walk.target))
@@ -802,6 +814,7 @@ module tb;
     if (cur_walk_fire && m_walk_queue.size() != 0) begin
       e = int'(walk.entry);
       void'(m_targets[e].pop_front());
+      m_quiet[e] = 0;
       walked_targets++;
       if (m_targets[e].size() == 0) begin
         m_valid[e] = 0;
@@ -1301,6 +1314,7 @@ module tb;
     chain_error_walks = 0;
     own_error_ok_walks = 0;
     chain_error_reads = 0;
+    quiet_walks = 0;
     table_bypasses = 0;
     same_cycle_marks = 0;
     same_cycle_merges = 0;
@@ -1341,6 +1355,8 @@ module tb;
     if (resumes == 0) fail("no held entry was parked and released");
     if (own_error_ok_walks == 0) fail("no handed-over write target outlived its entry's fill error");
     if (chain_error_reads == 0) fail("no read target took a successor's error");
+    $display("quiet head targets walked %0d", quiet_walks);
+    if (quiet_walks == 0) fail("no quiet head target was walked");
     if (same_cycle_marks == 0) fail("no mark in a last-beat cycle was exercised");
     if (same_cycle_merges == 0) fail("no merge in a last-beat cycle was exercised");
     if (same_cycle_add_fetch == 0) fail("no add_fetch at issue was exercised");

@@ -137,6 +137,4 @@ notes), `syn/` (constraints), `pnr/` (layout settings and checks), `tools/`
 | Two mutants are waived, not killed | M23 and M24 change reset values that no test tells apart; an equivalence check of each unit alone finds differences only under traffic that the slice never gives it during reset (`dv/mutants/waivers.tsv`) |
 | Tag writes of T2 and a fill to one way slice in different sets | T2 pauses one cycle instead of queueing and forwarding the later write |
 | Writes wait longer than needed on superseded entries | a write to a sector that a superseded entry fetches waits for that fill, and a write-target wait lasts until the entry is freed |
-| A write answered with an error can still take effect in a valid sector | a write-back write that allocates an entry on a present line, for a sector it must fetch, writes the other sectors it covers that are already valid at once, so when the fill fails it is answered with the error while reads return its bytes in those sectors (`write_error_on_valid_sector`, listed in `dv/tests/known_issues.list`) |
-| A partial write into a poisoned sector is answered OKAY and dropped | the sector keeps its poison, so reads of it get an error response and an eviction drops the written bytes |
 | The gate-level runs check function only | both runs are zero-delay with timing checks off, and the run from unknown values drives a short AXI sequence with no error responses or backpressure |
