@@ -124,6 +124,14 @@ the model a write of line 1 touches sector 0 alone and never meets a fill of a
 valid sector 0. The model therefore does not exercise the condition, and
 ``write_target_spans_valid_sector`` covers it in simulation.
 
+The same holds for the rule that a write-back write which must fetch and also
+touches a valid sector lets the fill go first: a write of line 1 that must
+fetch touches only the invalid sector 0, so the model never reaches the case,
+and it was neither changed nor run again for it. A partial write into a
+poisoned sector is answered with an error, and poison is outside both models.
+``write_error_on_valid_sector`` and ``write_into_poisoned_sector`` cover the
+two rules in simulation.
+
 ``WAIT_SUP=0 WAIT_WT=0`` tries the relaxation in which a write waits neither for
 the fill of a superseded entry nor for the write targets of a filled one. It
 stopped undecided at the time limit, so the slice keeps both waits.
