@@ -433,8 +433,9 @@ module bzm_req
   // off the counters. A write is done with once it leaves T2 without going back to the
   // queue.
   assign write_accept = port_write_accept;
-  assign write_target_valid = (o_mshr_alloc_valid && o_mshr_alloc.target.is_write && !o_mshr_alloc.quiet) ||
-                              (o_mshr_merge_valid && o_mshr_merge.target.is_write);
+  assign write_target_valid = (o_mshr_alloc_valid && o_mshr_alloc.target.is_write
+                               && !o_mshr_alloc.quiet)
+                            || (o_mshr_merge_valid && o_mshr_merge.target.is_write);
   assign write_target_entry = o_mshr_alloc_valid ? i_mshr_free_entry : o_mshr_merge.entry;
   assign write_done = request_decide && !late_hold && !o_rq_update.requeue &&
                       t2_r.req.op == OP_WRITE && !t2_r.req.bad;

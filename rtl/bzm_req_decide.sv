@@ -145,7 +145,7 @@ module bzm_req_decide
   logic                     target_ok;
   logic       [SECTORS-1:0] conflict;
   logic       [SECTORS-1:0] partial_invalid;
-  logic       [SECTORS-1:0] poison_partial;  // a poisoned sector that the write leaves partly as it is
+  logic       [SECTORS-1:0] poison_partial;  // poisoned sectors the write covers in part
 
   // SUPERSEDING
   logic                     supersede;
@@ -430,7 +430,8 @@ module bzm_req_decide
     o_mshr_alloc.group       = id_group(req.id);
     o_mshr_alloc.supersede   = supersede;
     o_mshr_alloc.quiet       = fetch_first;
-    o_mshr_alloc.wt_sectors  = is_write ? (fetch_first ? '0 : need) : (supersede ? i_mshr_t2.wt_sectors : '0);
+    o_mshr_alloc.wt_sectors  = is_write ? (fetch_first ? '0 : need)
+                                        : (supersede ? i_mshr_t2.wt_sectors : '0);
     o_mshr_alloc.target.is_write = is_write;
     o_mshr_alloc.target.id   = req.id;
     o_mshr_alloc.target.tag  = req.tag;
