@@ -738,7 +738,12 @@ with a whole-sector write, and then sends a write that covers part of the
 poisoned sector 0 and part of sector 1. It checks the error answer, that no
 AR or AW was issued for it, that sector 1 still holds the earlier write and
 sector 0 still reads with an error, and that a whole-sector write of sector 0
-then clears the poison.
+then clears the poison. On a copy of the RTL before these two rules, both
+``write_error_on_valid_sector`` and ``write_into_poisoned_sector`` fail (the
+second because the write is answered OKAY and its bytes appear in sector 1),
+while seeds 1 to 10 of ``rand_errors`` still pass there, so the random error
+tests alone do not catch either case. On this tree, seeds 1 to 30 of both
+``rand_errors`` and ``supersede_random_errors`` pass at 60,000 cycles.
 
 The scoreboard knows which sectors a failed fill may have poisoned (every
 sector of a burst with an error, until a whole-sector write answered OKAY
