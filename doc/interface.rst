@@ -597,7 +597,7 @@ a write answered OKAY                      every read accepted after the answer 
 read of a poisoned sector                  error response
 full-sector write to a poisoned sector     clears the poison
 write-back write that covers part of a     error response, and no byte of the write is
-poisoned sector                            written in any sector; the poison stays
+poisoned sector                            written in any sector, and the poison stays
 eviction of a poisoned dirty sector        the sector is dropped; ERR_STATUS.POISON_DROP,
                                            CNT_POISON_DROP
 BRESP error                                ERR_STATUS.WR_ERR, CNT_WR_ERR, the line enters the
