@@ -13,9 +13,10 @@ Pipeline timing
 * Port stage (``bzm_req_port``): two places that take the request port into
   flops. The region lookup and the drain generation are made here, in the
   acceptance cycle, and kept with the request.
-* S0: ``bzm_req`` picks one request (a set visit, then a fence from the port
-  stage, then a replay from ``bzm_fair``, then the port stage), writes write data
-  into the write data buffer and reads the tag array for its set.
+* S0: ``bzm_req`` picks one request (a scrubber visit, then a fence from the
+  port stage, then a clean visit, then a replay from ``bzm_fair``, then the port
+  stage), writes write data into the write data buffer and reads the tag array
+  for its set.
 * T1: tag array out, 16-way compare. ``bzm_req`` drives ``lookup`` with the
   request that will sit in T2 in the next cycle. ``bzm_mshr``, ``bzm_fair`` and
   ``bzm_wb`` register their compare results for it.
@@ -120,6 +121,21 @@ T2 outcomes:
 * Write-through, streaming and uncached writes: a write buffer entry receives the
   bytes and the write is answered at T2. The array is updated where the sector
   is valid. Streaming and uncached writes never allocate.
+* Drop: any pending entry of the line (``line_pending``) sends the drop to the
+  replay queue on ``WAKE_NAMED`` for ``line_entry``. Waiting only for the
+  entries of the named sectors is not enough, because a no-allocate entry
+  holds copies of sectors it does not fetch and a later read can merge into
+  it. Without a free write buffer
+  entry it waits on ``WAKE_WB``. Otherwise the drop always allocates a write
+  buffer entry with the drop flag, its id, tag and colour, and the named sectors
+  that are dirty and not poisoned as its sectors (none is allowed). Those
+  sectors are captured by a ``DCMD_NONE`` command with ``victim``, as for the
+  clean walk. One tag write clears the valid, dirty and poison bits of the
+  named sectors. The line-valid bit is never cleared, because a lookup in T1
+  takes its hit from that bit and the T1 to T2 merge forwards only the other
+  fields, so a write in the next cycle would land in a way that no longer
+  holds its line. The answer comes from the
+  write buffer, not from T2.
 * Acquire and release: passed to ``bzm_scope`` on ``t2_fence``; the result says
   whether it was taken or must be replayed on a wake condition.
 
@@ -143,8 +159,8 @@ S0 takes the offered request only while the replay queue has room for it and
 every request in S0 to T2, the data unit has room for their data commands
 (``dcmd_room``), for a write, a write data buffer slot is free, and for a
 release, its requester has room for another outstanding release (``rel_room``).
-Writes are counted for releases and releases take their colour when S0 takes
-them (``wr_accept``, ``rel_accept``). The stage keeps the acceptance order of
+Writes and drops are counted for releases and releases take their colour when
+S0 takes them (``wr_accept``, ``rel_accept``). The stage keeps the acceptance order of
 writes and releases, so a release still counts exactly the writes of its
 requester accepted before it. The clean walk counts writes at acceptance
 instead, with the drain generation they carry.
@@ -153,9 +169,10 @@ Set visits (bzm_req_visit)
 --------------------------
 
 The epoch scrubber and the clean walk share one kind of pipeline slot, the set
-visit. A visit enters S0 ahead of fences, replays and the request port, reads the
-tags of its set like a lookup, makes no lookup in the other units and decides in
-T2, where it holds T2 alone. S0 takes nothing while a visit is in T1, so no
+visit. A scrubber visit enters S0 ahead of every request, and a clean visit
+enters after a fence at the head of the port stage and ahead of replays and the
+rest of the port. A visit reads the tags of its set like a lookup, makes no
+lookup in the other units and decides in T2, where it holds T2 alone. S0 takes nothing while a visit is in T1, so no
 request is in T1 when the visit writes its tags in T2, and the T1 to T2 merge of
 ``bzm_req`` carries only the request's own write. Lookups further behind see the
 visit's write through the pending and forwarding registers of the tag array, as
@@ -239,6 +256,9 @@ Clean walk:
 * A line that needs a write buffer entry when none is free is visited again, and
   ``o_visit_hold`` keeps S0 closed to requests until a visit has taken an entry
   or found the line gone, so write-through traffic cannot starve the walk.
+  Fences pass the hold because they take no write buffer entry. Without that an
+  acquire accepted into the port stage would wait for a B and miss its 8-cycle
+  answer.
 * Completion. A 16-bit vector marks the write buffer entries the walk allocated
   and clears them on their B. A second one does the same for the evictions of
   requests, which reach it from a register one cycle after their T2. When the
@@ -247,7 +267,8 @@ Clean walk:
   one. An eviction carries the dirty sectors of its line as the walk would, and
   the line it evicted may have been dirty at an address that left write-back.
   Later evictions are of lines in sets the walk has passed, so they are left
-  out.
+  out. A drop that writes back dirty sectors joins the same vector as an
+  eviction. A drop with nothing to write has no B and is left out.
 * Walk time. ``a_walk_bounded`` counts the four steps of each visit that the
   bound counts (entering T1, leaving T1, the T2 decision and the cycle that moves
   the walk) and fails at 32,768. Every other cycle of the walk is one the bound
@@ -374,8 +395,11 @@ Fence engine (bzm_scope)
   ``req.colour``. ``wr_done_t2`` (write-back writes, performed at T2) and
   ``wr_done_b`` (write-through, streaming and uncached writes, on B) count down
   the colour the write carries, and a B error sets that colour's error flag.
-* The three write events (``wr_accept`` with the current colour, ``wr_done_t2``
-  and ``wr_done_b``) are registered and reach the counters one cycle later, so
+* A drop counts against the current colour at S0 like a write, and counts down
+  when its answer is taken at the response port (``wr_done_drop``, with the
+  error of its own write). Its B, if any, is not reported as ``wr_done_b``.
+* The four write events (``wr_accept`` with the current colour, ``wr_done_t2``,
+  ``wr_done_b`` and ``wr_done_drop``) are registered and reach the counters one cycle later, so
   no request port or T2 path ends in a counter adder. A count is zero for the
   release tests when it is zero with the registered events applied, which is
   the count the counter will hold next. Releases therefore see every write
@@ -419,8 +443,9 @@ Replay queue and admission (bzm_fair)
   with ``replay`` clear.
 * ``ahead_r`` is set once at the push, from the queued slots of the same line
   that are of the request's group or are writes, and from its requester's queued
-  release. A slot may replay when its wake condition holds and no slot in its
-  ``ahead_r`` is still valid.
+  release. A drop counts as a write here and in ``o_t2_order_block``. A slot
+  may replay when its wake condition holds and no slot in its ``ahead_r`` is
+  still valid.
 * Age gives the service order. A pushed slot and a re-armed slot both become the
   youngest, so a slot that keeps failing T2 with its wake condition true passes
   a waiting slot at most once. Line order does not depend on age, because
@@ -528,7 +553,8 @@ Data path (bzm_data)
   cycle after its own reads the word being written.
 * Walk: write targets are answered with ``WRITE_ACK``, read targets with the
   half read from the way or from the fill buffer slot, with the entry's error.
-* Responses: fence acknowledgments first, then the other sources.
+* Responses: fence acknowledgments first, then drop answers from the write
+  buffer, then the other sources.
 
 Write buffer and AXI master (bzm_wb, bzm_axi)
 ---------------------------------------------
@@ -560,6 +586,22 @@ Writes:
   in the cycle of the B has pinned it by then. A write's B is reported to the
   fence engine. A BRESP error is counted, sets the error status and enters the
   line into the failed-write table, which ``o_t2_fwt_hit`` checks for T2 reads.
+
+Drops:
+
+* A drop entry is allocated like a write, with the drop flag, the requester's
+  tag and possibly no sectors. An entry with sectors is captured by the drop's
+  victim capture and sends its AW as any entry does. An entry without sectors
+  counts as captured at once and sends no AW. It completes, in place of a B, in
+  the first cycle it could send an AW, that is once no older entry of its line
+  is waiting for its B.
+* A completed drop entry offers its answer (WRITE_ACK with the error of its B)
+  to the response port, behind fence acknowledgments, and is freed in the cycle
+  after the answer is taken. The answer handshake also reports ``wr_done_drop``
+  to the fence engine. Entries wait for the response port instead of a queue,
+  so answers cannot overflow.
+* A drop entry is not an eviction, so a read of its line waits for its B and is
+  never served from it.
 
 Reads:
 

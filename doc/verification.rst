@@ -433,6 +433,39 @@ counters has a point.
    * - No merging to conservative
      - ``tb.mode_nomerge_conservative``
      - ``uc6_mode_changes``, ``rand_mode_change``
+   * - **Drops**
+     -
+     -
+   * - Drop of a dirty sector writes it back
+     - ``bzm_req_decide.c_drop_dirty``
+     - ``drop_dirty_sector``, ``drop_write_error``, ``drop_waits_read_target`` and 2 other tests
+   * - Drop of a clean valid sector
+     - ``bzm_req_decide.c_drop_clean``
+     - ``drop_remote_refetch``, ``rand_drop``
+   * - Drop of a line that is not present
+     - ``bzm_req_decide.c_drop_absent``
+     - ``drop_absent_line``, ``rand_drop``
+   * - Drop of the last valid sectors of a line, which keeps its way
+     - ``bzm_req_decide.c_drop_last_sector``
+     - ``drop_in_clean_walk``, ``rand_drop``
+   * - Drop of a poisoned dirty sector, dropped without a write
+     - ``bzm_req_decide.c_drop_poison``
+     - ``drop_poisoned_sector``
+   * - Drop waits in the replay queue for a pending entry of its line
+     - ``bzm_req_decide.c_drop_waits_entry``
+     - ``drop_waits_read_target``, ``rand_drop``
+   * - Drop with nothing to write completes without AXI traffic
+     - ``bzm_wb.c_drop_empty_done``
+     - ``drop_absent_line``, ``drop_remote_refetch``, ``drop_poisoned_sector``, ``rand_drop``
+   * - Drop with nothing to write waits for the B of an older write of its line
+     - ``bzm_wb.c_drop_empty_waits``
+     - ``drop_absent_line``, ``rand_drop``
+   * - Drop answer waits for the response port
+     - ``bzm_wb.c_drop_answer_stalled``
+     - ``rand_drop``
+   * - BRESP error on a drop's write
+     - ``bzm_wb.c_drop_b_error``
+     - ``drop_write_error``
 
 A cover point of one unit is a cover property in the assertion section of that
 unit, named after the module and its label (``bzm_scope.c_fence_slots_full``).
@@ -477,6 +510,28 @@ named ``bzm_req_decide.c_alloc_born_closed``, whose first form could not be
 reached in no-merge mode and was corrected afterwards. With the ``.points``
 files taken out of that run's data, the check failed again and named all 23
 testbench points as missing.
+
+Drops are scored by the reference model in two ways. When a drop is answered,
+memory must hold, for every byte of its named sectors, a value that a read
+accepted with the drop could return, because every earlier write of the line
+has had its B and the dirty bytes were written. A read of a remote line
+accepted after a drop's answer must return a value no older than the remote
+writes made before the drop was accepted. A release must come after the
+answer of every drop its requester issued before it, and may carry an error
+only if one of them did. ``+drop_mix=N`` adds drops with weight N to the
+generated traffic of every random test whose mix sets none, and ``rand_drop``
+uses weight 10 with remote lines and every policy.
+
+We checked that the drop checks fail, on copies of the tree with a deliberate
+fault each (test bugs, not in the product). With the drop's write-back removed,
+``drop_dirty_sector`` stops on ``bzm_req_decide.a_drop_writes_dirty``. With the
+answer offered before the drop's own B, the scoreboard fails
+``drop_dirty_sector`` on the memory bytes of the sector, and
+``drop_absent_line`` and ``rand_drop`` stop on
+``bzm_wb.a_drop_freed_once_answered``. With the drop's write-back left out of
+the clean walk's completion, CLEAN_BUSY falls about 1,000 cycles after the
+region change while the drop's B is held, which ``drop_in_clean_walk``
+reports.
 
 Every run of the regression list starts from random initial register and RAM
 contents, in the Verilator build and in the simulator build. Both are compiled
@@ -777,9 +832,40 @@ the acceptance cycles.
 * ``port_reset_after_accept``: a read, two writes and an acquire accepted 0 to
   3 cycles before reset must leave no answer, AXI transfer or cache data behind.
 
-The harness drives ``i_req_valid`` and APB low during reset, so a request held
-valid through reset and an APB access whose setup phase falls in reset are not
-tested.
+Acquires around set visits and an APB access across reset
+(``dv/tb/tests_port_review.cpp``):
+
+* ``port_acquire_in_visit_hold``: every write buffer entry is held by a
+  write-through write whose B memory holds back, and region 6 leaves
+  write-back with a dirty line in set 0, so the walk waits for an entry. A read
+  hit offered then must stay unanswered while the Bs are held, and a DIE, a
+  DEVICE and a SYSTEM acquire offered behind it must each be answered within 8
+  cycles of acceptance. CLEAN_BUSY must read 1 during the wait and clear after
+  the Bs are released.
+* ``port_acquire_scrub_and_clean_visit``: in each of 48 rounds a walk is
+  restarted, wide acquires bring the acquire epoch to one short of a multiple
+  of 128, and the acquire that makes a scrubber visit due is followed after 0
+  to 7 idle cycles by a DIE acquire. No fill is pending, so each of the 6,192
+  acquires must be answered within 8 cycles of acceptance. Which visit stood
+  in S0 ahead of an acquire cannot be seen at the ports, so the offsets are
+  swept. The test fails unless CLEAN_BUSY reads 1 after at least half of the
+  rounds.
+* ``apb_setup_in_reset``: the setup phase of an access is driven in the last 1
+  to 4 reset cycles and its access phase from cycle 0. PREADY must be low in
+  cycle 0 and high in cycle 1, with PSLVERR low. Reads of ID and FAIR_PERIOD
+  must return zero, and writes of IRQ_ENABLE, CTRL and REGION_CTRL(5) must
+  leave the register at its reset value.
+
+On the tree before fences passed the clean walk's hold, seed 1 of
+``port_acquire_in_visit_hold`` fails with its first acquire answered 372 cycles
+after acceptance and the other two not accepted while the Bs are held. Seed 1
+of ``port_acquire_scrub_and_clean_visit`` fails there with acquires answered up
+to 11 cycles after acceptance, and ``apb_setup_in_reset`` stops on the APB
+assertion in cycle 1. All three pass on this tree with seeds 1 to 3, where the
+slowest acquire of the second test is answered after 8 cycles.
+
+The harness drives ``i_req_valid`` low during reset, so a request held valid
+through reset is not tested.
 
 Clean walk bound (``clean_walk_bound``, ``dv/tb/tests_walk.cpp``, seeds 1 and
 2). Every set holds twelve dirty lines of a write-back region and four clean
@@ -815,6 +901,68 @@ never reads, and it passed. ``port_back_to_back`` was seen to fail when fills
 returned during the miss stream after reset, which is why those fills take 200
 cycles. The bound check of ``clean_walk_bound`` was
 seen to fail with the bound set to 4,000 cycles.
+
+Drops, write answers and the port stage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These directed tests are written from the interface specification's sections
+"Drops", "Superseding", "Errors" and "Acquires and releases", and from the
+design review's cases. They drive the ports only and check the answers, the AXI
+traffic and memory themselves, besides the scoreboard.
+
+===============================  ===============================================================
+test                             check
+===============================  ===============================================================
+``drop_pending_fill``            a drop from another group waits for the pending fill that
+                                 carries a write target into its sector, writes the sector back
+                                 before its answer, and leaves no dirty copy that an eviction
+                                 could write over a later remote write
+``drop_write_through_b``         a drop of a valid write-through sector is not answered before
+                                 the B of an earlier write of it, and a read behind the drop
+                                 issues its AR only after that B and returns the write
+``drop_read_behind_writeback``   reads of a dropped dirty sector, from the dropper's group and
+                                 another, are not answered and read no memory before the B of
+                                 the drop's write-back, then return the bytes from a new fill
+``drop_poisoned_write``          a drop of a poisoned sector (after a partial write into it was
+                                 refused, or after a write whose fill failed) sends no AW and
+                                 has no error, the second case counts a poison drop, and a
+                                 read after it returns memory without the written bytes
+``drop_behind_read_target``      a drop waits for a read that takes the dropped sector from the
+                                 array, which still returns the written sector
+``werr_handover_status``         one or three write targets handed over to a superseding entry
+                                 stay unanswered until its fill ends and take its status, with
+                                 SLVERR on the older fill, the newer fill or both, and later
+                                 reads and memory after an eviction agree with that status
+``write_spans_valid_sector``     a write across a fetched and a valid sector whose fill fails
+                                 is not answered before the fill, and its bytes in the valid
+                                 sector are seen exactly when it is answered OKAY
+``acquire_in_visit_hold``        an acquire accepted while the clean walk holds S0 for a write
+                                 buffer entry is answered within 8 cycles, and likewise without
+                                 the walk
+``acquire_during_walk``          DEVICE and SYSTEM acquires 0 to 6 cycles apart, with no fill
+                                 pending, are answered within 8 cycles of acceptance before and
+                                 during a clean walk of 512 dirty lines with scrubber visits
+===============================  ===============================================================
+
+Each test was seen to fail on the slice without the change it covers. The drop
+tests fail there because op 4 is an unknown op, and they are listed as known
+issues until the drop is in the slice. ``werr_handover_status`` failed before
+the write answer change in the rounds where only the older fill fails, and
+``write_spans_valid_sector`` failed because the write joined the pending entry
+and its bytes stayed in the valid sector although it was answered with error.
+Both pass with the change on seeds 1 to 4. ``acquire_in_visit_hold`` failed
+before fences passed the clean walk's hold, with the acquire unanswered 300
+cycles after its acceptance. ``acquire_during_walk`` failed there too, with 137,
+158 and 148 of 512 acquires late during the walk on seeds 1 to 3 (worst 84
+cycles) against at most 5 cycles before it. Both pass with the change on seeds
+1 to 4, and the slowest acquire during the walk is then answered after 6
+cycles.
+
+The replay service bound is counted in cycles in which S0 is open to a replay,
+which the ports do not show, and whether T2 sends a request back cannot be
+forced from them, so the bound has no test at the top level. The unit
+testbench of the replay queue (``make unit-fair``) holds the test of requests
+sent back with their wake condition true.
 
 Fair admission
 --------------
@@ -1455,8 +1603,12 @@ Assumptions
 * ``scope_fence``: requester ids below 2, one acceptance a cycle, completions
   only of accepted writes, releases at T2 in acceptance order with their colour,
   allocations into free entries, fills of valid entries, and marks and wait
-  masks as the MSHR file sets them. ``i_rsp_ready`` is free.
-* ``wb_order``: allocations into a free entry with at least one sector,
+  masks as the MSHR file sets them. ``i_rsp_ready`` is free. The completion of
+  drops (``i_wr_done_drop_valid``) is held low, so the proof does not count
+  drops for releases.
+* ``wb_order``: allocations into a free entry with at least one sector, so
+  drops with nothing to write are left out (drops with sectors are taken, and
+  their answers are taken at any time),
   captures of held entries not yet captured, pins of held evictions, and a B
   only after the entry's AW. Write data, buffer reads and R beats carry no order
   and are left idle. Reads from the MSHR file are free apart from a non-empty
