@@ -525,6 +525,10 @@ The outcome of every meeting seen at the ports:
 * A write to a sector that a pending read will read from the array waits for
   that read to be answered, so a read never returns its own requester's later
   write.
+* A write to a sector that an open no-allocate entry of its line took from the
+  cache as a copy waits for that entry. Reads that merge into the entry are
+  answered with the copy, so a read accepted after the write's answer must
+  not find the entry open.
 * Reads of one line at one scope merge into one pending entry while it is open:
   at most one downstream read per line, scope and acquire epoch.
 * A read that misses and finds no open pending entry of its line at its scope

@@ -97,14 +97,16 @@ T2 outcomes:
   command, so a write that would record write-target bytes (a write target or
   a write allocation) in the T2 cycle right after a handover goes to the replay
   queue on ``WAKE_ORDER`` instead (``handover_busy_r`` in ``bzm_req``).
-* Write to sectors that a pending entry will fill or whose read targets will read
-  from the array: in a write-back region, when an open allocating entry of the
-  line fetches every sector the write touches, none of them is valid and no
-  read target covers them, the write becomes a write target of that entry (its
-  bytes are written into the way at T2 and recorded in the write-target mask,
-  and it is answered by the walk). Otherwise it waits for the entry
-  (``WAKE_NAMED``), because bytes written into a valid sector could be read
-  before a fill that may fail.
+* Write to sectors that a pending entry will fill, whose read targets will read
+  from the array, or that an open no-allocate entry holds as a copy
+  (``copied_sectors`` of the lookup): in a write-back region, when an open
+  allocating entry of the line fetches every sector the write touches, none of
+  them is valid and no read target covers them, the write becomes a write
+  target of that entry (its bytes are written into the way at T2 and recorded
+  in the write-target mask, and it is answered by the walk). Otherwise it waits
+  for the entry (``WAKE_NAMED``), because bytes written into a valid sector
+  could be read before a fill that may fail, and a copy would be served to
+  reads that merge after the write.
 * Write-back write otherwise: a write into valid sectors is performed at T2 and
   answered there. Invalid sectors written whole are validated without a fetch.
   Invalid sectors written in part allocate an entry with the write as its first
