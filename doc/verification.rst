@@ -800,6 +800,17 @@ while seeds 1 to 10 of ``rand_errors`` still pass there, so the random error
 tests alone do not catch either case. On this tree, seeds 1 to 30 of both
 ``rand_errors`` and ``supersede_random_errors`` pass at 60,000 cycles.
 
+``write_past_stream_copy`` leaves sector 0 of a line valid and clean with
+sector 1 invalid (a whole-sector write in write-back, then the clean walk when
+the region turns streaming). A streaming read of both sectors copies sector 0
+into its entry and fetches sector 1, whose fill is held, and a streaming write
+of sector 0 follows. A read accepted after the write's answer must return the
+written bytes. On a copy of the RTL in which a write does not wait for copied
+sectors, the write is answered while the fill is held, the later read merges
+into the entry and returns the old copy, and the test fails on the scoreboard
+and on its own check. It passes on this tree, where the write waits for the
+entry.
+
 The scoreboard knows which sectors a failed fill may have poisoned (every
 sector of a burst with an error, until a whole-sector write answered OKAY
 after it). It allows an error answer for a write on such a line, and it

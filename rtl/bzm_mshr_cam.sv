@@ -365,6 +365,9 @@ module bzm_mshr_cam
                                             ? open_nxt[s].fetch
                                             : open_nxt[s].fetch | open_nxt[s].copied;
         end
+        if (open_nxt[s].valid && !open_nxt[s].allocating) begin
+          t2_by_command[c].copied_sectors = t2_by_command[c].copied_sectors | open_nxt[s].copied;
+        end
         if (!alloc_found && open_nxt[s].valid && open_nxt[s].allocating) begin
           alloc_found                        = 1'b1;
           t2_by_command[c].alloc_entry_valid = 1'b1;

@@ -214,6 +214,7 @@ package bzm_pkg;
     logic [SECTORS-1:0] fill_sectors;  // sectors some pending entry will fill
     logic [SECTORS-1:0] read_sectors;  // sectors read targets will read from the array
     logic [SECTORS-1:0] wt_sectors;  // sectors with pending write targets
+    logic [SECTORS-1:0] copied_sectors;  // sectors an open no-allocate entry holds as copies
     logic               alloc_pending;  // an allocating entry of the line is pending
     logic [WAY_W-1:0]   alloc_way;  // its way
     logic [WAYS-1:0]    pinned_ways;  // ways of the set pinned by pending entries

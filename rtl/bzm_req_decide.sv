@@ -250,7 +250,10 @@ module bzm_req_decide
   assign add_fetch = merge_cover || i_mshr_t2.merge_allocating ? '0 : need & ~i_mshr_t2.merge_sectors;
   assign entry_ok = i_mshr_free_count != '0 && (reserved || i_alloc_grant);
   assign target_ok = i_target_free_count != '0;
-  assign conflict = need & (i_mshr_t2.fill_sectors | i_mshr_t2.read_sectors | i_mshr_t2.wt_sectors);
+  // A copy in an open no-allocate entry would be served to later merging reads, so a
+  // write that changes the copied sector waits for that entry.
+  assign conflict = need & (i_mshr_t2.fill_sectors | i_mshr_t2.read_sectors | i_mshr_t2.wt_sectors
+                            | i_mshr_t2.copied_sectors);
   assign partial_invalid = need & ~valid & ~full;
   assign poison_partial = need & ~full & poison;
 

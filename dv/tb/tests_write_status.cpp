@@ -3,6 +3,8 @@
 #include "tests.h"
 #include "traffic.h"
 
+constexpr uint64_t kStreamSwitchBase = 0x000000500000ull;  // region 5, starts write-back
+
 // WRITE ANSWERED WITH AN ERROR ACROSS A VALID SECTOR
 // A whole-sector write makes sector 0 of a missing line valid and dirty. A partial write W then
 // covers bytes of sector 0 and of the invalid sector 1, so it allocates an entry that fetches
@@ -138,5 +140,63 @@ BZM_TEST(write_into_poisoned_sector) {
   uint8_t expected[kChunkBytes];
   for (int i = 0; i < kChunkBytes; ++i) expected[i] = i < kSectorBytes ? clearing[i] : whole[i];
   expect_bytes(rsp, ~0ull, expected, "read of the half line after the whole-sector writes");
+  h.drain();
+}
+
+// WRITE PAST A NO-ALLOCATE COPY
+// Sector 0 of a line is left valid and clean, and sector 1 invalid, by a whole-sector write in
+// write-back and the clean walk when the region turns streaming. A streaming read R1 of both
+// sectors copies sector 0 into its entry and fetches sector 1, whose fill is held. A streaming
+// write W of sector 0 follows. A read R2 accepted after W's answer must return W's bytes, and
+// would not if it merged into R1's entry with the old copy.
+BZM_TEST(write_past_stream_copy) {
+  standard_setup(h);
+  h.response_stall = 0.0;
+  const int first_reader = 8, writer = 16, second_reader = 24;
+  h.program_region(5, kStreamSwitchBase, kStreamSwitchBase + kRegionSpan - 1, kPolicyWb);
+  uint64_t line = line_of(kStreamSwitchBase) + 230;
+  h.model.track_line(line, false);
+  uint64_t addr = line_addr(line);
+  uint8_t whole[kChunkBytes], written[kChunkBytes];
+  random_chunk(h, whole);
+  random_chunk(h, written);
+  for (int i = 0; i < kChunkBytes; ++i)
+    if (written[i] == whole[i]) written[i] = uint8_t(whole[i] + 1);
+  expect_error(transact(h, kOpWrite, kScopeDie, addr, 0xFFFFFFFFull, writer, whole), false,
+               "whole-sector write of sector 0");
+  h.drain();
+
+  h.program_region(5, kStreamSwitchBase, kStreamSwitchBase + kRegionSpan - 1, kPolicyStream);
+  uint64_t changed = h.cycle;
+  while ((h.apb_read(kRegCtrl) & kCtrlCleanBusy) && !h.stop()) {
+    if (h.cycle - changed > 50000) {
+      TB_ERROR("CTRL.CLEAN_BUSY still set 50,000 cycles after the region left write-back");
+      return;
+    }
+    h.run(30);
+  }
+
+  int first = post(h, kOpRead, kScopeDie, addr, ~0ull, first_reader);
+  int fill = wait_line_ar(h, line, 300);
+  if (fill < 0) {
+    TB_ERROR("the streaming read of sectors 0 and 1 fetched nothing");
+    return;
+  }
+  h.mem->hold_read_id(fill);
+  h.run(5);
+  int write = post(h, kOpWrite, kScopeDie, addr, 0xFFFFFFFFull, writer, written);
+  h.run(60);
+  bool early = answered(h, writer, write);
+  int second = -1;
+  if (early) second = post(h, kOpRead, kScopeDie, addr, ~0ull, second_reader);
+  h.run(20);
+  h.mem->release_read_id(fill);
+  expect_error(result(h, first_reader, first), false, "streaming read R1");
+  expect_error(result(h, writer, write), false, "streaming write of sector 0");
+  TB_INFO("the write was %s the held fill", early ? "answered during" : "held behind");
+  if (!early) second = post(h, kOpRead, kScopeDie, addr, ~0ull, second_reader);
+  Response rsp = result(h, second_reader, second);
+  expect_error(rsp, false, "streaming read R2 after the write's answer");
+  expect_bytes(rsp, 0xFFFFFFFFull, written, "streaming read R2 after the write's answer");
   h.drain();
 }

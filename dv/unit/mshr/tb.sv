@@ -276,6 +276,7 @@ module tb;
     logic [SECTORS-1:0] read_low;
     logic [SECTORS-1:0] read_high;
     logic [SECTORS-1:0] wt_sectors;
+    logic [SECTORS-1:0] copied_sectors;
     logic [WAYS-1:0] pinned;
     bit any_merge;
     bit any_alloc;
@@ -286,6 +287,7 @@ module tb;
     read_low = '0;
     read_high = '0;
     wt_sectors = '0;
+    copied_sectors = '0;
     pinned = '0;
     any_merge = 0;
     any_alloc = 0;
@@ -308,6 +310,7 @@ module tb;
           read_high |= halves_to_sectors(m_ever_halves[e]);
         end
         wt_sectors |= m_wt[e];
+        if (m_open(e) && !m_allocating[e]) copied_sectors |= m_copied[e];
       end
     end
     if (t2.merge_valid != any_merge)
@@ -341,6 +344,8 @@ module tb;
            "read_sectors %b, expected between %b and %b", t2.read_sectors, read_low, read_high));
     if (t2.wt_sectors !== wt_sectors)
       fail($sformatf("wt_sectors %b, expected %b", t2.wt_sectors, wt_sectors));
+    if (t2.copied_sectors !== copied_sectors)
+      fail($sformatf("copied_sectors %b, expected %b", t2.copied_sectors, copied_sectors));
     if (t2.alloc_pending != any_way)
       fail($sformatf("alloc_pending %0b, expected %0b", t2.alloc_pending, any_way));
     if (any_way && t2.alloc_way != line_way(t2_line)) fail("alloc_way is not the line's way");

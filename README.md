@@ -140,6 +140,5 @@ notes), `syn/` (constraints), `pnr/` (layout settings and checks), `tools/`
 | The reduced layout is not under 40,000 cells | the full-width data path keeps about 12,000 registers, so the smallest sizes that keep every structure give about 158,000 cells after synthesis (`doc/layout.rst`) |
 | Two mutants are waived, not killed | M23 and M24 change reset values that no test tells apart; an equivalence check of each unit alone finds differences only under traffic that the slice never gives it during reset (`dv/mutants/waivers.tsv`) |
 | Tag writes of T2 and a fill to one way slice in different sets | T2 pauses one cycle instead of queueing and forwarding the later write |
-| A no-allocate entry's copy of a sector can be older than a later write | found by reasoning and not yet shown by a test: a streaming read of sectors 0 and 1 copies valid sector 0 into its entry and fetches sector 1; a streaming or write-through write of sector 0 does not wait for that entry, because only fetched sectors conflict, and is answered; a later streaming read of both sectors merges into the entry and is answered with the old copy of sector 0. A drop avoids the case by waiting for every entry of its line |
 | Writes wait longer than needed on superseded entries | a write to a sector that a superseded entry fetches waits for that fill, and a write-target wait lasts until the entry is freed |
 | The gate-level runs check function only | both runs are zero-delay with timing checks off, and the run from unknown values drives a short AXI sequence with no error responses or backpressure |
