@@ -92,8 +92,8 @@ figures of the load tests move a little from run to run (`doc/verification.rst`,
 | use case 4, second load with all 16 groups backlogged in every window | at most 10% | 11.7% to 15.5% worst per seed, 2 to 4 of 128 group windows outside (missed, see known issues) | `make uc4` (uc4_fairness_all_groups) |
 | use case 5: requests accepted per cycle on all-hit traffic with 25% partial writes | at least 0.95 | 0.980 | `make uc5` |
 | use case 6: region and merge-mode writes under traffic (every pair of policies and of modes) | scoreboard clean | clean | `make test` (uc6_mode_changes, uc6_wb_exit_remote) |
-| line and branch coverage of `rtl/` | at least 90% | 99.3% of lines, 99.2% of branches | `make coverage` |
-| cover points of the test plan | every point reached | 109 of 109 reached | `make coverage` |
+| line and branch coverage of `rtl/` | at least 90% | 99.4% of lines, 99.3% of branches | `make coverage` |
+| cover points of the test plan | every point reached | 126 of 126 reached | `make coverage` |
 | protocol models (scope messages with two and three requesters, the T1/T2 pipeline) | every run passes | 5 of 5 pass, the longest in 197 s | `make model` |
 | formal proofs at reduced size | every proof passes | 7 proofs pass, all unbounded | `make formal` |
 | mutants killed | 30, at most 2 waived | 28 of 30 killed, 2 waived | `make mutants` |
