@@ -20,7 +20,7 @@ module bzm_amo_alu_fadd
     logic        sign;           // sign of the larger magnitude
     logic [7:0]  exp;            // its exponent
     logic [23:0] big;            // its significand
-    logic [26:0] lesser;        // smaller significand, aligned, with guard, round and sticky
+    logic [26:0] addend;         // smaller significand, aligned, inverted for a subtraction
     logic        subtract;
   } stage_t;
 
@@ -87,8 +87,8 @@ module bzm_amo_alu_fadd
     stage_d.sign     = swap ? b_sign : a_sign;
     stage_d.exp      = swap ? b_exp : a_exp;
     stage_d.big      = swap ? {1'b1, b_frac} : {1'b1, a_frac};
-    stage_d.lesser   = exp_equal ? aligned_equal : aligned_far;
     stage_d.subtract = a_sign != b_sign;
+    stage_d.addend   = (exp_equal ? aligned_equal : aligned_far) ^ {27{stage_d.subtract}};
 
     // SPECIAL OPERANDS
     stage_d.special = a_zero || b_zero || a_inf || b_inf || a_nan || b_nan;
@@ -119,8 +119,10 @@ module bzm_amo_alu_fadd
   localparam int unsigned LEFT = 2;  // one place of cancellation
 
   logic [27:0]       sum;
+  logic [28:0]       addend_word;
+  logic [2:0][28:0]  sum_up;
   logic [2:0][23:0]  place_mant;
-  logic [2:0]        place_guard, place_sticky;
+  logic [2:0]        place_guard, place_sticky, place_up;
   // The leading one of a significand is implied in the packed sum.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [2:0][24:0]  place_round;
@@ -130,12 +132,16 @@ module bzm_amo_alu_fadd
   logic [ 7:0]       exp_up, exp_up2, exp_down;
   logic              cancel;
 
-  assign sum = 28'(add32({5'd0, stage_q.big, 3'd0},
-                         stage_q.subtract ? ~{5'd0, stage_q.lesser} : {5'd0, stage_q.lesser},
-                         stage_q.subtract));
+  // COMPOUND SUM
+  // The sum is formed beside the sum plus one unit of each placement, so rounding is a
+  // select. A difference is never negative, so the sign-extended words stay exact.
+  assign addend_word = {{2{stage_q.subtract}}, stage_q.addend};
+  assign sum         = 28'({1'b0, stage_q.big, 3'd0} + addend_word[27:0] + 28'(stage_q.subtract));
 
-  // Each placement is rounded to nearest even from the sum's bits at once, and the
-  // leading bits of the sum choose among them last.
+  for (genvar k = 0; k < 3; k++) begin : g_up
+    assign sum_up[k] = {2'b00, stage_q.big, 3'd0} + addend_word + 29'(stage_q.subtract) + 29'(1 << (4 - k));
+  end
+
   assign place_mant[RIGHT]   = sum[27:4];
   assign place_guard[RIGHT]  = sum[3];
   assign place_sticky[RIGHT] = |sum[2:0];
@@ -152,8 +158,8 @@ module bzm_amo_alu_fadd
 
   always_comb begin
     for (int k = 0; k < 3; k++) begin
-      place_round[k] = 25'(add32({8'd0, place_mant[k]}, 32'd0,
-                                 place_guard[k] && (place_sticky[k] || place_mant[k][0])));
+      place_up[k]    = place_guard[k] && (place_sticky[k] || place_mant[k][0]);
+      place_round[k] = place_up[k] ? sum_up[k][4-k +: 25] : {1'b0, place_mant[k]};
     end
 
     // A rounding carry leaves a zero fraction, so an exponent that it takes to 255 is
@@ -195,7 +201,7 @@ module bzm_amo_alu_fadd
     logic [31:0]      zero;
     logic [31:0][4:0] count;
     for (int i = 0; i < 26; i++) begin
-      run_end[i] = minuend[i+1] != stage_q.lesser[i+1] && !(!minuend[i] && stage_q.lesser[i]);
+      run_end[i] = minuend[i+1] == stage_q.addend[i+1] && !(!minuend[i] && !stage_q.addend[i]);
     end
     for (int i = 0; i < 32; i++) begin
       zero[i]  = i < 26 ? !run_end[25-i] : 1'b1;
