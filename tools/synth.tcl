@@ -46,6 +46,7 @@ set units    [setting SYNTH_UNITS]
 set threads  [setting SYNTH_THREADS 4]
 set out      [setting SYNTH_OUT]
 set stages   [setting SYNTH_STAGES none]
+set derate   [setting SYNTH_DERATE 0]
 
 file mkdir $out
 set_thread_count $threads
@@ -57,8 +58,11 @@ set_dont_use $dont_use
 read_lef {*}$lefs
 
 # The layout flow keeps and repairs the synthesized buffers, so the netlist gets its own
-# buffer trees and its timing reports see them.
-set_layout_estimate -figures {hand_over 0 pin_trees 4}
+# buffer trees and its timing reports see them. A derate above 0 makes gatesyn build
+# for paths that much longer than its estimate, because it otherwise stops where the
+# estimate just meets and leaves the unrepaired netlist short. The reports stay at the
+# SDC's clock.
+set_layout_estimate -figures [list hand_over 0 pin_trees 4 derate $derate]
 
 # DESIGN
 read_rtl -top $top {*}[list_files $filelist 0]
