@@ -37,6 +37,11 @@ synth:
 AMO_ALU_SYNTH_DIR ?= $(BUILD)/amo/alu_synth
 AMO_ALU_SDC       ?= syn/bzm_amo_alu.sdc
 
+# Synthesis otherwise builds the ALU's adders only as fast as its layout estimate asks,
+# and the netlist view, timed before repair, then misses by some percent. The unit's
+# targets share the figure.
+AMO_SYNTH_DERATE ?= 0.08
+
 .PHONY: amo-alu-synth
 
 amo-alu-synth:
@@ -44,5 +49,5 @@ amo-alu-synth:
 	@echo "amo-alu-synth: bzm_amo_alu at the slow corner with $(AMO_ALU_SDC), reports in $(AMO_ALU_SYNTH_DIR)"
 	@SYNTH="$(SYNTH)" SYNTH_TOP=bzm_amo_alu SYNTH_FILELIST=rtl/amo/bzm_amo_alu.f SYNTH_LIBS="$(SYNTH_LIBS)" \
 	  SYNTH_LEFS="$(SYNTH_LEFS)" SYNTH_SDC=$(AMO_ALU_SDC) SYNTH_DONT_USE="$(ASAP7_DONT_USE)" \
-	  SYNTH_RESET=i_rst_n SYNTH_UNITS="g_fadd" SYNTH_THREADS=$(JOBS) \
+	  SYNTH_RESET=i_rst_n SYNTH_UNITS="g_fadd" SYNTH_THREADS=$(JOBS) SYNTH_DERATE=$(AMO_SYNTH_DERATE) \
 	  SYNTH_OUT="$(AMO_ALU_SYNTH_DIR)" sh tools/synth.sh
