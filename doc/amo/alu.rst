@@ -87,9 +87,13 @@ The F32 adder follows the unit's F32 ADD rules.
   operands by magnitude, so the difference is never negative, and shifts the
   smaller significand right by the exponent difference into 24 bits plus guard,
   round and sticky.
-* L3 adds or subtracts. A sum that needs at most one place of normalization
-  (carry out, none, or one place left) is rounded to nearest even, with the
-  three placements rounded at once and chosen by the sum's leading bits, and
+* L2 also inverts the aligned significand for a subtraction, so L3 only adds.
+* L3 forms the sum beside three more sums from the same operands, each plus one
+  unit of a placement (bit 4, 3 or 2 of the 28-bit sum). A sum that needs at
+  most one place of normalization (carry out, none, or one place left) is
+  rounded to nearest even by a select between the truncated sum and the
+  matching incremented one, so no increment follows the add. The sum's
+  leading bits choose the placement, and a carry out at the top exponent
   overflows to an infinity of the sum's sign. A cancellation of two places or
   more happens only for exponents at most one apart, so it is exact. Its
   leading zeros are guessed from the two significands beside the adder (exact
@@ -136,35 +140,43 @@ every port the unit's 40% budget instead.
 The synthesizer reports two figures. The netlist view times wires by fan-out
 alone, before any buffering, and is the figure the slice's timing is judged by.
 The layout estimate adds wires, the clock tree and port buffers after repair.
+Synthesis builds each adder only as fast as its layout estimate asks, mostly as
+a chain of full adders whatever form the RTL gives it, so without a margin the
+netlist view misses wherever the estimate just meets. The unit's synthesis
+targets therefore give the estimate a derate of 0.08, and the reports stay at
+2.5 ns.
 
 ==========================  ==========  =================  ===============  ========================
 port budgets                target      netlist view       layout estimate  make target
 ==========================  ==========  =================  ===============  ========================
-ALU's own                   at least 0  -137.8 ps, 124     meets, 3 ps      ``make amo-alu-synth``
-                                        failing endpoints  to spare
-unit's 40% on every port    at least 0  -278.6 ps, 627     meets, 0 ps      ``make amo-alu-synth``
-                                        failing endpoints  to spare         with ``AMO_ALU_SDC``
+ALU's own                   at least 0  +8.5 ps, no        meets, 40 ps     ``make amo-alu-synth``
+                                        failing endpoint   to spare
+unit's 40% on every port    at least 0  -35.5 ps, 10       misses by 3 ps   ``make amo-alu-synth``
+                                        failing endpoints  (input to        with ``AMO_ALU_SDC``
+                                                           ``o_ready``)
 ==========================  ==========  =================  ===============  ========================
 
-The netlist view misses 2.5 ns. With the ALU's own budgets the worst paths are:
+With the ALU's own budgets the worst paths are the F32 first stage (+8.5 ps,
+the exponent difference, the alignment shift and the sticky bit) and the
+second stage into W (+64.7 ps, the sum, the choice of placement and the result
+select). With the unit's budgets every input arrives 700 ps later, and the F32
+first stage misses by 35.5 ps. That case is a bound only, because inside the
+unit the operation comes from the buffer's L2 register, and ``make amo-synth``
+meets the clock in the ALU with 25.9 ps to spare (Atomic unit synthesis and
+timing, section "Latest run").
 
-* -137.8 ps into W. The F32 second stage: the 28-bit sum, the rounding
-  increment of a placement, then the result select.
-* -67.6 ps into S. A 64-bit integer pair: the add with its carry select, then
-  the operation's result select.
-* -32.1 ps into the F32 first stage: the exponent difference, the alignment
-  shift and the sticky bit.
-
-With the unit's budgets every input arrives 700 ps later, and the F32 first
-stage (-278.6 ps), W (-173.8 ps) and S (-137.2 ps) miss by more.
-
-The synthesizer maps every adder to a chain of full adders, also those written
-as prefix trees, and meets the clock in its layout estimate, so the netlist view
-moves by tens of picoseconds between runs of similar RTL. We measured eight
-versions. The first gave -253.7 ps with the unit's budgets. With the ALU's own
-budgets the later ones gave -286.6, -294.4, -270.9, -175.7, -223.7, -112.5 and
--137.8 ps. The last two guess the leading zeros of a cancellation from the
-operands beside the adder, and the last, which is the RTL here, also drops two
-overflow checks that a rounding carry already covers. A third F32 stage is not
-a way out, because the local atomic's response would then miss the six-cycle
-target and dependent F32 additions would run at one in three cycles, below 0.45.
+The second stage forms the sum and the three incremented sums side by side,
+so rounding is a select. The earlier versions rounded after the add, by an
+increment of each placement. We measured eight of them without a derate. The
+first gave -253.7 ps with the unit's budgets. With the ALU's own budgets the
+later ones gave -286.6, -294.4, -270.9, -175.7, -223.7, -112.5 and -137.8 ps. The
+last two guess the leading zeros of a cancellation from the operands beside
+the adder, and the last also drops two overflow checks that a rounding carry
+already covers. With the ALU's own budgets and no derate the compound sum gave
+-117.8 ps, and -186.3 ps with the package's adders written as operators, where
+the first stage got slower. With a derate of 0.05 the version before the
+compound sum gave -84.8 ps and the compound sum -5.1 ps, and with 0.08 the
+compound sum meets. Runs of similar RTL move by tens of picoseconds. A third
+F32 stage is not a way out, because the local atomic's response would then miss
+the six-cycle target and dependent F32 additions would run at one in three
+cycles, below 0.45.
