@@ -14,7 +14,8 @@ and that estimate counts on the buffers that repair adds in layout. The netlist
 view times the same paths by fan-out before any repair, so it used to miss by
 some percent on the long F32 paths while the estimate met. The unit's synthesis
 targets therefore set a derate of 0.08 on the estimate (``AMO_SYNTH_DERATE``),
-which makes synthesis build for paths 8% longer than it estimates. The clock stays 2.5 ns and every slack below is timed against it.
+which makes synthesis build for paths 8% longer than it estimates. The clock
+stays 2.5 ns and every slack below is timed against it.
 
 The last ``make amo-synth SYNTH_THREADS=2`` on the unit as it stands (all seven
 blocks, 40 far request entries, the F32 adder with its compound sum) gives
