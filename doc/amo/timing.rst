@@ -50,8 +50,8 @@ The five worst paths of the run:
 
 Paths 1 and 2 run from the buffer's L2 register through the exponent
 difference and the alignment shift to the sticky bit of the F32 first stage.
-Their shift amount drives 32 to 34 inputs each through single inverters, which
-the netlist view times without buffer trees. Paths 3 to 5 are the F32 second
+They cross nets of fan-out up to 34, which the netlist view times without
+buffer trees. Paths 3 to 5 are the F32 second
 stage: the 28-bit sum, the choice of placement and the select into the result
 register. Synthesis still builds the sum as a chain of full adders, because it
 fits in the time left.
