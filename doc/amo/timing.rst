@@ -57,23 +57,23 @@ register. Synthesis still builds the sum as a chain of full adders, because it
 fits in the time left.
 
 The ALU alone (``make amo-alu-synth``) gave these figures in the netlist view
-on the same RTL, with the ALU's own port budgets:
+for the versions we tried, with the ALU's own port budgets:
 
-=========================================  ==========  =================
-version                                    derate      worst (ps)
-=========================================  ==========  =================
-adder before the compound sum              0           -137.8
-adder before the compound sum              0.05        -84.8
-compound sum                               0           -117.8
-compound sum, adders of the package as     0           -186.3 (F32 first
-operators                                                  stage)
-compound sum                               0.05        -5.1
-compound sum                               0.08        +8.5
-=========================================  ==========  =================
+===============================================  ======  ========================
+version                                          derate  worst (ps)
+===============================================  ======  ========================
+adder before the compound sum                    0       -137.8
+adder before the compound sum                    0.05    -84.8
+compound sum                                     0       -117.8
+compound sum, the package's adders as operators  0       -186.3 (F32 first stage)
+compound sum                                     0.05    -5.1
+compound sum                                     0.08    +8.5
+===============================================  ======  ========================
 
 The runs with a derate above 0 were made with the synthesis script changed by
 hand before the make variable existed. Runs of similar RTL move by tens of
-picoseconds, so only the derate and the compound sum together closed the ALU.
+picoseconds, so single runs do not rank the two changes apart. Only the two
+together met the clock in these runs.
 
 Earlier runs
 ------------
