@@ -57,7 +57,8 @@ mutants:
 SBY            ?= sby
 FORMAL_DIR     := build/formal
 FORMAL_TIMEOUT ?= 900
-FORMAL_PROOFS  := mshr_fifo mshr_slots mshr_open mshr_walk scope_fence wb_order fair_replay
+FORMAL_PROOFS  := mshr_fifo mshr_slots mshr_open mshr_walk scope_fence wb_order wb_issue \
+                  fair_replay
 FORMAL_SIZES_mshr_slots  := TARGETS=4 TARGET_W=2 TARGET_CNT_W=3
 FORMAL_SIZES_mshr_open   := ENTRIES=4 ENTRY_W=2 ENTRY_CNT_W=3 TARGETS=4 TARGET_W=2 TARGET_CNT_W=3 \
                             ADDR_W=9 REGION_GRAIN_W=5 SETS=2 SET_W=1 WAYS=2 WAY_W=1 TXN_TAG_W=1 \
@@ -70,6 +71,7 @@ FORMAL_SIZES_wb_order    := WB_ENTRIES=4 WB_W=2 WB_CNT_W=3 FWT_ENTRIES=2 FWT_CNT
                             ENTRY_W=1 ENTRY_CNT_W=2 AXI_ID_W=1 ADDR_W=9 REGION_GRAIN_W=5 SETS=2 \
                             SET_W=1 SECTOR_BITS=8 SECTOR_BYTES=1 AXI_DATA_W=8 AXI_STRB_W=1 \
                             MASK_W=2 CHUNK_BITS=16 REQ_ID_W=4 TXN_TAG_W=1 EPOCH_W=2
+FORMAL_SIZES_wb_issue    := $(FORMAL_SIZES_wb_order)
 FORMAL_SIZES_fair_replay := RQ_ENTRIES=4 RQ_W=2 RQ_CNT_W=3 REQ_ID_W=4 REQUESTERS=16 PERIOD_W=4 \
                             FAIR_PERIOD_RESET=8 ENTRIES=4 ENTRY_W=2 ENTRY_CNT_W=3 ADDR_W=9 \
                             REGION_GRAIN_W=5 SETS=2 SET_W=1 MASK_W=2 SECTOR_BYTES=1 \
