@@ -462,6 +462,46 @@ in which a slot that T2 sends back becomes the youngest.
        "two releases of one requester"; both fail on a copy that reads order
        from the age
 
+Review of the two-stage read issue
+----------------------------------
+
+A review read the two-stage read issue (``bzm_axi_read``, ``bzm_wb``, their
+connections in ``bzm_top``) with the ordering rules of the interface
+specification and found no fault in the design. It worked seventeen cases cycle
+by cycle, among them a write or error B of the read's line between the two
+stages, a clear of the failed-write table in the push cycle, full issue slots,
+a full parked queue and a full buffer, the turn bit, a head change with a
+forward, reset in mid-issue and the AW order per line, and found no fault in
+any of them. Both findings are in the text and the proofs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - I1
+     - The microarchitecture notes gave the cost of the extra issue cycle to use
+       case 1 as under one percent of its read bandwidth, with no make target.
+       The only recorded run spans three timing changes.
+     - low
+     - The notes give ``make uc1`` with 0.950 before and 0.941 after the three
+       changes together, and say that the read issue alone was not measured.
+     - ``make uc1``
+   * - I2
+     - The timing notes tied the unchanged ordering rules to ``wb_order``, which
+       proves only that no fill overtakes the write-back of its line.
+     - low
+     - The timing notes name the rule that ``wb_order`` proves and give the
+       others to ``wb_issue``, which proves the failed-write rules, the forward
+       from eviction data and the order of reads and writes of one line. The
+       fill of a victim's way after its capture is named as outside both.
+     - ``make formal-wb_order formal-wb_issue``, and the concurrent
+       assertions listed with ``wb_issue`` in the verification notes
+
 Protocol model counterexamples
 ------------------------------
 

@@ -70,8 +70,13 @@ Each got a structural change:
   selects the source are kept in four copies of a quarter of the word each.
   The AR enable and word read registers alone, apart from that one compare.
   ``bzm_axi`` went from -214.4 to between +38.5 and +269.4 ps in the six runs
-  below. The ordering rules of the interface specification are unchanged and
-  ``wb_order`` stays proved unbounded on the new logic.
+  below. The ordering rules of the interface specification are unchanged.
+  ``wb_order`` proves the first of them on the new logic (no fill overtakes the
+  write-back of its line), and ``wb_issue`` proves the reads behind a failed
+  write, the forward from eviction data and the order of writes of one line,
+  both unbounded at reduced sizes (verification notes, section "Formal
+  proofs"). The fill of a victim's way after its capture lies in the data unit
+  and is in neither proof.
 * Fence engine. ``accept_r`` drove the decoders of all 256 write counters
   (nets of fan-out 53 and 26). The registered write events are now kept in four
   copies, each decoded for a quarter of the requesters. ``werror_r`` has not
