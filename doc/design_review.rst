@@ -467,12 +467,12 @@ Review of the two-stage read issue
 
 A review read the two-stage read issue (``bzm_axi_read``, ``bzm_wb``, their
 connections in ``bzm_top``) with the ordering rules of the interface
-specification and found no fault in the design. It worked seventeen cases cycle
-by cycle, among them a write or error B of the read's line between the two
-stages, a clear of the failed-write table in the push cycle, full issue slots,
-a full parked queue and a full buffer, the turn bit, a head change with a
-forward, reset in mid-issue and the AW order per line, and found no fault in
-any of them. Both findings are in the text and the proofs.
+specification. No fault was found in the seventeen cases it worked cycle by
+cycle, among them a write or error B of the read's line between the two stages,
+a clear of the failed-write table in the push cycle, full issue slots, a full
+parked queue (by reading only) and a full buffer, the turn bit, a head change
+with a forward, reset in mid-issue and the AW order per line. Both findings
+concern the notes and the scope of the proofs.
 
 .. list-table::
    :header-rows: 1
