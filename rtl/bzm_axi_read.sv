@@ -538,6 +538,82 @@ module bzm_axi_read
     r_accept |-> i_rlast == (rd_count_r[i_rid] == rd_len_r[i_rid]))
   else $error("bzm_axi_read: RLAST out of place on ARID %0d", i_rid);
 
+  // Reads by MSHR entry, from the push until AR or the forward engine takes them
+  logic [ENTRIES-1:0] issue_pending_r;
+  logic [ENTRIES-1:0] issue_failed_r;  // line in the table at the push, or an error B since
+  logic [ LINE_W-1:0] issue_line_r  [ENTRIES];
+  logic [ENTRIES-1:0] issue_ahead_r [ENTRIES];  // earlier reads of the same line
+  logic [ENTRIES-1:0] issue_leaving;
+
+  always_comb begin
+    issue_leaving = '0;
+    if (ar_load) begin
+      issue_leaving[ar_next.entry] = 1'b1;
+    end
+    if (park_to_fwd) begin
+      issue_leaving[park_head.entry] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_pending_r <= '0;
+      issue_failed_r  <= '0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        issue_ahead_r[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (i_wr_fail_valid && i_wr_fail_line == issue_line_r[e]) begin
+          issue_failed_r[e] <= 1'b1;
+        end
+        if (issue_leaving[e]) begin
+          issue_pending_r[e] <= 1'b0;
+        end
+        issue_ahead_r[e] <= issue_ahead_r[e] & ~issue_leaving;
+      end
+      if (push) begin
+        issue_pending_r[i_ar.entry] <= 1'b1;
+        issue_line_r[i_ar.entry]    <= i_ar.line;
+        issue_failed_r[i_ar.entry]  <= i_ar_fwt_hit
+                                       || (i_wr_fail_valid && i_wr_fail_line == i_ar.line);
+        for (int f = 0; f < ENTRIES; f++) begin
+          issue_ahead_r[i_ar.entry][f] <= issue_pending_r[f] && !issue_leaving[f]
+                                          && issue_line_r[f] == i_ar.line;
+        end
+      end
+    end
+  end
+
+  a_push_entry_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !issue_pending_r[i_ar.entry])
+  else $error("bzm_axi_read: read of entry %0d pushed while its last read waits", i_ar.entry);
+  a_leave_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (ar_load |-> issue_pending_r[ar_next.entry] && ar_next.line == issue_line_r[ar_next.entry])
+    and (park_to_fwd |-> issue_pending_r[park_head.entry])
+    and (ar_load && park_to_fwd |-> ar_next.entry != park_head.entry))
+  else $error("bzm_axi_read: read leaves that was not pushed, or leaves twice");
+  a_fail_no_ar :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_load |-> !issue_failed_r[ar_next.entry])
+  else $error("bzm_axi_read: read of entry %0d issued after a failed write of its line",
+              ar_next.entry);
+  a_fail_why :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    park_to_fwd && park_head_fail |-> issue_failed_r[park_head.entry])
+  else $error("bzm_axi_read: read of entry %0d failed with no failed write of its line",
+              park_head.entry);
+  a_line_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (ar_load |-> (issue_ahead_r[ar_next.entry] & ~issue_leaving) == '0)
+    and (park_to_fwd |-> (issue_ahead_r[park_head.entry] & ~issue_leaving) == '0))
+  else $error("bzm_axi_read: read leaves ahead of an earlier read of its line");
+  a_no_loss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $countones(issue_pending_r) == $countones(slot_valid_r) + int'(park_count_r))
+  else $error("bzm_axi_read: %0d reads pushed and waiting, %0d in the slots and the parked queue",
+              $countones(issue_pending_r), $countones(slot_valid_r) + int'(park_count_r));
+
   // COVER POINTS
   c_read_waits_write :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) push && i_ar_hit);

@@ -685,6 +685,32 @@ module bzm_top
       u_axi.u_read.ar_load |-> !read_line_live)
   else $error("bzm_top: AXI read of line %h issued while a write of the line awaits its B",
               u_axi.u_read.ar_next.line);
+
+  // A forward takes a captured eviction of the read's line that holds every fetched sector,
+  // with no newer entry of the line live when it starts.
+  logic [WB_W-1:0] forward_idx;
+  logic            forward_newer;
+
+  assign forward_idx = park_fwd_idx;
+
+  always_comb begin
+    forward_newer = 1'b0;
+    for (int k = 0; k < WB_ENTRIES; k++) begin
+      if (u_wb.live[k] && u_wb.line_r[k] == u_axi.u_read.park_head.line
+          && u_wb.check_older_r[k][forward_idx]) begin
+        forward_newer = 1'b1;
+      end
+    end
+  end
+
+  a_forward_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_axi.u_read.park_to_fwd && !u_axi.u_read.park_head_fail |->
+      u_wb.valid_r[forward_idx] && u_wb.evict_r[forward_idx] && u_wb.captured_r[forward_idx]
+      && u_wb.line_r[forward_idx] == u_axi.u_read.park_head.line
+      && (u_axi.u_read.park_head.fetch & ~u_wb.sectors_r[forward_idx]) == '0 && !forward_newer)
+  else $error("bzm_top: read of entry %0d forwarded from write buffer entry %0d, which is not the newest held eviction of its line",
+              u_axi.u_read.park_head.entry, forward_idx);
 `endif
 
 endmodule

@@ -600,6 +600,43 @@ module bzm_wb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(o_fwt_count) <= FWT_ENTRIES)
   else $error("bzm_wb: failed-write table count beyond its size");
 
+  // Allocation order for the checks, kept apart from ahead_r
+  logic [WB_ENTRIES-1:0] check_older_r[WB_ENTRIES];  // [i][j]: j allocated before i
+  logic [WB_ENTRIES-1:0] aw_older_unsent;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < WB_ENTRIES; i++) begin
+        check_older_r[i] <= '0;
+      end
+    end else if (i_alloc_valid) begin
+      for (int i = 0; i < WB_ENTRIES; i++) begin
+        check_older_r[i][alloc_idx] <= 1'b0;
+      end
+      check_older_r[alloc_idx] <= valid_r & ~(WB_ENTRIES'(1) << alloc_idx);
+    end
+  end
+
+  always_comb begin
+    aw_older_unsent = '0;
+    for (int j = 0; j < WB_ENTRIES; j++) begin
+      aw_older_unsent[j] = check_older_r[o_aw_req_idx][j] && live[j]
+                           && line_r[j] == line_r[o_aw_req_idx];
+    end
+  end
+
+  a_aw_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_aw_req_valid && i_aw_req_ready |-> live[o_aw_req_idx] && captured_r[o_aw_req_idx]
+    && !aw_sent_r[o_aw_req_idx] && aw_older_unsent == '0)
+  else $error("bzm_wb: AW for entry %0d that is not captured, already sent or behind a write of its line",
+              o_aw_req_idx);
+  a_park_fwd_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    park_fwd_r |=> valid_r[$past(park_fwd_idx_r)])
+  else $error("bzm_wb: entry %0d freed in the cycle after it was named for a forward",
+              $past(park_fwd_idx_r));
+
   // COVER POINTS
   c_drop_empty_done :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) |empty_done);
