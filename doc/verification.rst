@@ -1474,6 +1474,24 @@ Properties
      - 4 buffer entries, 2 MSHR entries, 4 lines
      - abc pdr
      - unbounded, proved
+   * - ``wb_issue``
+     - Every read from the MSHR file leaves the issue stage once, either on AR
+       at the line it was pushed with or to the forward engine, and never
+       ahead of an earlier read of its line. A read whose line was in the
+       failed-write table at its push, or that saw an error B of its line
+       since, never goes to AR, and only such a read gets error beats. A
+       forward names a held, captured eviction of the read's line that holds
+       every fetched sector and has no newer live entry of the line, and that
+       entry is still allocated in the cycle after the forward starts. No read
+       is lost or duplicated, and with no live write, no allocation, ARREADY
+       high and the forward engine free, a read leaves within 8 cycles. An AW
+       goes only for a captured, live, unsent entry with no older live entry of
+       its line and no other entry of its line sent. The ``wb_order`` property
+       is proved again here, with reset in any cycle.
+     - ``bzm_wb`` with ``bzm_axi_read``
+     - 4 buffer entries, 2 table rows, 2 MSHR entries, 4 lines
+     - abc pdr
+     - unbounded, proved
    * - ``fair_replay``
      - A replay-queue slot that can be offered is taken within
        RQ_ENTRIES + 1 cycles with ``i_replay_ready`` high, whatever the other
@@ -1555,6 +1573,14 @@ acquire after fills         ``a_acquire_at_t2``, ``a_acquire_after_fills`` and
                             MSHR file's entries and wait masks
 fill after write-back       ``a_fill_after_write`` (``bzm_top``), against the write
                             buffer's live entries
+read issue (``wb_issue``)   ``a_push_entry_free``, ``a_leave_known``,
+                            ``a_fail_no_ar``, ``a_fail_why``, ``a_line_order``,
+                            ``a_no_loss`` (``bzm_axi_read``), against a record
+                            of the reads by MSHR entry, ``a_forward_source``
+                            (``bzm_top``), ``a_park_fwd_kept``, ``a_aw_entry``
+                            and ``a_one_aw_per_line`` (``bzm_wb``), against an
+                            allocation order kept apart from the buffer's own.
+                            The progress bound has no assertion.
 fence answer bound          ``a_slot_answer_bound``, ``a_queue_answer_bound``
                             (``bzm_scope``)
 replay service bound        ``a_replay_service`` (``bzm_fair``)
@@ -1590,6 +1616,10 @@ Assumptions
   only after the entry's AW. Write data, buffer reads and R beats carry no order
   and are left idle. Reads from the MSHR file are free apart from a non-empty
   fetch mask.
+* ``wb_issue``: those of ``wb_order``, and a read is pushed only for an MSHR
+  entry whose earlier read has left (``a_push_entry_free`` in simulation).
+  The harness keeps its own failed-write table by line, so it does not rely on
+  the buffer's table. Reset may be asserted in any cycle after the first.
 * ``fair_replay``: T2 reports each replay once and pushes a new request only
   into a free slot. Admission is idle, so a waiter for an entry is ready only
   once granted. Wake levels and ``i_replay_ready`` are free.
@@ -1633,6 +1663,12 @@ interest reachable within the depths used:
   cycles (step 9).
 * ``wb_order``: a read parked behind a write of its line and sent once the
   buffer emptied, and a read forwarded from an eviction with the buffer full.
+* ``wb_issue`` (depth 16): the two ``wb_order`` cases (steps 7 and 6), a read
+  that leaves after an earlier read of its line (step 5), an AW behind an
+  acknowledged entry of its line that is still held (step 6), a read sent after
+  a reset with reads in flight (step 6), error beats for a read that saw an
+  error B with the table empty (step 7), both issue slots full (step 6)
+  and a read that leaves after three quiet cycles (step 9).
 * ``fair_replay``: the watched slot at its longest wait of 5 with the queue
   full, reached at step 11 by a bounded run (depth 14), and at its longest wait
   after an older slot was re-armed during it, also at step 11 by a second
@@ -1657,6 +1693,13 @@ Limits
   the earlier request.
 * The proofs hold at the reduced sizes. The bounds at full size are derived from
   the same argument and checked in simulation, not proved.
+* ``wb_issue`` has 2 MSHR entries, so the parked queue never holds more than
+  two reads and never fills. The same properties at 8 MSHR entries, where a
+  cover run reaches a full parked queue with both slots full at step 8, were
+  left undecided: abc pdr ran out 20 minutes (highest frame 18), and a bounded
+  run stalled at step 8. The full parked queue therefore rests on reading the
+  RTL. The fill of a victim's way after its capture lies in the data unit and is
+  outside the harness.
 
 Checking the check
 ~~~~~~~~~~~~~~~~~~
@@ -1666,7 +1709,7 @@ file logs a pass (a run that expects a failure passes when it fails). A failed
 or undecided task, a missing log line and the wall-clock limit
 (``FORMAL_TIMEOUT``, 900 s per proof) fail ``make formal``. We planted faults
 in a copy of the tree and ran the proof's make target there, or for the last
-four ``scope_fence`` rows its prove task alone. These are deliberate test bugs
+four ``scope_fence`` rows and the ``wb_issue`` rows its prove task alone. These are deliberate test bugs
 and none of them is in the tree:
 
 ==================  =======================================================  ===============================
@@ -1693,6 +1736,30 @@ proof               planted fault                                            out
                                                                              step 4, exit 2
 ``wb_order``        an issue slot ignores the entry allocated in the cycle   ``p_fill_after_write`` fails at
                     before                                                   step 3, exit 2
+``wb_issue``        an issue slot no longer parks on the entry allocated in  ``p_fill_after_write`` fails at
+                    the cycle before                                         step 4, exit 2
+``wb_issue``        a slot that parks no longer carries an error B of its    ``p_fail_no_ar`` fails at step 9,
+                    line seen in that cycle                                  exit 2
+``wb_issue``        a new read ignores the failed-write table                ``p_fail_no_ar`` fails at step
+                                                                             12, exit 2
+``wb_issue``        a new read no longer parks behind a slot of its line     ``p_line_order`` fails at step 8,
+                    that parks                                               exit 2
+``wb_issue``        the parked head is forwarded although an entry of its    ``p_forward_source`` fails at
+                    line was allocated in the cycle before                   step 5, exit 2
+``wb_issue``        the entry named for a forward may be freed in the        ``p_forward_kept`` fails at
+                    cycle after the check                                    step 7, exit 2
+``wb_issue``        the same-line rows of a new entry compare the line       ``p_aw_order`` fails at step 5,
+                    allocated now instead of the newest entry's line         exit 2
+``wb_issue``        a slot that parks is not taken out of the slots          ``p_no_loss`` fails at step 4,
+                                                                             exit 2
+``wb_issue``        every forward returns error beats                        ``p_fail_why`` fails at step 7,
+                                                                             exit 2
+``wb_issue``        the forward engine is given the oldest slot's entry      ``p_forward_source`` fails at
+                    instead of the parked head's                             step 5, exit 2
+``wb_issue``        ARID is always 0                                         ``p_leave_known`` fails at
+                                                                             step 4, exit 2
+``wb_issue``        (harness) the progress bound is 3 cycles                 ``p_progress`` fails at step 9,
+                                                                             exit 2, so the bound is reached
 ``fair_replay``     the youngest ready slot is offered first                 ``p_replay_served`` fails, exit 2
 ``fair_replay``     a re-armed slot keeps its age                            ``p_replay_served`` fails, exit 2
 ==================  =======================================================  ===============================
@@ -1718,6 +1785,8 @@ task                                        wall clock
 
 The read issue has since moved to two stages. On that logic ``make
 formal-wb_order JOBS=1`` took 16 s to prove and 18 s to reach.
+``make formal-wb_issue JOBS=1`` took 67 s to prove and 70 s to reach, the two
+tasks running side by side.
 
 An earlier run of the proofs, with the two fence checks still bounded, took
 204 s with the load near 25 and 349 s with the load between 19 and 27, so the
