@@ -1586,6 +1586,13 @@ fence answer bound          ``a_slot_answer_bound``, ``a_queue_answer_bound``
 replay service bound        ``a_replay_service`` (``bzm_fair``)
 ==========================  ====================================================
 
+The read issue assertions were run on the Verilator build (``make tb-build``,
+then ``dv/tb/run_tests.sh --no-sim``) with the 21 regression rows that exercise
+the read issue: the directed tests of reads behind failed writes, forwards from
+eviction data, error B of evictions and reads after writes in flight, and the
+``rand_evict``, ``rand_errors``, ``rand_mixed``, ``rand_wb`` and ``rand_drop``
+rows. All passed. The simulator build was not run with them.
+
 The checks in ``bzm_top`` reach into the units by name, because each compares
 two units. The reference checks of the fence engine and the MSHR queues are also
 bound into the unit testbenches (``dv/formal/scope_bind.sv``,
@@ -1700,6 +1707,10 @@ Limits
   run stalled at step 8. The full parked queue therefore rests on reading the
   RTL. The fill of a victim's way after its capture lies in the data unit and is
   outside the harness.
+* One planted fault in ``bzm_wb`` leaves ``wb_issue`` proved: an entry may send
+  its AW while it is the newest (``!fresh_r[i]`` dropped from ``aw_ready``).
+  The data unit never captures an entry in its allocation cycle, so no entry is
+  captured while it is the newest, and the term is redundant under that rule.
 
 Checking the check
 ~~~~~~~~~~~~~~~~~~
