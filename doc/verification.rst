@@ -1591,7 +1591,12 @@ then ``dv/tb/run_tests.sh --no-sim``) with the 21 regression rows that exercise
 the read issue: the directed tests of reads behind failed writes, forwards from
 eviction data, error B of evictions and reads after writes in flight, and the
 ``rand_evict``, ``rand_errors``, ``rand_mixed``, ``rand_wb`` and ``rand_drop``
-rows. All passed. The simulator build was not run with them.
+rows. All passed. The simulator build was not run with them. On a copy of the
+tree with a deliberate test bug that leaves a slot that parks in the slots, 17
+of the 21 rows failed, 15 on ``a_no_loss`` and 2 on ``a_line_order``. A copy in
+which a new read ignores the failed-write table passed all 21 rows, so these
+tests never push a read while its line is in the table, and only the
+``wb_issue`` proof covers that case.
 
 The checks in ``bzm_top`` reach into the units by name, because each compares
 two units. The reference checks of the fence engine and the MSHR queues are also

@@ -95,7 +95,7 @@ figures of the load tests move a little from run to run (`doc/verification.rst`,
 | line and branch coverage of `rtl/` | at least 90% | 99.3% of lines, 99.2% of branches | `make coverage` |
 | cover points of the test plan | every point reached | 109 of 109 reached | `make coverage` |
 | protocol models (scope messages with two and three requesters, the T1/T2 pipeline) | every run passes | 5 of 5 pass, the longest in 197 s | `make model` |
-| formal proofs at reduced size | every proof passes | 7 proofs pass, all unbounded | `make formal` |
+| formal proofs at reduced size | every proof passes | 8 proofs pass, all unbounded | `make formal` |
 | mutants killed | 30, at most 2 waived | 28 of 30 killed, 2 waived | `make mutants` |
 | worst setup slack at 2.5 ns, slow corner, full size | at least 0 | -82.1 ps in the netlist view, 16 failing endpoints in three units, all through the T2 decision (missed, see known issues); the layout estimate meets the clock with 29 ps to spare | `make synth` |
 | layout at reduced size, 2.5 ns, slow and fast corners | no DRC violation, every net routed, no negative slack | met: 0 violations, 0 of 192,799 nets unrouted; worst slack from extracted parasitics +324.4 ps setup and +60.8 ps hold at the slow corner, +756.2 ps and +16.0 ps at the fast corner (184,098 cells and 62 macros on a 500 um die) | `make pnr` |
