@@ -1592,7 +1592,7 @@ the read issue: the directed tests of reads behind failed writes, forwards from
 eviction data, error B of evictions and reads after writes in flight, and the
 ``rand_evict``, ``rand_errors``, ``rand_mixed``, ``rand_wb`` and ``rand_drop``
 rows. All passed. The simulator build was not run with them. On a copy of the
-tree with a deliberate test bug that leaves a slot that parks in the slots, 17
+tree with a deliberate test bug that keeps a parked read in its issue slot, 17
 of the 21 rows failed, 15 on ``a_no_loss`` and 2 on ``a_line_order``. A copy in
 which a new read ignores the failed-write table passed all 21 rows, so these
 tests never push a read while its line is in the table, and only the
