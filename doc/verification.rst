@@ -1586,17 +1586,19 @@ fence answer bound          ``a_slot_answer_bound``, ``a_queue_answer_bound``
 replay service bound        ``a_replay_service`` (``bzm_fair``)
 ==========================  ====================================================
 
-The read issue assertions were run on the Verilator build (``make tb-build``,
-then ``dv/tb/run_tests.sh --no-sim``) with the 21 regression rows that exercise
+The read issue assertions were run with the 21 regression rows that exercise
 the read issue: the directed tests of reads behind failed writes, forwards from
 eviction data, error B of evictions and reads after writes in flight, and the
 ``rand_evict``, ``rand_errors``, ``rand_mixed``, ``rand_wb`` and ``rand_drop``
-rows. All passed. The simulator build was not run with them. On a copy of the
-tree with a deliberate test bug that keeps a parked read in its issue slot, 17
-of the 21 rows failed, 15 on ``a_no_loss`` and 2 on ``a_line_order``. A copy in
-which a new read ignores the failed-write table passed all 21 rows, so these
-tests never push a read while its line is in the table, and only the
-``wb_issue`` proof covers that case.
+rows. Every row ran on the Verilator build (``make tb-build``) and on the
+simulator build (``make tb-build-sim``) through ``dv/tb/run_tests.sh``, and all
+passed on both. On a copy of the tree with a deliberate test bug that keeps a
+parked read in its issue slot, 17 of the 21 rows failed on both builds, on
+``a_no_loss`` (the Verilator build stopped 2 of them earlier on
+``a_line_order``). A copy in which a new read ignores the failed-write table
+passed all 21 rows on the Verilator build, so these tests never push a read
+while its line is in the table, and only the ``wb_issue`` proof covers that
+case.
 
 The checks in ``bzm_top`` reach into the units by name, because each compares
 two units. The reference checks of the fence engine and the MSHR queues are also
