@@ -1803,8 +1803,7 @@ task                                        wall clock
 
 The read issue has since moved to two stages. On that logic ``make
 formal-wb_order JOBS=1`` took 16 s to prove and 18 s to reach.
-``make formal-wb_issue JOBS=1`` took 67 s to prove and 70 s to reach, the two
-tasks running side by side.
+``make formal-wb_issue JOBS=2`` took 63 s to prove and 4 s to reach.
 
 An earlier run of the proofs, with the two fence checks still bounded, took
 204 s with the load near 25 and 349 s with the load between 19 and 27, so the
