@@ -44,7 +44,10 @@ AMO_TEST(amo_review_a1_write) {
 AMO_TEST(amo_review_a1_drop) {
   setup(h);
   uint64_t word = kRegionBase[kPolicyWriteThrough] + 0x600 + 4;
-  h.slice.config.line_delay[word >> 7] = 300;
+  // The far atomic takes the longest memory latency, so a read that the drop does not wait for
+  // lands between the drop and the atomic and copies the old value into the slice.
+  h.far.config.latency_min = h.far.config.latency_max;
+  h.slice.config.line_delay[word >> 7] = 150;
   auto read = plain(kReqRead, word, ~0ull, 0, 8, h.alloc_tag(8));
   h.send(read);
   auto rsp = add_one(h, 9, word, 1, 1);
@@ -87,13 +90,17 @@ AMO_TEST(amo_review_a2) {
   }
 
   // three plain releases held in the slice, then an atomic with release semantics
+  // The releases are at DIE scope, because a wider one waits for the unit's own release first.
   h.slice.hold(true);
   std::vector<int> tags;
   for (int k = 0; k < 3; ++k) {
-    auto release = plain(kReqRelease, 0, 0, 1, 5, h.alloc_tag(5));
+    auto release = plain(kReqRelease, 0, 0, 0, 5, h.alloc_tag(5));
     h.send(release);
     tags.push_back(release.tag);
   }
+  h.run(100);
+  if (h.slice.releases_outstanding(5) != 3)
+    TB_ERROR("%d releases of id 5 at the slice, expected 3", h.slice.releases_outstanding(5));
   auto req = atomic(kReqAtomic, kAmoAdd, kTypeU32, word, 0xF, 1, kSemRelease, 5, h.alloc_tag(5));
   req.set_operand(0, 1);
   h.send(req);
