@@ -496,3 +496,126 @@ In the slice as built, a write-through, streaming or uncached write waits for a
 pending no-allocate fill of its sector, so ``write_closes_stream_entry`` passes
 without reaching the path of M3; the protocol models' alternative rule (such a
 write closes the entry instead of waiting) is not built.
+
+Review of the atomic and reduction unit
+---------------------------------------
+
+The plan of the atomic and reduction unit was reviewed before its RTL, against
+the requirements and the slice's interface specification. Each fix is stated in
+the unit's interface specification, sections "Far atomics", "Release part",
+"Release limit", "Holding" and "Relying on the slice". The tests are in the
+unit's list of ``make amo-test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - A1
+     - A plain write of X=5 from group 3 waits in the slice for a pending fill.
+       An atomic on X from another group then makes the unit fetch X under
+       ``AMO_OWN_ID``. The fetch joins the fill and returns the old X, and the
+       unit later writes old+1 over the plain write. A drop fails in the same
+       way: a plain read queued in the slice before the drop installs the value
+       from before the far atomic after it. The plan made only the requests
+       behind the unit wait, not the unit's own fetch, write and drop.
+     - high
+     - A fetch, write or drop of the unit waits until every plain request of
+       its line that the unit passed earlier has been answered. The unit counts
+       passed, unanswered requests per bucket of lines, and the response router
+       counts them down.
+     - ``amo_review_a1_write``, ``amo_review_a1_drop``
+   * - A2
+     - An atomic with release semantics sends a RELEASE under the requester's
+       id. The router sent every answer not addressed to ``AMO_OWN_ID``
+       upstream, so the requester got a stray RELEASE_ACK and the atomic waited
+       for ever. The acquire part failed the same way.
+     - high
+     - The fences the unit sends take tags of its pool, and the router keeps
+       what each tag stands for and consumes their answers. Releases are
+       counted per id, the unit's own included, and a release whose id has
+       three outstanding is held, so the slice's port stage never stalls on a
+       fourth.
+     - ``amo_review_a2``
+   * - A3
+     - A DIE ADD leaves X=1 dirty in the buffer of a write-through region. A
+       DEVICE ADD on X then goes far, and memory goes from 0 to 1. The buffer's
+       later write stores 1 again, so two atomics were answered and memory
+       holds 1. A region that leaves write-back with dirty entries fails the
+       same way.
+     - high
+     - Before the first far atomic of a chunk, its buffer entry is written and
+       freed. The drop's answer waits for the B of every earlier write of the
+       line, the unit's own and the drop's write-back included.
+     - ``amo_review_a3``
+   * - A4
+     - Local DIE reductions update bins of a write-through region, then an EXCH
+       with release at DEVICE goes far to a flag. The unit's writes of the bins
+       are only in the slice's write buffer (WRITE_ACK), the requester's
+       RELEASE does not count them, and the flag reaches memory first. A BRESP
+       error on the bins is never reported.
+     - high
+     - For a release wider than DIE the unit writes its dirty entries, then
+       sends a RELEASE at the same scope under ``AMO_OWN_ID`` and waits for it.
+       An error of that release goes to the waiting atomic or fence.
+     - ``amo_review_a4``, ``amo_review_a4_error``
+   * - A5
+     - A hot chunk reaches its dirty age limit or meets a plain read. Every
+       atomic of the line waited in the hold queue for the WRITE_ACK, 6 to 8
+       cycles of slice round trip, which misses the 6-cycle latency target and
+       stalls hot reductions.
+     - high
+     - A write of the unit copies the dirty bytes and clears their bits when
+       it is issued, and atomics go on working on the entry meanwhile. Only
+       plain requests and the eviction before a far atomic wait for an
+       unanswered unit write.
+     - ``amo_review_a5``
+
+Each test fails on a copy of the RTL that lacks its fix. These copies are
+deliberate test bugs, applied to copies in the build folder and never to the
+design, and ``dv/amo/review_copies.sh`` makes them, builds the unit's testbench
+on each and runs the finding's tests. An assertion stops the run at once, so
+each test is run a second time with assertions counted but not stopping, to show
+whether the test's own checks also catch the copy.
+
+The copies and how each test failed on them:
+
+* A1: the unit's fetch, write and drop no longer wait for their bucket's count.
+  Both tests stop at the assertion ``a_unit_request_order``. With assertions not
+  stopping, the atomic after the plain write returns the value from before it,
+  and the DIE read after the far atomic returns the value from before the
+  atomic, and the scoreboard fails each.
+* A2, first copy: the router sends every answer under a requester's id
+  upstream, so the fences' answers are neither consumed nor counted. The
+  scoreboard fails ``amo_review_a2`` on the stray RELEASE_ACK.
+* A2, second copy: every id always has room for another release. The test
+  stops at the assertion ``a_fourth_release``, and without the stop the slice
+  port model reports a fourth release of the requester.
+* A3, first copy: the far engine drops a chunk without first writing and
+  freeing its buffer entry. The scoreboard finds that no order of the atomics
+  explains an old value returned.
+* A3, second copy, in the slice: a drop with nothing to write back is answered
+  without waiting for the B of older writes of its line. The test, run in front
+  of the slice, stops at the assertion ``a_drop_answer_order`` of the write
+  buffer, and without the stop the scoreboard fails it as in the first copy.
+  The wait of a drop for its own write-back was not removed on a copy.
+* A4: the release part skips the own release after the flush.
+  ``amo_review_a4`` fails because the flag is performed while memory holds an
+  old bin, and ``amo_review_a4_error`` because the atomic is answered without
+  error.
+* A5: a local atomic waits while its entry has an unanswered write.
+  ``amo_review_a5`` fails with an atomic that waited 25 cycles, against the
+  6-cycle latency target.
+
+Two tests passed on their copies at first and were changed. In
+``amo_review_a1_drop`` the far atomic reached memory before the delayed read
+took effect, so the read copied the new value. The far latency is now held at
+its maximum, so without the wait the read lands between the drop and the
+atomic. In ``amo_review_a2`` the three plain releases were at DEVICE scope, so
+each waited for the unit's own release in the held slice and none reached it.
+They are now at DIE scope, and the test checks that three are outstanding
+before the atomic is sent.
