@@ -1,8 +1,4 @@
 #!/usr/bin/env bash
-# Builds the unit's testbench on copies of rtl/ that each lack one design review fix, and runs
-# that finding's directed tests on the copy. Every test must fail there with a testbench error,
-# an assertion or the cycle watchdog. A build error or a wall-clock time-out is no kill.
-# Usage: dv/amo/review_copies.sh [copy ...]   (from the top of the repository)
 set -u
 
 out=${BUILD:-build}/review
@@ -94,6 +90,7 @@ for copy in $copies; do
       --logs "$dir/logs" --no-sim -j 1 --init-seed 1 > "$dir/$test.run" 2>&1
     log=$(ls "$dir"/logs/$test.*.log 2>/dev/null | grep -v '\.cmd$' | head -1)
     rc=$(cat "$log.rc" 2>/dev/null || echo none)
+    # A build error or a wall-clock time-out is no kill.
     first=$(grep -m1 -E "ERROR|%Error|Assertion|watchdog" "$log" 2>/dev/null)
     if [ "$rc" = 124 ] || [ "$rc" = none ]; then
       echo "NO KILL  $copy $test: wall-clock time-out or no run (log $log)"
