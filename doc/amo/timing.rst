@@ -17,44 +17,44 @@ targets therefore set a derate of 0.08 on the estimate (``AMO_SYNTH_DERATE``),
 which makes synthesis build for paths 8% longer than it estimates. The clock
 stays 2.5 ns and every slack below is timed against it.
 
-The last ``make amo-synth SYNTH_THREADS=2`` on the unit as it stands (all seven
-blocks, 40 far request entries, the F32 adder with its compound sum) gives
-505,117 cells (102,278 registers) and an area of 72,767 um2. The layout estimate
-meets the clock with 6 ps to spare, on a path from ``u_hold.retry_r`` into
-``u_buf.clean_req_r``. The netlist view meets the clock in every block:
+The last ``make amo-synth SYNTH_THREADS=2`` on the unit as merged with the slice's
+current package (all seven blocks, 40 far request entries, the F32 adder with its
+compound sum) gives 492,000 cells (103,762 registers) and an area of
+71,315 um2. The layout estimate meets the clock with 25 ps to spare, on a path
+from ``u_hold.retry_r`` into ``u_buf.clean_req_r``. The netlist view meets the
+clock in every block:
 
 =========  ===========  =================  ======================================
 block      worst (ps)   failing endpoints  worst endpoint
 =========  ===========  =================  ======================================
-u_in       +255.9       0                  ``step_r``
-u_hold     +217.2       0                  ``before_r``
-u_buf      +202.6       0                  ``clean_req_r``
-u_alu      +25.9        0                  ``g_fadd[4].u_fadd.stage_q`` (F32 first stage)
-u_far      +182.6       0                  ``b_issue_r``
-u_down     +83.1        0                  ``out_r`` (output queue)
-u_csr      +369.3       0                  ``events_r``
-ports      +556.9       0                  ``o_dn_req_tag``
+u_in       +239.7       0                  ``staged_r``
+u_hold     +394.7       0                  ``index_r``
+u_buf      +251.0       0                  ``u_pick.write_entry_r``
+u_alu      +48.2        0                  ``w_wr`` (result register)
+u_far      +184.3       0                  ``queue_lane_r``
+u_down     +207.6       0                  ``out_r`` (output queue)
+u_csr      +474.8       0                  ``regions_r``
+ports      +552.5       0                  ``o_dn_req_tag``
 =========  ===========  =================  ======================================
 
 The five worst paths of the run:
 
-=  ==========================================  ========================================  ==========  =====
-#  start                                       end                                       slack (ps)  cells
-=  ==========================================  ========================================  ==========  =====
-1  ``u_buf.l2_r[687]``                         ``u_alu.g_fadd[4].u_fadd.stage_q[1]``     +25.9       29
-2  ``u_buf.l2_r[557]``                         ``u_alu.g_fadd[0].u_fadd.stage_q[1]``     +27.0       29
-3  ``u_alu.g_fadd[15].u_fadd.stage_q[2]``      ``u_alu.w_wr[508]``                       +40.1       40
-4  ``u_alu.g_fadd[12].u_fadd.stage_q[1]``      ``u_alu.w_wr[413]``                       +47.5       38
-5  ``u_alu.g_fadd[13].u_fadd.stage_q[0]``      ``u_alu.w_wr[443]``                       +49.7       45
-=  ==========================================  ========================================  ==========  =====
+=  ==========================================  ========================  ==========  =====
+#  start                                       end                       slack (ps)  cells
+=  ==========================================  ========================  ==========  =====
+1  ``u_alu.g_fadd[7].u_fadd.stage_q[3]``       ``u_alu.w_wr[253]``       +48.2       38
+2  ``u_alu.g_fadd[0].u_fadd.stage_q[1]``       ``u_alu.w_wr[30]``        +77.2       36
+3  ``u_alu.g_fadd[5].u_fadd.stage_q[0]``       ``u_alu.w_wr[187]``       +81.5       41
+4  ``u_alu.g_fadd[7].u_fadd.stage_q[3]``       ``u_alu.w_wr[254]``       +83.2       37
+5  ``u_alu.g_fadd[8].u_fadd.stage_q[3]``       ``u_alu.w_wr[286]``       +95.8       39
+=  ==========================================  ========================  ==========  =====
 
-Paths 1 and 2 run from the buffer's L2 register through the exponent
-difference and the alignment shift to the sticky bit of the F32 first stage.
-They cross nets of fan-out up to 34, which the netlist view times without
-buffer trees. Paths 3 to 5 are the F32 second
-stage: the 28-bit sum, the choice of placement and the select into the result
-register. Synthesis still builds the sum as a chain of full adders, because it
-fits in the time left.
+All five are the F32 second stage: the 28-bit sum, the choice of placement and
+the select into the result register. Synthesis still builds the sum as a chain
+of full adders, because it fits in the time left. An earlier run of the same
+ALU on its own branch, with the far engine before its last pipelining, gave
+505,117 cells, +25.9 ps worst in ``u_alu`` on the path from the buffer's L2
+register into the F32 first stage, and an estimate met by 6 ps.
 
 The ALU alone (``make amo-alu-synth``) gave these figures in the netlist view
 for the versions we tried, with the ALU's own port budgets:

@@ -6,7 +6,8 @@ SystemVerilog for ASAP7 at 400 MHz. The slice holds 512 KiB in 16 ways of
 returns one 64-byte response per cycle, tracks misses in 128 scope-tagged MSHR
 entries that share 512 merge targets, and reaches memory through a 256-bit AXI4
 master. Software sets region policies, the merge mode and reads counters through
-APB.
+APB. The repository also holds the slice's first companion, an atomic and
+reduction unit that sits in front of it (see its section below).
 
 ```
                  request port                         response port
@@ -109,6 +110,70 @@ zero on all-hit traffic. The layout is made at reduced sizes of the whole top
 level, from the same package through its size reduction; `doc/layout.rst` gives
 the sizes and why they stand for the full slice.
 
+## Atomic and reduction unit
+
+`bzm_amo_top` is a companion block that sits in front of the slice, or of any
+cache that speaks the slice's request protocol and its sector drop. Upstream it
+takes the slice's requests plus ATOMIC, which returns the old values, and
+REDUCE, which returns an acknowledgement. Downstream it is a master of the same
+protocol, and it has its own AXI4 master for far atomics and its own APB
+registers. Its specification is `doc/amo/interface.rst` and its units are
+described in `doc/amo/microarchitecture.rst`.
+
+```
+  request port                                            response port
+      |                                                         ^
+      v                                                         |
+  bzm_amo_in ---> bzm_amo_hold ----------------------------> bzm_amo_down ---> slice
+  2-place stage   conflict check, hold queue    passed         arbiter into the   request
+  decode, region  of 16 in per-line order       requests       slice port, router port
+  class, steps        |           |                             of its answers,
+      ^               v           v                             own fences, counts
+  bzm_amo_csr     bzm_amo_buf    bzm_amo_far --> AXI4 with        ^
+  APB regions,    32 x 64 B,     AWATOP, 32 AXI atomics           |
+  counters, irq   dirty bytes    outstanding, one ID per chunk    |
+                      |  ^                                        |
+                      v  |        fetch, write, drop of chunks ---+
+                  bzm_amo_alu
+                  16 lanes, F32 add
+```
+
+- Atomics ADD, MIN, MAX, AND, OR, XOR, INC, DEC, EXCH and CAS on U32, S32, U64
+  and S64, and F32 ADD (round to nearest even, subnormals flushed, one canonical
+  NaN), on the lanes a byte mask selects in a 64-byte chunk; REDUCE takes every
+  operation but EXCH and CAS.
+- Placement by region policy and scope: write-back regions and DIE atomics of
+  cached regions are performed in a buffer of 32 chunks fetched through the slice;
+  uncached regions and wider atomics of write-through and streaming regions are
+  sent to memory as AXI atomic transactions, one per lane, after the chunk is
+  written back and dropped from the slice.
+- RELAXED, ACQUIRE, RELEASE and ACQ_REL semantics at DIE, DEVICE and SYSTEM
+  scope, built from releases and acquires the unit sends to the slice, which it
+  counts against the slice's limit of three releases per requester.
+- Plain requests pass in order with two cycles added on the way in and one on
+  the way out, unless they meet a chunk in use, in which case they wait in the
+  hold queue.
+- The unit's own writes copy the dirty bytes when issued, so atomics on a chunk
+  never wait for them; a dirty age limit bounds how long bytes stay in the unit.
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| pass-through, all-hit traffic of the slice's use case 5 | at least 0.95 accepted per cycle, at most 2 cycles added to a request and 1 to a response | 1.000 per cycle, 2 and 1 cycles | `make amo-target-pass` |
+| hot reductions: 63 requesters, 32-bit ADD at DIE scope on 8 words of a write-back region, 100,000 cycles | at least 0.95 per cycle, every final value exact | 0.985, exact | `make amo-target-hot-reduce` |
+| hot atomics with return on one 32-bit word | at least 0.95 per cycle, old values form one order | 0.998, one order | `make amo-target-hot-atomic` |
+| F32 ADD with return on one word / on 16 chunks | at least 0.45 / 0.95 per cycle | 0.500 / 0.970 | `make amo-target-f32` |
+| far atomics, DEVICE scope, write-through region, 40 to 400 cycles of memory latency | 32 outstanding sustained, final values exact with a remote agent adding | peak 32, mean 31.27 over the run, exact | `make amo-target-far` |
+| local atomic on a buffered chunk | response at most 6 cycles after acceptance | 6 cycles | `make amo-target-latency` |
+| unit tests: alone against the slice-port, AXI atomic memory and reference models, and in front of the real slice | every run passes | 38 of 38 alone, 13 of 13 in front of the slice | `make amo-test` |
+| line and branch coverage of the unit's RTL (with the RAM wrapper it uses) | at least 90% | 90.3% of lines, 97.1% of branches | `make amo-coverage` |
+| worst setup slack at 2.5 ns, slow corner, full size (492,000 cells) | at least 0 | +48.2 ps in the netlist view (F32 second stage), +25 ps by the layout estimate | `make amo-synth` |
+
+Hot reductions use 63 requesters because id 63 is the unit's own. The far target
+is judged as a peak of 32 and a mean of at least 0.95 times 32 over the run
+(`doc/amo/verification.rst`). The unit's synthesis builds for a layout estimate
+derated by 8% and is timed at 2.5 ns (`doc/amo/timing.rst`). The unit has no
+layout, no mutant table and no list of cover points yet.
+
 ## Building and testing
 
 ```
@@ -116,12 +181,14 @@ make test
 ```
 
 runs the unit testbenches (RAM wrappers, registers, MSHR file, fence engine,
-replay queue, replacement) and the top-level regression under Verilator and the simulator.
-`make lint` runs Verilator with `-Wall` and slang, `make elab` checks the design
+replay queue, replacement, and the atomic unit's blocks), the slice's top-level
+regression and the atomic unit's tests under Verilator and the simulator.
+`make lint` runs Verilator with `-Wall` and slang on both tops, `make elab` checks them
 for latches, combinational loops and undriven or multiply driven nets,
-`make formal` runs the proofs, and `make coverage` and `make mutants` measure the
-testbench. Outside CI, `make model` runs the protocol models, `make synth`
-synthesizes the full slice, `make gates` runs its netlist in the simulator, and
+`make formal` runs the proofs, and `make coverage`, `make amo-coverage` and
+`make mutants` measure the testbenches. Outside CI, `make model` runs the protocol
+models, `make amo-targets` measures the atomic unit's targets, `make synth` and
+`make amo-synth` synthesize the full slice and the atomic unit, `make gates` runs its netlist in the simulator, and
 `make pnr` lays out the slice at reduced sizes and proves the routed netlist equal
 to its RTL. The tools and the steps they run are listed in `tools/README.rst`.
 
