@@ -117,14 +117,10 @@ mean latency.
 Status
 ------
 
-The tests have run on the unit as integrated on its own branch, before the merge
-into the main line. Alone, 33 of the 38 runs of the list pass. The five failures
-are runs below a target: hot atomics on one word, F32 ADD on 16 chunks, the mean
-of far atomics outstanding, and the latency of a local atomic, which two tests
-measure. Each is listed with its figure in ``dv/amo/known_issues.list``. In front
-of the slice with DROP, all 13 runs of its list pass. The figures are not recorded
-here, since that build is not the merged design; the make targets above give
-them.
+On the merged tree, ``make amo-test`` passes: 38 of 38 runs of the unit alone and
+13 of 13 in front of the slice with DROP, and ``dv/amo/known_issues.list`` is
+empty. ``make amo-targets`` meets all six targets, and ``make amo-coverage``
+gives 90.3% of lines and 97.1% of branches (the README gives the figures).
 
 Before that, the testbench was brought up against a stand-in unit kept outside
 the repository, which performs every atomic far and one request at a time.
