@@ -209,3 +209,6 @@ notes), `syn/` (constraints), `pnr/` (layout settings and checks), `tools/`
 | Tag writes of T2 and a fill to one way slice in different sets | T2 pauses one cycle instead of queueing and forwarding the later write |
 | Writes wait longer than needed on superseded entries | a write to a sector that a superseded entry fetches waits for that fill, and a write-target wait lasts until the entry is freed |
 | The gate-level runs check function only | both runs are zero-delay with timing checks off, and the run from unknown values drives a short AXI sequence with no error responses or backpressure |
+| The atomic unit has no layout, mutant table or list of cover points | these sign-off steps of the slice have not been built for the unit yet; its line and branch coverage is measured (`make amo-coverage`) |
+| The atomic unit's scoreboard bounds its search of orders | a run fails past 60,000 orders, so its random tests keep at most four requests in flight where different operations meet on one word; the slice-port model has no fills in flight or evictions (`doc/amo/verification.rst`) |
+| A release through the atomic unit stops the requesters behind it | a release part keeps the head of the unit's request stage until its releases are answered, so a release at DEVICE or SYSTEM scope holds every later request for a round trip to memory; no release throughput is specified (`doc/amo/microarchitecture.rst`, "Known limits") |
