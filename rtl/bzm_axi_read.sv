@@ -588,11 +588,14 @@ module bzm_axi_read
   a_push_entry_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !issue_pending_r[i_ar.entry])
   else $error("bzm_axi_read: read of entry %0d pushed while its last read waits", i_ar.entry);
+  // The checks of both ways out are single expressions rather than properties joined by
+  // and, because the Verilator build fires the operands of such an and on the random
+  // start state at the first edge in reset, despite disable iff.
   a_leave_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (ar_load |-> issue_pending_r[ar_next.entry] && ar_next.line == issue_line_r[ar_next.entry])
-    and (park_to_fwd |-> issue_pending_r[park_head.entry])
-    and (ar_load && park_to_fwd |-> ar_next.entry != park_head.entry))
+    (!ar_load || issue_pending_r[ar_next.entry] && ar_next.line == issue_line_r[ar_next.entry])
+    && (!park_to_fwd || issue_pending_r[park_head.entry])
+    && !(ar_load && park_to_fwd && ar_next.entry == park_head.entry))
   else $error("bzm_axi_read: read leaves that was not pushed, or leaves twice");
   a_fail_no_ar :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_load |-> !issue_failed_r[ar_next.entry])
@@ -605,8 +608,8 @@ module bzm_axi_read
               park_head.entry);
   a_line_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (ar_load |-> (issue_ahead_r[ar_next.entry] & ~issue_leaving) == '0)
-    and (park_to_fwd |-> (issue_ahead_r[park_head.entry] & ~issue_leaving) == '0))
+    (!ar_load || (issue_ahead_r[ar_next.entry] & ~issue_leaving) == '0)
+    && (!park_to_fwd || (issue_ahead_r[park_head.entry] & ~issue_leaving) == '0))
   else $error("bzm_axi_read: read leaves ahead of an earlier read of its line");
   a_no_loss :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
