@@ -120,7 +120,7 @@ Status
 On the merged tree, ``make amo-test`` passes: 38 of 38 runs of the unit alone and
 13 of 13 in front of the slice with DROP, and ``dv/amo/known_issues.list`` is
 empty. ``make amo-targets`` meets all six targets, and ``make amo-coverage``
-gives 90.3% of lines and 97.1% of branches (the README gives the figures).
+gives 90.6% of lines and 97.3% of branches (the README gives the figures).
 
 Before that, the testbench was brought up against a stand-in unit kept outside
 the repository, which performs every atomic far and one request at a time.

@@ -165,7 +165,7 @@ described in `doc/amo/microarchitecture.rst`.
 | far atomics, DEVICE scope, write-through region, 40 to 400 cycles of memory latency | 32 outstanding sustained, final values exact with a remote agent adding | peak 32, mean 31.27 over the run, exact | `make amo-target-far` |
 | local atomic on a buffered chunk | response at most 6 cycles after acceptance | 6 cycles | `make amo-target-latency` |
 | unit tests: alone against the slice-port, AXI atomic memory and reference models, and in front of the real slice | every run passes | 38 of 38 alone, 13 of 13 in front of the slice | `make amo-test` |
-| line and branch coverage of the unit's RTL (with the RAM wrapper it uses) | at least 90% | 90.3% of lines, 97.1% of branches | `make amo-coverage` |
+| line and branch coverage of the unit's RTL (with the RAM wrapper it uses) | at least 90% | 90.6% of lines, 97.3% of branches | `make amo-coverage` |
 | worst setup slack at 2.5 ns, slow corner, full size (492,000 cells) | at least 0 | +48.2 ps in the netlist view (F32 second stage), +25 ps by the layout estimate | `make amo-synth` |
 
 Hot reductions use 63 requesters because id 63 is the unit's own. The far target
