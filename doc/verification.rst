@@ -1521,7 +1521,9 @@ Properties
        high and the forward engine free, a read leaves within 8 cycles. An AW
        goes only for a captured, live, unsent entry with no older live entry of
        its line and no other entry of its line sent. The ``wb_order`` property
-       is proved again here, with reset in any cycle.
+       is proved again here, with reset in any cycle. Both proofs read one
+       harness, and its read issue checks and reset input are compiled only
+       for ``wb_issue``.
      - ``bzm_wb`` with ``bzm_axi_read``
      - 4 buffer entries, 2 table rows, 2 MSHR entries, 4 lines
      - abc pdr

@@ -1,5 +1,5 @@
 // Proof harness of the write buffer with the read side of the AXI master.
-module wb_issue_harness
+module wb_harness
   import bzm_pkg::*;
 (
   input logic                 i_clk,
@@ -19,19 +19,29 @@ module wb_issue_harness
   input logic                 i_ar_valid,
   input ar_req_t              i_ar,
   input logic                 i_fwd_free,
-  input logic                 i_arready,
+  input logic                 i_arready
+`ifdef WB_ISSUE
+  ,
   input logic                 i_reset
+`endif
 );
 
   // RESET
-  // Held in the first cycle from the initial values, then whenever i_reset asks.
+  // Held in the first cycle from the initial values. The read issue proof also
+  // holds it whenever i_reset asks.
   logic rst_n_r = 1'b0;
+`ifdef WB_ISSUE
   logic started_r = 1'b0;
 
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
     rst_n_r   <= started_r && !i_reset;
   end
+`else
+  always_ff @(posedge i_clk) begin
+    rst_n_r <= 1'b1;
+  end
+`endif
 
   // DUT
   // Write data, buffer reads and R beats carry no order, so they are left idle.
@@ -268,6 +278,7 @@ module wb_issue_harness
     end
   end
 
+`ifdef WB_ISSUE
   // ORDER AND CONTENTS OF THE ENTRIES
   logic [WB_ENTRIES-1:0] older_r[WB_ENTRIES];  // [k][j] when j was allocated before k
   logic [   SECTORS-1:0] sectors_r[WB_ENTRIES];
@@ -502,9 +513,12 @@ module wb_issue_harness
     end
   end
 
+`endif
+
   always_comb begin
     if (rst_n_r) begin
       p_fill_after_write : assert (!overtaken);
+`ifdef WB_ISSUE
       p_leave_known : assert (!unknown_leave);
       p_fail_no_ar : assert (!failed_to_ar);
       p_fail_why : assert (!error_without_cause);
@@ -514,19 +528,25 @@ module wb_issue_harness
       p_no_loss : assert (!lost);
       p_progress : assert (quiet_r < 4'd8);
       p_aw_order : assert (!bad_aw);
+`endif
     end
   end
 
   // REACHABILITY
   logic parked_r;
-  logic reset_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n_r) begin
       parked_r <= 1'b0;
-    end else if (push && ar_hit) begin
+    end else if (i_ar_valid && ar_ready && ar_hit) begin
       parked_r <= 1'b1;
     end
+  end
+
+`ifdef WB_ISSUE
+  logic reset_seen_r;
+
+  always_ff @(posedge i_clk) begin
     if (started_r && !rst_n_r && pending_r != '0) begin
       reset_seen_r <= 1'b1;
     end else if (!started_r) begin
@@ -545,17 +565,20 @@ module wb_issue_harness
       end
     end
   end
+`endif
 
   always_comb begin
     if (rst_n_r) begin
       c_parked_then_sent : cover (parked_r && ar_loaded && held_r == '0);
       c_forwarded_full : cover (fwd_start && !fwd_fail && held_r == '1);
+`ifdef WB_ISSUE
       c_failed_read : cover (forward_d_r && forward_fail_d_r && table_valid_r == '0);
       c_line_order : cover (leaving != '0 && (followed_r & leaving) != '0);
       c_slots_full : cover (&u_read.slot_valid_r && !ar_ready);
       c_quiet_leave : cover (quiet_r == 4'd3 && leaving != '0);
       c_aw_behind_b : cover (aw_req_valid && i_aw_req_ready && aw_follows);
       c_reset_in_flight : cover (reset_seen_r && ar_loaded);
+`endif
     end
   end
 
