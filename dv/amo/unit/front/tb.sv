@@ -2,12 +2,12 @@
 module tb;
   import bzm_amo_pkg::*;
 
+  localparam int unsigned FAIL_LINES = 19;
   localparam int unsigned OWN = 63;
   localparam int unsigned RATE_CYCLES = 2000;
   localparam logic [ADDR_W-1:0] UC_BASE = 48'h0000_0040_0000;
 
-  logic clk;
-  logic rst_n;
+  `include "down_dut.svh"
 
   // UPSTREAM
   logic req_valid;
@@ -19,50 +19,13 @@ module tb;
   logic [1:0] req_sem;
   logic [REQ_ID_W-1:0] req_id;
   logic [TXN_TAG_W-1:0] req_tag;
-  logic rsp_valid;
-  logic [1:0] rsp_op;
-  logic [REQ_ID_W-1:0] rsp_id;
-  logic [TXN_TAG_W-1:0] rsp_tag;
-  logic [CHUNK_BITS-1:0] rsp_data;
-  logic rsp_error;
-
-  // SLICE PORT
-  logic dn_req_valid;
-  logic [2:0] dn_req_op;
-  logic [1:0] dn_req_scope;
-  logic [ADDR_W-1:0] dn_req_addr;
-  logic [MASK_W-1:0] dn_req_mask;
-  logic [CHUNK_BITS-1:0] dn_req_data;
-  logic [REQ_ID_W-1:0] dn_req_id;
-  logic [TXN_TAG_W-1:0] dn_req_tag;
-  logic dn_rsp_valid;
-  logic dn_rsp_ready;
-  logic [1:0] dn_rsp_op;
-  logic [REQ_ID_W-1:0] dn_rsp_id;
-  logic [TXN_TAG_W-1:0] dn_rsp_tag;
 
   // BETWEEN THE UNITS
   bzm_pkg::region_t [bzm_pkg::REGIONS-1:0] regions;
   logic dec_valid;
   logic dec_ready;
   amo_req_t dec;
-  logic err_valid;
-  logic err_ready;
-  rsp_t err;
-  logic fence_valid;
-  logic fence_ready;
-  fence_t fence;
-  logic fence_done_valid;
-  logic fence_done_error;
   logic [REQUESTERS-1:0] held_ids;
-  logic [REQUESTERS-1:0] rel_room;
-  logic [BUCKETS-1:0] bucket_block;
-  logic pass_valid;
-  logic pass_ready;
-  amo_req_t pass;
-  logic hold_rsp_valid;
-  logic hold_rsp_ready;
-  rsp_t hold_rsp;
   logic far_valid;
   far_req_t far_req;
 
@@ -96,6 +59,24 @@ module tb;
 
   assign no_tags  = '0;
   assign no_slots = '0;
+
+  // SLICE SIDE STAND-INS
+  // Only passed requests reach the slice side here, and the slice takes and answers at once.
+  assign alu_rsp_valid = 1'b0;
+  assign alu_rsp       = '0;
+  assign far_rsp_valid = 1'b0;
+  assign far_rsp       = '0;
+  assign fetch_valid   = 1'b0;
+  assign fetch         = '0;
+  assign fill_ready    = 1'b1;
+  assign write_valid   = 1'b0;
+  assign write         = '0;
+  assign drop_valid    = 1'b0;
+  assign drop          = '0;
+  assign dn_req_ready  = 1'b1;
+  assign dn_rsp_data   = '0;
+  assign dn_rsp_error  = 1'b0;
+  assign rsp_ready     = 1'b1;
 
   bzm_amo_in #(
       .AMO_OWN_ID(OWN)
@@ -179,86 +160,7 @@ module tb;
       .o_evt_buf_miss()
   );
 
-  bzm_amo_down #(
-      .AMO_OWN_ID(OWN)
-  ) u_down (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n),
-      .i_pass_valid      (pass_valid),
-      .o_pass_ready      (pass_ready),
-      .i_pass            (pass),
-      .o_bucket_block    (bucket_block),
-      .o_rel_room        (rel_room),
-      .i_fence_valid     (fence_valid),
-      .o_fence_ready     (fence_ready),
-      .i_fence           (fence),
-      .o_fence_done_valid(fence_done_valid),
-      .o_fence_done_error(fence_done_error),
-      .i_err_valid       (err_valid),
-      .o_err_ready       (err_ready),
-      .i_err             (err),
-      .i_hold_rsp_valid  (hold_rsp_valid),
-      .o_hold_rsp_ready  (hold_rsp_ready),
-      .i_hold_rsp        (hold_rsp),
-      .i_alu_rsp_valid   (1'b0),
-      .o_alu_rsp_ready   (),
-      .i_alu_rsp         ('0),
-      .i_far_rsp_valid   (1'b0),
-      .o_far_rsp_ready   (),
-      .i_far_rsp         ('0),
-      .i_fetch_valid     (1'b0),
-      .o_fetch_ready     (),
-      .i_fetch           ('0),
-      .o_fill_valid      (),
-      .i_fill_ready      (1'b1),
-      .o_fill            (),
-      .i_write_valid     (1'b0),
-      .o_write_ready     (),
-      .i_write           ('0),
-      .o_write_done_valid(),
-      .o_write_done      (),
-      .o_acq_clean       (),
-      .i_drop_valid      (1'b0),
-      .o_drop_ready      (),
-      .i_drop            ('0),
-      .o_drop_done_valid (),
-      .o_drop_done       (),
-      .o_dn_req_valid    (dn_req_valid),
-      .i_dn_req_ready    (1'b1),
-      .o_dn_req_op       (dn_req_op),
-      .o_dn_req_scope    (dn_req_scope),
-      .o_dn_req_addr     (dn_req_addr),
-      .o_dn_req_mask     (dn_req_mask),
-      .o_dn_req_data     (dn_req_data),
-      .o_dn_req_id       (dn_req_id),
-      .o_dn_req_tag      (dn_req_tag),
-      .i_dn_rsp_valid    (dn_rsp_valid),
-      .o_dn_rsp_ready    (dn_rsp_ready),
-      .i_dn_rsp_op       (dn_rsp_op),
-      .i_dn_rsp_id       (dn_rsp_id),
-      .i_dn_rsp_tag      (dn_rsp_tag),
-      .i_dn_rsp_data     ('0),
-      .i_dn_rsp_error    (1'b0),
-      .o_rsp_valid       (rsp_valid),
-      .i_rsp_ready       (1'b1),
-      .o_rsp_op          (rsp_op),
-      .o_rsp_id          (rsp_id),
-      .o_rsp_tag         (rsp_tag),
-      .o_rsp_data        (rsp_data),
-      .o_rsp_error       (rsp_error)
-  );
-
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  task automatic check(input logic condition, input string what);
-    if (!condition) begin
-      errors++;
-      if (errors < 20) begin
-        $display("FAIL cycle %0d: %s", cycle, what);
-      end
-    end
-  endtask
+  `include "check.svh"
 
   // SLICE MODEL
   // Every read or write is answered two cycles after the slice takes it, so the
