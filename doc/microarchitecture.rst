@@ -665,6 +665,9 @@ Registers and counters (bzm_csr)
   mode and the fairness period seen by the other units change in the cycle
   after it. REGION_CTRL copies the staged base and limit with its own fields in
   that one cycle.
+* The region block (staging, commit and its read decode) is held in
+  ``bzm_region_table``, which the atomic unit's register file instantiates as
+  well, so both tables decode and commit alike.
 * ``bzm_top`` gathers the counter events into one ``events_t`` record, and the
   register file registers it before every counter, so each counter adds its
   event one cycle late and no counter adder sits behind a unit's late logic.

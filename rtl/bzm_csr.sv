@@ -43,14 +43,6 @@ module bzm_csr
   localparam logic [APB_ADDR_W-1:0] CNT_WR_ERR_OFFSET = 12'h03C;
   localparam logic [APB_ADDR_W-1:0] CNT_POISON_DROP_OFFSET = 12'h040;
   localparam logic [5:0] CNT_ALLOC_BLOCK = 6'h02;  // 0x080 to 0x0BC, one word per group
-  localparam logic [3:0] REGION_BLOCK = 4'h1;  // 0x100 to 0x1FF, 0x20 per region
-
-  // word within a region's block
-  localparam logic [2:0] REGION_BASE_LO = 3'd0;
-  localparam logic [2:0] REGION_BASE_HI = 3'd1;
-  localparam logic [2:0] REGION_LIMIT_LO = 3'd2;
-  localparam logic [2:0] REGION_LIMIT_HI = 3'd3;
-  localparam logic [2:0] REGION_CTRL = 3'd4;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h425A_4D01;
   localparam logic [PERIOD_W-1:0] FAIR_PERIOD_RESET_VALUE = PERIOD_W'(FAIR_PERIOD_RESET);
@@ -62,8 +54,6 @@ module bzm_csr
   localparam int unsigned BEAT_COUNT_W = BYTE_COUNT_W - BEAT_SHIFT;
   localparam int unsigned BEAT_LO_W = 32;  // carries into the upper part one cycle late
   localparam int unsigned BEAT_HI_W = BEAT_COUNT_W - BEAT_LO_W;
-  localparam int unsigned PAGE_LO_W = APB_DATA_W - REGION_GRAIN_W;
-  localparam int unsigned PAGE_HI_W = PAGE_W - PAGE_LO_W;
   localparam int unsigned ERR_BITS = 4;
   localparam int unsigned ACQ_OPEN_W = 8;  // acquires held anywhere in the slice
 
@@ -92,15 +82,12 @@ module bzm_csr
   logic [COUNT_W-1:0] poison_count_r;
   logic [COUNT_W-1:0] rd_bytes_hi_r;  // snapshot taken by a read of the LO word
   logic [COUNT_W-1:0] wr_bytes_hi_r;
-  region_t [REGIONS-1:0] regions_r;
   logic [APB_DATA_W-1:0] prdata_r;
   logic pslverr_r;  // high in the access phase of a failing access only
   logic pready_r;  // low in reset, so no access completes then
 
-  // per group and per region
+  // per group
   logic [GROUPS-1:0][COUNT_W-1:0] alloc_count_r;
-  logic [REGIONS-1:0][PAGE_W-1:0] base_stage_r;
-  logic [REGIONS-1:0][PAGE_W-1:0] limit_stage_r;
 
   // BEAT COUNTERS
   // The lower part's carry is registered and added to the upper part in the next cycle,
@@ -123,14 +110,12 @@ module bzm_csr
   logic word_aligned;
   logic in_alloc_block;
   logic in_region_block;
+  logic region_mapped;
+  logic [APB_DATA_W-1:0] region_read_value;
   logic [GROUP_W-1:0] group_index;
-  logic [REGION_W-1:0] region_index;
-  logic [2:0] region_word;
   logic mapped;
   logic writable;
   logic [APB_DATA_W-1:0] read_value;
-  logic [PAGE_W-1:0] base_staged;
-  logic [PAGE_W-1:0] limit_staged;
   logic [BEAT_COUNT_W-1:0] rd_beats;
   logic [BEAT_COUNT_W-1:0] wr_beats;
   logic [BYTE_COUNT_W-1:0] rd_bytes;
@@ -138,12 +123,7 @@ module bzm_csr
 
   assign word_aligned    = i_paddr[1:0] == 2'b00;
   assign in_alloc_block  = word_aligned && i_paddr[APB_ADDR_W-1:6] == CNT_ALLOC_BLOCK;
-  assign in_region_block = word_aligned && i_paddr[APB_ADDR_W-1:8] == REGION_BLOCK;
   assign group_index     = i_paddr[2+:GROUP_W];
-  assign region_index    = i_paddr[5+:REGION_W];
-  assign region_word     = i_paddr[4:2];
-  assign base_staged     = base_stage_r[region_index];
-  assign limit_staged    = limit_stage_r[region_index];
   assign rd_beats        = beats_read(rd_beat_count_r, rd_beat_carry_r);
   assign wr_beats        = beats_read(wr_beat_count_r, wr_beat_carry_r);
   assign rd_bytes        = {rd_beats, BEAT_SHIFT'(0)};
@@ -157,21 +137,9 @@ module bzm_csr
     if (in_alloc_block) begin
       read_value = alloc_count_r[group_index];
     end else if (in_region_block) begin
-      writable = 1'b1;
-      case (region_word)
-        REGION_BASE_LO:  read_value = {base_staged[PAGE_LO_W-1:0], REGION_GRAIN_W'(0)};
-        REGION_BASE_HI:  read_value = APB_DATA_W'(base_staged[PAGE_W-1:PAGE_LO_W]);
-        REGION_LIMIT_LO: read_value = {limit_staged[PAGE_LO_W-1:0], REGION_GRAIN_W'(0)};
-        REGION_LIMIT_HI: read_value = APB_DATA_W'(limit_staged[PAGE_W-1:PAGE_LO_W]);
-        REGION_CTRL: begin
-          read_value[0]   = regions_r[region_index].enable;
-          read_value[5:4] = regions_r[region_index].policy;
-        end
-        default: begin
-          mapped   = 1'b0;
-          writable = 1'b0;
-        end
-      endcase
+      mapped     = region_mapped;
+      writable   = region_mapped;
+      read_value = region_read_value;
     end else begin
       case (i_paddr)
         ID_OFFSET:              read_value = ID_VALUE;
@@ -226,26 +194,31 @@ module bzm_csr
   // Writes are decoded in the setup phase as well and applied in the access phase from
   // these flops, without PENABLE, because every setup phase is followed by its access
   // phase. This keeps the APB inputs away from the counters.
-  logic                write_ctrl_r;
-  logic                write_fair_period_r;
-  logic                write_err_status_r;
-  logic                write_irq_enable_r;
-  logic                write_fwt_ctrl_r;
-  logic                count_clear_r;
-  logic                write_region_r;
-  logic [REGION_W-1:0] write_region_index_r;
-  logic [         2:0] write_region_word_r;
-  logic [  PAGE_W-1:0] write_base_staged;
-  logic [  PAGE_W-1:0] write_limit_staged;
+  logic write_ctrl_r;
+  logic write_fair_period_r;
+  logic write_err_status_r;
+  logic write_irq_enable_r;
+  logic write_fwt_ctrl_r;
+  logic count_clear_r;
 
-  assign write_base_staged  = base_stage_r[write_region_index_r];
-  assign write_limit_staged = limit_stage_r[write_region_index_r];
+  // REGION TABLE
+  logic write_region;
 
-  logic [PAGE_LO_W-1:0] page_lo;
-  logic [PAGE_HI_W-1:0] page_hi;
-
-  assign page_lo = i_pwdata[APB_DATA_W-1:REGION_GRAIN_W];
-  assign page_hi = i_pwdata[PAGE_HI_W-1:0];
+  bzm_region_table u_region_table (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_setup      (setup),
+    .i_write_setup(write_setup),
+    .i_paddr      (i_paddr),
+    .i_pwdata     (i_pwdata),
+    .o_selected   (in_region_block),
+    .o_mapped     (region_mapped),
+    .o_read_value (region_read_value),
+    .o_write      (write_region),
+    .o_commit     (o_region_commit),
+    .o_write_index(o_region_commit_index),
+    .o_regions    (o_regions)
+  );
 
   // COUNTERS
   // Events are registered on entry, so a counter takes an event one cycle after it
@@ -340,22 +313,16 @@ module bzm_csr
       poison_count_r       <= '0;
       rd_bytes_hi_r        <= '0;
       wr_bytes_hi_r        <= '0;
-      regions_r            <= '0;
       prdata_r             <= '0;
       pslverr_r            <= 1'b0;
       pready_r             <= 1'b0;
       alloc_count_r        <= '0;
-      base_stage_r         <= '0;
-      limit_stage_r        <= '0;
       write_ctrl_r         <= 1'b0;
       write_fair_period_r  <= 1'b0;
       write_err_status_r   <= 1'b0;
       write_irq_enable_r   <= 1'b0;
       write_fwt_ctrl_r     <= 1'b0;
       count_clear_r        <= 1'b0;
-      write_region_r       <= 1'b0;
-      write_region_index_r <= '0;
-      write_region_word_r  <= '0;
       events_r             <= '0;
     end else begin
       // control
@@ -393,28 +360,6 @@ module bzm_csr
       write_irq_enable_r  <= write_setup && i_paddr == IRQ_ENABLE_OFFSET;
       write_fwt_ctrl_r    <= write_setup && i_paddr == FWT_CTRL_OFFSET;
       count_clear_r       <= write_setup && i_paddr == CNT_CTRL_OFFSET && i_pwdata[0];
-      write_region_r      <= write_setup && in_region_block;
-      if (setup) begin
-        write_region_index_r <= region_index;
-        write_region_word_r  <= region_word;
-      end
-
-      // region staging and commit
-      if (write_region_r) begin
-        case (write_region_word_r)
-          REGION_BASE_LO: base_stage_r[write_region_index_r][PAGE_LO_W-1:0] <= page_lo;
-          REGION_BASE_HI: base_stage_r[write_region_index_r][PAGE_W-1:PAGE_LO_W] <= page_hi;
-          REGION_LIMIT_LO: limit_stage_r[write_region_index_r][PAGE_LO_W-1:0] <= page_lo;
-          REGION_LIMIT_HI: limit_stage_r[write_region_index_r][PAGE_W-1:PAGE_LO_W] <= page_hi;
-          REGION_CTRL: begin
-            regions_r[write_region_index_r].enable <= i_pwdata[0];
-            regions_r[write_region_index_r].policy <= policy_e'(i_pwdata[5:4]);
-            regions_r[write_region_index_r].base   <= write_base_staged;
-            regions_r[write_region_index_r].limit  <= write_limit_staged;
-          end
-          default: ;
-        endcase
-      end
 
       // read data, and the HI snapshot taken with the LO word
       pready_r  <= 1'b1;
@@ -436,15 +381,10 @@ module bzm_csr
   assign o_pready         = pready_r;
   assign o_pslverr        = pslverr_r;
   assign o_irq            = |(err_status_r & irq_enable_r);
-  assign o_regions        = regions_r;
   assign o_default_policy = default_policy_r;
   assign o_merge_mode     = merge_mode_r == 2'd3 ? MODE_CONSERVATIVE : merge_mode_e'(merge_mode_r);
   assign o_fair_period    = fair_period_r == '0 ? PERIOD_W'(1) : fair_period_r;
   assign o_fwt_clear      = fwt_clear_r;
-
-  // REGION COMMIT
-  assign o_region_commit       = write_region_r && write_region_word_r == REGION_CTRL;
-  assign o_region_commit_index = write_region_index_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -491,7 +431,7 @@ module bzm_csr
       write_irq_enable_r,
       write_fwt_ctrl_r,
       count_clear_r,
-      write_region_r
+      write_region
     }
   ))
   else $error("bzm_csr: more than one register selected for a write");
@@ -499,7 +439,7 @@ module bzm_csr
   a_write_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (write_ctrl_r || write_fair_period_r || write_err_status_r || write_irq_enable_r
-     || write_fwt_ctrl_r || count_clear_r || write_region_r) |-> access && i_pwrite)
+     || write_fwt_ctrl_r || count_clear_r || write_region) |-> access && i_pwrite)
   else $error("bzm_csr: write select without its access phase");
 
   a_acq_open_range :

@@ -1,6 +1,7 @@
 bzm_pkg.sv
 bzm_ram_1p.sv
 bzm_ram_1r1w.sv
+bzm_region_table.sv
 bzm_csr.sv
 bzm_req_port.sv
 bzm_req_front.sv

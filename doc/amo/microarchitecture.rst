@@ -436,7 +436,8 @@ bzm_amo_csr
 ~~~~~~~~~~~
 
 APB registers, counters and the interrupt, as the interface specification
-gives them. Region writes are staged and committed as at the slice.
+gives them. Region writes are staged and committed by the slice's own
+``bzm_region_table``.
 
 ======================  =========  =====  =====================================================
 port                    dir        width  meaning

@@ -23,13 +23,6 @@ module bzm_amo_csr
     input  amo_events_t                             i_events
 );
 
-  localparam int unsigned REGIONS = bzm_pkg::REGIONS;
-  localparam int unsigned REGION_W = bzm_pkg::REGION_W;
-  localparam int unsigned GRAIN_W = bzm_pkg::REGION_GRAIN_W;
-  localparam int unsigned PAGE_W = ADDR_W - GRAIN_W;
-  localparam int unsigned PAGE_LO_W = APB_DATA_W - GRAIN_W;
-  localparam int unsigned PAGE_HI_W = PAGE_W - PAGE_LO_W;
-
   // REGISTER MAP
   localparam logic [APB_ADDR_W-1:0] ID_OFFSET = 12'h000;
   localparam logic [APB_ADDR_W-1:0] CTRL_OFFSET = 12'h004;
@@ -48,13 +41,6 @@ module bzm_amo_csr
   localparam logic [APB_ADDR_W-1:0] CNT_REL_ERR_OFFSET = 12'h040;
   localparam logic [APB_ADDR_W-1:0] CNT_FETCH_ERR_OFFSET = 12'h044;
   localparam logic [APB_ADDR_W-1:0] CNT_REFUSED_OFFSET = 12'h048;
-  localparam logic [3:0] REGION_BLOCK = 4'h1;  // 0x100 to 0x1FF, 0x20 per region
-
-  localparam logic [2:0] REGION_BASE_LO = 3'd0;
-  localparam logic [2:0] REGION_BASE_HI = 3'd1;
-  localparam logic [2:0] REGION_LIMIT_LO = 3'd2;
-  localparam logic [2:0] REGION_LIMIT_HI = 3'd3;
-  localparam logic [2:0] REGION_CTRL = 3'd4;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h425A_4D41;
 
@@ -87,9 +73,7 @@ module bzm_amo_csr
   logic             [  ERR_BITS-1:0]             err_status_r;
   logic             [  ERR_BITS-1:0]             irq_enable_r;
   logic             [  COUNTERS-1:0][ CNT_W-1:0] count_r;
-  bzm_pkg::region_t [   REGIONS-1:0]             regions_r;
-  logic             [   REGIONS-1:0][PAGE_W-1:0] base_stage_r;
-  logic             [   REGIONS-1:0][PAGE_W-1:0] limit_stage_r;
+  bzm_pkg::region_t [bzm_pkg::REGIONS-1:0]       regions;
   logic             [APB_DATA_W-1:0]             prdata_r;
   logic                                          pslverr_r;
   logic                                          pready_r;
@@ -98,19 +82,11 @@ module bzm_amo_csr
 
   // ADDRESS DECODE
   logic                                          in_region_block;
-  logic             [  REGION_W-1:0]             region_index;
-  logic             [           2:0]             region_word;
+  logic                                          region_mapped;
+  logic             [APB_DATA_W-1:0]             region_read_value;
   logic                                          mapped;
   logic                                          writable;
   logic             [APB_DATA_W-1:0]             read_value;
-  logic             [    PAGE_W-1:0]             base_staged;
-  logic             [    PAGE_W-1:0]             limit_staged;
-
-  assign in_region_block = i_paddr[1:0] == 2'b00 && i_paddr[APB_ADDR_W-1:8] == REGION_BLOCK;
-  assign region_index    = i_paddr[5+:REGION_W];
-  assign region_word     = i_paddr[4:2];
-  assign base_staged     = base_stage_r[region_index];
-  assign limit_staged    = limit_stage_r[region_index];
 
   always_comb begin
     mapped     = 1'b1;
@@ -118,21 +94,9 @@ module bzm_amo_csr
     read_value = '0;
 
     if (in_region_block) begin
-      writable = 1'b1;
-      case (region_word)
-        REGION_BASE_LO:  read_value = {base_staged[PAGE_LO_W-1:0], GRAIN_W'(0)};
-        REGION_BASE_HI:  read_value = APB_DATA_W'(base_staged[PAGE_W-1:PAGE_LO_W]);
-        REGION_LIMIT_LO: read_value = {limit_staged[PAGE_LO_W-1:0], GRAIN_W'(0)};
-        REGION_LIMIT_HI: read_value = APB_DATA_W'(limit_staged[PAGE_W-1:PAGE_LO_W]);
-        REGION_CTRL: begin
-          read_value[0]   = regions_r[region_index].enable;
-          read_value[5:4] = regions_r[region_index].policy;
-        end
-        default: begin
-          mapped   = 1'b0;
-          writable = 1'b0;
-        end
-      endcase
+      mapped     = region_mapped;
+      writable   = region_mapped;
+      read_value = region_read_value;
     end else begin
       case (i_paddr)
         ID_OFFSET:              read_value = ID_VALUE;
@@ -182,36 +146,43 @@ module bzm_amo_csr
   assign write_setup = setup && i_pwrite && mapped && writable;
 
   // WRITE STROBES
-  logic                 write_ctrl_r;
-  logic                 write_age_limit_r;
-  logic                 write_err_status_r;
-  logic                 write_irq_enable_r;
-  logic                 count_clear_r;
-  logic                 write_region_r;
-  logic [ REGION_W-1:0] write_region_index_r;
-  logic [          2:0] write_region_word_r;
-  logic [   PAGE_W-1:0] write_base_staged;
-  logic [   PAGE_W-1:0] write_limit_staged;
-  logic [PAGE_LO_W-1:0] page_lo;
-  logic [PAGE_HI_W-1:0] page_hi;
+  logic write_ctrl_r;
+  logic write_age_limit_r;
+  logic write_err_status_r;
+  logic write_irq_enable_r;
+  logic count_clear_r;
 
-  assign write_base_staged  = base_stage_r[write_region_index_r];
-  assign write_limit_staged = limit_stage_r[write_region_index_r];
-  assign page_lo            = i_pwdata[APB_DATA_W-1:GRAIN_W];
-  assign page_hi            = i_pwdata[PAGE_HI_W-1:0];
+  // REGION TABLE
+  logic                         write_region;
+  logic                         write_region_ctrl;
+  logic [bzm_pkg::REGION_W-1:0] write_region_index;
+
+  bzm_region_table u_region_table (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_setup      (setup),
+      .i_write_setup(write_setup),
+      .i_paddr      (i_paddr),
+      .i_pwdata     (i_pwdata),
+      .o_selected   (in_region_block),
+      .o_mapped     (region_mapped),
+      .o_read_value (region_read_value),
+      .o_write      (write_region),
+      .o_commit     (write_region_ctrl),
+      .o_write_index(write_region_index),
+      .o_regions    (regions)
+  );
 
   // LEAVING WRITE-BACK
   // The writes that start the slice's clean walk: a REGION_CTRL write to a region enabled
   // as write-back or enabling another policy, and a CTRL write moving DEFAULT_POLICY off
   // write-back.
-  logic write_region_ctrl;
   logic region_leaves;
   logic default_leaves;
 
-  assign write_region_ctrl = write_region_r && write_region_word_r == REGION_CTRL;
   assign region_leaves = write_region_ctrl
-      && ((regions_r[write_region_index_r].enable
-           && regions_r[write_region_index_r].policy == bzm_pkg::POLICY_WB)
+      && ((regions[write_region_index].enable
+           && regions[write_region_index].policy == bzm_pkg::POLICY_WB)
           || (i_pwdata[0] && i_pwdata[5:4] != bzm_pkg::POLICY_WB));
   assign default_leaves = write_ctrl_r && default_policy_r == bzm_pkg::POLICY_WB
                        && i_pwdata[5:4] != bzm_pkg::POLICY_WB;
@@ -266,9 +237,6 @@ module bzm_amo_csr
       err_status_r         <= '0;
       irq_enable_r         <= '0;
       count_r              <= '0;
-      regions_r            <= '0;
-      base_stage_r         <= '0;
-      limit_stage_r        <= '0;
       prdata_r             <= '0;
       pslverr_r            <= 1'b0;
       pready_r             <= 1'b0;
@@ -279,9 +247,6 @@ module bzm_amo_csr
       write_err_status_r   <= 1'b0;
       write_irq_enable_r   <= 1'b0;
       count_clear_r        <= 1'b0;
-      write_region_r       <= 1'b0;
-      write_region_index_r <= '0;
-      write_region_word_r  <= '0;
       events_r             <= '0;
     end else begin
       // control
@@ -307,28 +272,6 @@ module bzm_amo_csr
       write_err_status_r <= write_setup && i_paddr == ERR_STATUS_OFFSET;
       write_irq_enable_r <= write_setup && i_paddr == IRQ_ENABLE_OFFSET;
       count_clear_r      <= write_setup && i_paddr == CNT_CTRL_OFFSET && i_pwdata[0];
-      write_region_r     <= write_setup && in_region_block;
-      if (setup) begin
-        write_region_index_r <= region_index;
-        write_region_word_r  <= region_word;
-      end
-
-      // region staging and commit
-      if (write_region_r) begin
-        case (write_region_word_r)
-          REGION_BASE_LO: base_stage_r[write_region_index_r][PAGE_LO_W-1:0] <= page_lo;
-          REGION_BASE_HI: base_stage_r[write_region_index_r][PAGE_W-1:PAGE_LO_W] <= page_hi;
-          REGION_LIMIT_LO: limit_stage_r[write_region_index_r][PAGE_LO_W-1:0] <= page_lo;
-          REGION_LIMIT_HI: limit_stage_r[write_region_index_r][PAGE_W-1:PAGE_LO_W] <= page_hi;
-          REGION_CTRL: begin
-            regions_r[write_region_index_r].enable <= i_pwdata[0];
-            regions_r[write_region_index_r].policy <= bzm_pkg::policy_e'(i_pwdata[5:4]);
-            regions_r[write_region_index_r].base   <= write_base_staged;
-            regions_r[write_region_index_r].limit  <= write_limit_staged;
-          end
-          default: ;
-        endcase
-      end
 
       // read data
       pready_r  <= 1'b1;
@@ -344,7 +287,7 @@ module bzm_amo_csr
   assign o_irq            = |(err_status_r & irq_enable_r);
   assign o_enable         = enable_r;
   assign o_default_policy = default_policy_r;
-  assign o_regions        = regions_r;
+  assign o_regions        = regions;
   assign o_age_limit      = age_limit_r;
   assign o_leave_wb       = leave_wb_r;
   assign o_region_change  = region_change_r;
@@ -376,14 +319,14 @@ module bzm_amo_csr
         write_err_status_r,
         write_irq_enable_r,
         count_clear_r,
-        write_region_r
+        write_region
       }
   ))
   else $error("bzm_amo_csr: more than one register selected for a write");
   a_write_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (write_ctrl_r || write_age_limit_r || write_err_status_r || write_irq_enable_r
-     || count_clear_r || write_region_r) |-> access && i_pwrite)
+     || count_clear_r || write_region) |-> access && i_pwrite)
   else $error("bzm_amo_csr: write select without its access phase");
   a_pulses :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,5 +1,6 @@
 ../bzm_pkg.sv
 ../bzm_ram_1r1w.sv
+../bzm_region_table.sv
 bzm_amo_pkg.sv
 bzm_amo_alu_pkg.sv
 bzm_amo_in.sv
