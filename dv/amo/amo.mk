@@ -26,7 +26,7 @@ AMO_TB_OUT    := $(AMO_OUT)/tb
 AMO_TB_BIN    := $(AMO_TB_OUT)/vl/Vbzm_amo_top
 AMO_TB_SIM_F  ?= rtl/amo/bzm_amo_sim.f
 AMO_TB_LIST   ?= $(AMO_DIR)/tests.list
-AMO_TB_RTL    := $(wildcard rtl/amo/*.sv rtl/amo/*.f)
+AMO_TB_RTL    := $(wildcard rtl/amo/*.sv rtl/amo/*.f) rtl/bzm_region_table.sv
 AMO_TB_VFLAGS := --cc --exe --build -j $(JOBS) --output-groups 32 --top-module bzm_amo_top \
                  --assert -x-assign unique -x-initial unique -Wno-fatal -Wno-lint -Wno-style \
                  -CFLAGS "-O2 -std=c++17 -I$(abspath $(AMO_DIR)) -I$(abspath dv/tb) -I$(abspath include)" \
