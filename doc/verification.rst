@@ -1521,9 +1521,7 @@ Properties
        high and the forward engine free, a read leaves within 8 cycles. An AW
        goes only for a captured, live, unsent entry with no older live entry of
        its line and no other entry of its line sent. The ``wb_order`` property
-       is proved again here, with reset in any cycle. Both proofs read one
-       harness, and its read issue checks and reset input are compiled only
-       for ``wb_issue``.
+       is proved again here, with reset in any cycle.
      - ``bzm_wb`` with ``bzm_axi_read``
      - 4 buffer entries, 2 table rows, 2 MSHR entries, 4 lines
      - abc pdr
@@ -1670,6 +1668,8 @@ Assumptions
   entry whose earlier read has left (``a_push_entry_free`` in simulation).
   The harness keeps its own failed-write table by line, so it does not rely on
   the buffer's table. Reset may be asserted in any cycle after the first.
+  Both proofs read one harness, whose read issue checks, covers and reset
+  input are compiled only for ``wb_issue``.
 * ``fair_replay``: T2 reports each replay once and pushes a new request only
   into a free slot. Admission is idle, so a waiter for an entry is ready only
   once granted. Wake levels and ``i_replay_ready`` are free.

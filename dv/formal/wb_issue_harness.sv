@@ -1,5 +1,5 @@
 // Proof harness of the write buffer with the read side of the AXI master.
-module wb_harness
+module wb_issue_harness
   import bzm_pkg::*;
 (
   input logic                 i_clk,

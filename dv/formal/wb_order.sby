@@ -12,12 +12,12 @@ prove: abc pdr
 reach: smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL bzm_pkg.sv bzm_ram_1r1w.sv bzm_wb.sv bzm_axi_read.sv wb_harness.sv --top wb_harness
-prep -top wb_harness
+read_slang -DSYNTHESIS -DFORMAL bzm_pkg.sv bzm_ram_1r1w.sv bzm_wb.sv bzm_axi_read.sv wb_issue_harness.sv --top wb_issue_harness
+prep -top wb_issue_harness
 
 [files]
 build/formal/pkg/wb_order/bzm_pkg.sv
 rtl/bzm_ram_1r1w.sv
 rtl/bzm_wb.sv
 rtl/bzm_axi_read.sv
-dv/formal/wb_harness.sv
+dv/formal/wb_issue_harness.sv
