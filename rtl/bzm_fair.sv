@@ -65,6 +65,8 @@ module bzm_fair
   logic [RQ_ENTRIES-1:0] flight_r;  // replaying between S0 and T2
   logic [RQ_ENTRIES-1:0] fired_r;  // named entry freed since arming
   logic [RQ_ENTRIES-1:0] granted_r;  // holds an admission reservation
+  logic [RQ_ENTRIES-1:0] waiter_r;  // copy of waiter for the T2 admission
+  (* keep *) logic [RQ_ENTRIES-1:0] free_r;  // copy of ~valid_r for the field loads
   logic [RQ_ENTRIES-1:0] write_r;
   logic [RQ_ENTRIES-1:0] line_op_r;  // read or write, takes part in line order
   logic [RQ_ENTRIES-1:0] release_r;  // release, ordered behind its requester's releases
@@ -342,8 +344,10 @@ module bzm_fair
     pool = credited_waits != '0 ? credited_waits : group_waits;
   end
 
+  // T2 reads the waiters from registers of their own, because valid_r drives the
+  // whole queue and its fan-out made the admission the late term of the decision.
   assign waiter_pending = update_r.valid && update_r.requeue && update_r.wake.kind == WAKE_ENTRY;
-  assign o_entry_waiters = |waiter || waiter_pending;
+  assign o_entry_waiters = |waiter_r || waiter_pending;
 
   // The request in T2 is the one the last lookup named whenever T2 decides.
   assign o_alloc_grant = !o_entry_waiters && (credited[t2_group_r] ? room : room_shared);
@@ -540,6 +544,8 @@ module bzm_fair
       flight_r         <= '0;
       fired_r          <= '0;
       granted_r        <= '0;
+      waiter_r         <= '0;
+      free_r           <= '1;
       write_r          <= '0;
       line_op_r        <= '0;
       release_r        <= '0;
@@ -582,12 +588,14 @@ module bzm_fair
       if (take) begin
         flight_r[offer_slot_r]  <= 1'b1;
         granted_r[offer_slot_r] <= 1'b0;
+        waiter_r[offer_slot_r]  <= 1'b0;
       end
 
       // granted by admission
       for (int i = 0; i < RQ_ENTRIES; i++) begin
         if (grant && grant_pick[i]) begin
           granted_r[i] <= 1'b1;
+          waiter_r[i]  <= 1'b0;
         end
       end
       grant_group_r <= grant_group_nxt;
@@ -600,6 +608,7 @@ module bzm_fair
         wake_r[update_r.slot]   <= update_r.wake.kind;
         named_r[update_r.slot]  <= update_r.wake.entry;
         fired_r[update_r.slot]  <= update_fired;
+        waiter_r[update_r.slot] <= update_r.wake.kind == WAKE_ENTRY && !granted_r[update_r.slot];
         older_r[update_r.slot]  <= valid_r & ~(RQ_ENTRIES'(1) << update_r.slot);
         for (int i = 0; i < RQ_ENTRIES; i++) begin
           older_r[i][update_r.slot] <= 1'b0;
@@ -608,26 +617,37 @@ module bzm_fair
       if (release_slot) begin
         valid_r[update_r.slot]  <= 1'b0;
         flight_r[update_r.slot] <= 1'b0;
+        waiter_r[update_r.slot] <= 1'b0;
+        free_r[update_r.slot]   <= 1'b1;
       end
 
       // new request, youngest in age
       if (push) begin
         valid_r[push_slot]   <= 1'b1;
+        free_r[push_slot]    <= 1'b0;
         flight_r[push_slot]  <= 1'b0;
         granted_r[push_slot] <= 1'b0;
+        waiter_r[push_slot]  <= update_r.wake.kind == WAKE_ENTRY;
         fired_r[push_slot]   <= update_fired;
         wake_r[push_slot]    <= update_r.wake.kind;
         named_r[push_slot]   <= update_r.wake.entry;
-        line_r[push_slot]    <= update_r.req.line;
-        id_r[push_slot]      <= update_r.req.id;
-        write_r[push_slot]   <= update_write;
-        line_op_r[push_slot] <= update_line_op;
-        release_r[push_slot] <= update_release;
         older_r[push_slot]   <= valid_r;
         ahead_r[push_slot]   <= push_ahead;
         for (int i = 0; i < RQ_ENTRIES; i++) begin
           older_r[i][push_slot] <= 1'b0;
           ahead_r[i][push_slot] <= 1'b0;
+        end
+      end
+
+      // A free slot loads the fields of the registered update in every cycle, so the
+      // pushed slot holds them without the push select on their enables.
+      for (int i = 0; i < RQ_ENTRIES; i++) begin
+        if (free_r[i]) begin
+          line_r[i]    <= update_r.req.line;
+          id_r[i]      <= update_r.req.id;
+          write_r[i]   <= update_write;
+          line_op_r[i] <= update_line_op;
+          release_r[i] <= update_release;
         end
       end
 
@@ -647,6 +667,10 @@ module bzm_fair
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_register_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) waiter_r == waiter && free_r == ~valid_r)
+  else $error("bzm_fair: waiter or free copies differ from the slot state");
+
   logic [RQ_ENTRIES-1:0] flight_reserved_r;  // replaying with a reservation
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
