@@ -235,6 +235,16 @@ tree gave byte-identical netlists and identical reports (-134.7 ps in
 final RTL gave the same netlist in two separate trees. A fix can therefore be
 judged by one run of its own RTL.
 
+The thread count does not change the netlist either. Three runs on one tree, two
+with ``SYNTH_THREADS=2`` and one with ``SYNTH_THREADS=3``, gave byte-identical
+netlists and reports (-108.0 ps in ``bzm_req``, -188.7 ps in ``bzm_mshr``, -79.5 ps
+in ``bzm_fair``). ``SYNTH_THREADS`` therefore sets only the run time and is left
+free. Figures that differed by up to about 300 ps for what was taken as the same
+RTL (for example -169.8 and -108.0 ps in ``bzm_req``) cannot come from synthesis
+itself, so those runs saw different trees. The main tree moved between them, and
+a change to any unit gives a different flat netlist. The -108.0 ps is the figure
+of the tree measured here.
+
 The figures of one unit still move when only another unit changes, because the
 netlist is flat and optimized whole. Two runs of ``make synth`` whose RTL differed
 only in ``bzm_wb`` gave ``bzm_scope`` -261.5 and -53.1 ps, ``bzm_mshr`` -87.0
