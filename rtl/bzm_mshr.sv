@@ -625,6 +625,7 @@ module bzm_mshr
   logic                walk_queue_pop;
   logic                walk_valid_r;
   logic [TARGET_W-1:0] walk_slot_r;
+  logic [TARGET_W-1:0] walk_tail_r;  // last slot of the walked entry
   logic                walk_advance;
   logic                walk_continue;
 
@@ -642,9 +643,11 @@ module bzm_mshr
       .o_data (walk_queue_entry)
   );
 
-  // A walk shows its first target two cycles after the last merge into its entry,
-  // when that merge is written, so the walk reads the tail registers directly.
-  assign walk_last      = walk_slot_r == tail_r[walk_entry_r];
+  // A walk shows its first target two cycles after the last merge into its entry, so
+  // the entry's tail is final in the view of the registered merge when the walk takes
+  // the entry. The tail is taken then, to keep the select of 128 tails off the walk's
+  // last target, which frees the entry.
+  assign walk_last      = walk_slot_r == walk_tail_r;
   assign walk_fire      = walk_valid_r && i_walk_ready;
   assign walk_advance   = !walk_valid_r || i_walk_ready;
   assign walk_continue  = walk_valid_r && !walk_last;
@@ -659,10 +662,12 @@ module bzm_mshr
       walk_valid_r <= 1'b0;
       walk_entry_r <= '0;
       walk_slot_r  <= '0;
+      walk_tail_r  <= '0;
     end else if (walk_advance) begin
       walk_valid_r <= table_re;
       if (walk_queue_pop) begin
         walk_entry_r <= walk_queue_entry;
+        walk_tail_r  <= tail_now[walk_queue_entry];
       end
       if (table_re) begin
         walk_slot_r <= table_raddr;
@@ -833,6 +838,10 @@ module bzm_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_walk_valid |-> target_count_r[walk_entry_r] != '0)
   else $error("bzm_mshr: walk of entry %0d beyond its targets", walk_entry_r);
+  a_walk_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    walk_valid_r |-> walk_tail_r == tail_r[walk_entry_r])
+  else $error("bzm_mshr: entry %0d changed its tail during its walk", walk_entry_r);
   a_walk_last_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_walk_valid && walk_last |-> target_count_r[walk_entry_r] == TARGET_CNT_W'(1))
