@@ -32,6 +32,13 @@ struct Version {
   uint64_t serial = 0;
 };
 
+// A drop answered at `answer`, accepted at `accept`, of the sectors in `sectors`.
+struct DropRecord {
+  uint64_t accept = 0;
+  uint64_t answer = 0;
+  int sectors = 0;
+};
+
 struct LineState {
   bool remote = false;  // written by the remote writers only
   bool err_possible = false;  // a fill of the line returned an error
@@ -40,6 +47,7 @@ struct LineState {
   uint64_t fwt_until = kNever;
   uint64_t poison_since[kSectors] = {kNever, kNever, kNever, kNever};  // a failed fill fetched it
   std::vector<Version> bytes[kLineBytes];
+  std::vector<DropRecord> drops;
 };
 
 struct ArRecord {
@@ -132,11 +140,12 @@ class RefModel : public AxiListener {
   uint64_t claims_failed = 0;
   uint64_t acquires_checked = 0;
   uint64_t releases_checked = 0;
+  uint64_t drops_checked = 0;
   uint64_t acquire_wait_cycles = 0;
   bool check_release_order = true;
   uint64_t last_mode_change = 0;
   bool verbose = false;  // print AXI writes and their responses
-  bool expect_no_aw = false;  // no eviction can happen in the test's address pool
+  bool expect_no_aw = false;  // no eviction can happen in the test's address pool, and no drop is sent
 
  private:
   struct Pending {
@@ -150,11 +159,13 @@ class RefModel : public AxiListener {
     std::vector<std::shared_ptr<ArRecord>> waits;
     bool wait_all = false;  // conservative mode or a DIE acquire
     std::vector<CountedWrite> writes;
+    std::vector<uint64_t> drops;  // release: serials of the drops it counts
   };
   struct RequesterState {
     uint64_t acquire_accept[3] = {0, 0, 0};  // last answered acquire per scope
     std::vector<CountedWrite> counted;
     std::vector<int> releases;  // outstanding release tags in acceptance order
+    std::vector<uint64_t> drops;  // serials of drops that no release has counted yet
   };
 
   static int key(int id, int tag) { return (id << 8) | tag; }
@@ -163,8 +174,10 @@ class RefModel : public AxiListener {
   void finish_write(const Pending& p, const Response& rsp, uint64_t cycle);
   void check_acquire(const Pending& p, const Response& rsp, uint64_t cycle);
   void check_release(const Pending& p, const Response& rsp, uint64_t cycle);
+  void check_drop(const Pending& p, const Response& rsp, uint64_t cycle);
   bool error_allowed(uint64_t line, uint64_t accept) const;
   void settle_claims(uint64_t serial, bool ok, uint64_t cycle);
+  static bool binds(const Version& v, uint64_t accept, int group);
   static uint64_t remote_floor(const std::vector<Version>& versions, const uint64_t* acquire_accept,
                                int read_scope);
 
@@ -177,6 +190,8 @@ class RefModel : public AxiListener {
   std::unordered_map<uint64_t, uint64_t> byte_written_aw_;  // newest AW cycle per byte with a B
   std::unordered_map<uint64_t, uint64_t> byte_b_error_;  // last B error cycle per byte
   uint64_t serial_ = 0;
+  std::unordered_map<uint64_t, bool> drops_answered_;  // serial to error
+  uint64_t drops_accepted_ = 0;  // a drop writes back dirty sectors, so AXI writes are expected
   std::unordered_map<uint64_t, ReadClaim> claims_;
   std::unordered_map<uint64_t, std::vector<uint64_t>> claims_by_write_;  // write serial to claims
   uint64_t next_claim_ = 0;

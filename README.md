@@ -38,6 +38,10 @@ APB.
 - Region table of eight regions with write-back, write-through, streaming and
   uncached policies, changed at run time under traffic; full-sector
   write-validate and partial-write fetch and merge.
+- Sector drop (op 4), a cache maintenance request that removes the named
+  sectors from the slice. Dirty sectors are written back first, and the
+  answer follows the B of every earlier write of the line, so memory holds the
+  line when it arrives.
 - Set visits in the tag pipeline: an epoch scrubber that demotes stale lines once
   per 128 device or system acquires, and a clean walk that writes back the dirty
   lines of a region leaving write-back, reports completion in CTRL.CLEAN_BUSY and
@@ -136,6 +140,7 @@ notes), `syn/` (constraints), `pnr/` (layout settings and checks), `tools/`
 | The reduced layout is not under 40,000 cells | the full-width data path keeps about 12,000 registers, so the smallest sizes that keep every structure give about 158,000 cells after synthesis (`doc/layout.rst`) |
 | Two mutants are waived, not killed | M23 and M24 change reset values that no test tells apart; an equivalence check of each unit alone finds differences only under traffic that the slice never gives it during reset (`dv/mutants/waivers.tsv`) |
 | Tag writes of T2 and a fill to one way slice in different sets | T2 pauses one cycle instead of queueing and forwarding the later write |
+| A no-allocate entry's copy of a sector can be older than a later write | found by reasoning and not yet shown by a test: a streaming read of sectors 0 and 1 copies valid sector 0 into its entry and fetches sector 1; a streaming or write-through write of sector 0 does not wait for that entry, because only fetched sectors conflict, and is answered; a later streaming read of both sectors merges into the entry and is answered with the old copy of sector 0. A drop avoids the case by waiting for every entry of its line |
 | Writes wait longer than needed on superseded entries | a write to a sector that a superseded entry fetches waits for that fill, and a write-target wait lasts until the entry is freed |
 | A write answered with an error can still take effect in a valid sector | a write-back write that allocates an entry on a present line, for a sector it must fetch, writes the other sectors it covers that are already valid at once, so when the fill fails it is answered with the error while reads return its bytes in those sectors (`write_error_on_valid_sector`, listed in `dv/tests/known_issues.list`) |
 | A partial write into a poisoned sector is answered OKAY and dropped | the sector keeps its poison, so reads of it get an error response and an eviction drops the written bytes |
