@@ -336,7 +336,7 @@ module bzm_fair
     group_waits = '0;
     for (int i = 0; i < RQ_ENTRIES; i++) begin
       waiter[i] = valid_r[i] && !flight_r[i] && wake_r[i] == WAKE_ENTRY && !granted_r[i];
-      if (waiter[i]) begin
+      if (waiter_r[i]) begin
         group_waits[id_group(id_r[i])] = 1'b1;
       end
     end
@@ -344,8 +344,8 @@ module bzm_fair
     pool = credited_waits != '0 ? credited_waits : group_waits;
   end
 
-  // T2 reads the waiters from registers of their own, because valid_r drives the
-  // whole queue and its fan-out made the admission the late term of the decision.
+  // T2 and the group rotation read the waiters from registers of their own, because
+  // valid_r drives the whole queue and its fan-out made both late.
   assign waiter_pending = update_r.valid && update_r.requeue && update_r.wake.kind == WAKE_ENTRY;
   assign o_entry_waiters = |waiter_r || waiter_pending;
 
