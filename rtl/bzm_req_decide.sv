@@ -130,8 +130,6 @@ module bzm_req_decide
   logic       [  WAY_W-1:0] victim_way;
   tag_entry_t               victim;
   logic       [SECTORS-1:0] victim_dirty;
-  logic       [   WAYS-1:0] way_writeback;  // ways whose eviction writes sectors back
-  logic                     victim_writeback;
   logic                     victim_drop;
   logic                     way_ok;
   logic                     wb_ok;
@@ -206,9 +204,7 @@ module bzm_req_decide
   // VICTIM
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
-      line_valid[w]    = i_entries[w].line_valid;
-      way_writeback[w] = i_entries[w].line_valid
-                      && (i_entries[w].valid & i_entries[w].dirty & ~i_entries[w].poison) != '0;
+      line_valid[w] = i_entries[w].line_valid;
     end
   end
 
@@ -225,17 +221,13 @@ module bzm_req_decide
       .o_touched   (o_plru_bits)
   );
 
-  // The decision reads one bit per way, which keeps the select of the victim's
-  // whole entry off the outcome.
-  assign victim_writeback = |(victim_onehot & way_writeback);
-
   assign victim_way   = encode_way(victim_onehot);
   assign victim       = select_entry(i_entries, victim_onehot);
   assign victim_dirty = victim.line_valid ? victim.valid & victim.dirty & ~victim.poison : '0;
   assign victim_drop  = victim.line_valid && |(victim.valid & victim.dirty & victim.poison);
   assign way_ok       = present || victim_found;
   assign install      = !present;
-  assign wb_ok        = present || !victim_writeback || i_wb_free_count != '0;
+  assign wb_ok        = present || victim_dirty == '0 || i_wb_free_count != '0;
   assign alloc_way    = present ? hit_way : victim_way;
   assign alloc_ways   = present ? i_hit : victim_onehot;
 
@@ -528,7 +520,7 @@ module bzm_req_decide
               o_tag_write.data.tag        = line_tag(req.line);
               o_tag_write.mask            = '1;
               o_evt_poison_drop           = victim_drop;
-              if (victim_writeback) begin
+              if (victim_dirty != '0) begin
                 o_dcmd_valid          = 1'b1;
                 o_dcmd.way            = victim_way;
                 o_dcmd.victim         = 1'b1;
@@ -591,7 +583,7 @@ module bzm_req_decide
             o_tag_write.data.tag        = line_tag(req.line);
             o_tag_write.mask            = '1;
             o_evt_poison_drop           = victim_drop;
-            if (victim_writeback) begin
+            if (victim_dirty != '0) begin
               o_dcmd.victim         = 1'b1;
               o_dcmd.victim_sectors = victim_dirty;
               o_wb_alloc_valid      = 1'b1;
@@ -620,7 +612,7 @@ module bzm_req_decide
           o_tag_write.data.dirty      = need;
           o_tag_write.data.epoch      = i_epoch;
           o_tag_write.mask            = '1;
-          if (victim_writeback) begin
+          if (victim_dirty != '0) begin
             o_dcmd.victim         = 1'b1;
             o_dcmd.victim_sectors = victim_dirty;
             o_wb_alloc_valid      = 1'b1;
@@ -744,10 +736,6 @@ module bzm_req_decide
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_tag_write.valid && o_tag_write.mask.line_valid |-> !i_mshr_t2.pinned_ways[o_tag_write.way])
   else $error("bzm_req_decide: pinned way %0d chosen as victim", o_tag_write.way);
-  a_victim_writeback :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_decide && victim_found |-> victim_writeback == (victim_dirty != '0))
-  else $error("bzm_req_decide: write-back bit of the victim disagrees with its sectors");
   a_tag_write_ways :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_tag_write.valid |-> o_tag_write_ways == WAYS'(1) << o_tag_write.way)
