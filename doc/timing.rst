@@ -11,47 +11,59 @@ make a path pass.
 Latest run
 ----------
 
-The last ``make synth SYNTH_THREADS=2`` on the current RTL gives 340,906 cells
-(68,641 registers). The layout estimate meets the clock with 29 ps to spare, on
-a path from the claim copies of the tag array through the T2 pause and decision
-into CAM stage 2 of ``bzm_mshr``. The netlist view misses the clock at 16
-endpoints in three units, and every failing path runs through the T2 decision.
-The clock is therefore not met, and the miss is a known issue of the release.
+The last ``make synth SYNTH_THREADS=2`` on the current RTL gives 343,115 cells
+(68,917 registers). The layout estimate meets the clock with 21 ps to spare, on
+a path from the T2 tag entries through the T2 decision into CAM stage 2 of
+``bzm_mshr``. The netlist view misses the clock at 5 endpoints, all in CAM stage
+2, and every failing path runs through the T2 decision. The clock is therefore
+not met, and the miss is a known issue of the release.
 
 =========  ===========  =================  ==================================
 unit       worst (ps)   failing endpoints  worst endpoint
 =========  ===========  =================  ==================================
-bzm_req    -53.6        6                  T2 tag entries
-bzm_mshr   -82.1        7                  CAM stage 2 registers
-bzm_scope  -9.1         3                  fence slot state
-bzm_fair   +134.0       0                  ``order_block_r``
-bzm_data   +218.7       0                  fill pipeline
-bzm_wb     +255.6       0                  ``colour_r``
-bzm_axi    +130.8       0                  ``awlen_r``
-bzm_csr    +348.9       0                  ``prdata_r``
-ports      +524.1       0                  ``o_wdata``
+bzm_req    +6.0         0                  PLRU bits
+bzm_mshr   -38.5        5                  CAM stage 2 registers
+bzm_scope  +73.0        0                  fence slot state
+bzm_fair   +49.9        0                  ``older_r``
+bzm_data   +220.3       0                  ``cmdq_r``
+bzm_wb     +29.8        0                  ``line_r``
+bzm_axi    +184.8       0                  ``awlen_r``
+bzm_csr    +286.1       0                  ``prdata_r``
+ports      +743.4       0                  ``o_wdata``
 =========  ===========  =================  ==================================
 
 The five worst paths of the run:
 
-=  ============================  ==========================  ==========  =====
-#  start                         end                         slack (ps)  cells
-=  ============================  ==========================  ==========  =====
-1  ``u_req.t2_entries_r[1023]``  ``u_mshr.u_cam.t2_r[71]``   -82.1       49
-2  ``u_req.t2_entries_r[1023]``  ``u_mshr.u_cam.t2_r[72]``   -76.8       50
-3  ``u_req.t2_entries_r[1023]``  ``u_mshr.u_cam.t2_r[69]``   -72.0       48
-4  ``u_req.t2_entries_r[1023]``  ``u_mshr.u_cam.t2_r[45]``   -64.8       49
-5  ``u_req.t2_entries_r[1023]``  ``u_mshr.u_cam.t2_r[70]``   -57.2       48
-=  ============================  ==========================  ==========  =====
+=  ===========================  =========================  ==========  =====
+#  start                        end                        slack (ps)  cells
+=  ===========================  =========================  ==========  =====
+1  ``u_req.t2_entries_r[447]``  ``u_mshr.u_cam.t2_r[62]``  -38.5       42
+2  ``u_req.t2_entries_r[447]``  ``u_mshr.u_cam.t2_r[75]``  -15.6       43
+3  ``u_req.t2_entries_r[447]``  ``u_mshr.u_cam.t2_r[81]``  -13.5       43
+4  ``u_req.t2_entries_r[447]``  ``u_mshr.u_cam.t2_r[79]``  -11.8       43
+5  ``u_req.t2_entries_r[447]``  ``u_mshr.u_cam.t2_r[76]``  -8.1        43
+=  ===========================  =========================  ==========  =====
 
-All five run from the T2 tag entries through the T2 decision into the merge
-and read sectors of the CAM's T2 result, which take this cycle's merge into
-account. The failing paths of ``bzm_req`` (into the T2 tag entries of the
-request behind) and ``bzm_scope`` (into the state of a fence slot) share their
-first half. Nets of fan-out 17 to 42 with small drivers take about 0.4 ns of
-each, because the netlist view times them without the buffer trees that layout
-builds. None of the failing paths runs through the read issue, the write events
-of the fence engine or the tag array's pause.
+All five start at the line-valid bit of way 6 in the T2 tag entries, run through
+the T2 decision, and end in the merge and allocating-entry fields of the CAM's T2
+result, which take this cycle's command into account. Near their end they cross
+two nets of fan-out 103 and 35, by their place the command valids of the
+decision, which take about 0.35 ns because the netlist view times them without
+the buffer trees that layout builds. An earlier net of fan-out 48 matches the
+victim one-hot of the diagnostic run. The next endpoints, at +6.0 ps and
+above, are the rest of the same CAM fields and the PLRU bits of ``bzm_req``.
+
+The layout estimate of the same run lists its four worst register paths, all
+from the T2 tag entries through the T2 decision:
+
+=  ===========================  ===========================  ==========
+#  start                        end                          slack (ps)
+=  ===========================  ===========================  ==========
+1  ``u_req.t2_entries_r[319]``  ``u_mshr.u_cam.t2_r[62]``    +20.7
+2  ``u_req.t2_entries_r[319]``  ``u_scope.slot_r[2][26]``    +22.5
+3  ``u_req.t2_entries_r[319]``  ``u_scope.slot_r[1][26]``    +22.6
+4  ``u_req.t2_entries_r[319]``  ``u_req.t2_entries_r[985]``  +29.0
+=  ===========================  ===========================  ==========
 
 The three paths of the run before these changes
 -----------------------------------------------
@@ -91,10 +103,11 @@ buffer looks up the held sectors of a read with the registered read address.
 Attempts
 ~~~~~~~~
 
-Each row is one ``make synth SYNTH_THREADS=2`` on the RTL it names. The
-netlist view is given in picoseconds as worst slack with the failing endpoints
-in brackets, for the units that failed in most runs, and the estimate as the
-time the layout estimate had to spare.
+Each row is one ``make synth`` on the RTL it names, with 1 to 3 threads, which
+give the same netlist (see Repeatability). The netlist view is given in
+picoseconds as worst slack with the failing endpoints in brackets, for the
+units that failed in most runs, and the estimate as the time the layout estimate
+had to spare.
 
 .. list-table::
    :header-rows: 1
@@ -150,6 +163,45 @@ time the layout estimate had to spare.
      - -9.1 (3)
      - +130.8
      - +29
+   * - third attempt, the tree before it (also ``bzm_fair`` -79.5 (153))
+     - -108.0 (47)
+     - -188.7 (7)
+     - +63.3
+     - +147.5
+     - +34
+   * - the admission's waiter copies and the field loads of free replay slots
+     - +32.9
+     - -88.1 (32)
+     - -31.5 (1)
+     - +229.5
+     - +14
+   * - the walked entry's tail taken with the entry (also ``bzm_fair`` -102.0 (3))
+     - +100.1
+     - +34.9
+     - +15.8
+     - +186.4
+     - +27
+   * - after the drop operation, with the waiting groups from the waiter copies
+       (kept)
+     - +6.0
+     - -38.5 (5)
+     - +73.0
+     - +184.8
+     - +21
+   * - the same with a write-back bit per way for the victim (not kept, also
+       ``bzm_wb`` -36.1 (1))
+     - +15.3
+     - -84.5 (8)
+     - -46.1 (12)
+     - -56.2 (1)
+     - +4
+   * - the same with every command's CAM result registered and picked by the
+       registered command valids (not kept, also ``bzm_fair`` -82.6 (24))
+     - -60.9 (69)
+     - -51.5 (28)
+     - -115.8 (43)
+     - +244.7
+     - +12
 
 ``bzm_fair`` also failed in two runs (-187.8 ps at 154 endpoints with the read
 issue only, -3.6 ps in the first attempt) and ``bzm_wb`` in two (-3.9 and
@@ -170,9 +222,38 @@ kept RTL gives the best figure of these runs. The figures of the units that no
 change touched moved by up to about 300 ps between runs, as the section on
 repeatability below describes, so no single run ranks the changes.
 
-The remaining misses need the fan-out of the T2 decision itself to come from
-registers or copies, which is the logic of ``bzm_req`` and ``bzm_req_decide``.
-That change was not made here.
+In the third attempt the worst paths at first started in the replay queue of
+``bzm_fair``. Each slot's valid bit drives the whole queue (fan-out about 40 on a
+small flop), and the admission grant of the T2 decision ORed the waiters of all
+slots from it, so the grant was the late term into CAM stage 2 and the T2 tag
+entries. The kept changes are these:
+
+* The waiter state of every slot is kept in a register of its own, set and
+  cleared with the slot, and the admission grant and the group rotation read only
+  these. An assertion checks them against the slot state in every simulation.
+* A free replay slot loads the line, id and kind fields of the registered update
+  in every cycle, which takes the push select (fan-out up to 87) off their enables.
+  A kept copy of the free bits drives these loads.
+* The walk of an entry takes the entry's tail when it takes the entry, because no
+  merge reaches an entry after its walk has begun. The walk's last target then
+  compares two registers instead of selecting one of 128 tails, and that compare
+  moves the next free entry register, which had failed by 88.1 ps. An assertion
+  checks that the taken tail stays the entry's tail.
+
+Two changes aimed at the T2 decision itself were measured and not kept. A
+write-back bit per way, formed beside the victim pick, took the select of the
+victim's whole entry off ``wb_ok``, but the same tree gave -84.5 ps in place of
+-38.5 ps and failing endpoints in three more units. Registering the CAM result of
+every command and picking among them with the registered command valids took the
+late valids off CAM stage 2, but the pick then sat at the start of every path from
+the CAM result into the decision, and the run failed at 164 endpoints with about
+15,000 more cells.
+
+The remaining miss is the command valids' fan-out into CAM stage 2. The CAM
+result already holds one precomputed value per command, so a further change has
+to shorten the decision ahead of it (the victim pick from the line-valid bits, for
+example, could be formed a cycle earlier from the T1 tags with the T2 write merged
+in), and that was not done here.
 
 Earlier changes
 ~~~~~~~~~~~~~~~
@@ -238,8 +319,10 @@ judged by one run of its own RTL.
 The thread count does not change the netlist either. Three runs on one tree, two
 with ``SYNTH_THREADS=2`` and one with ``SYNTH_THREADS=3``, gave byte-identical
 netlists and reports (-108.0 ps in ``bzm_req``, -188.7 ps in ``bzm_mshr``, -79.5 ps
-in ``bzm_fair``). ``SYNTH_THREADS`` therefore sets only the run time and is left
-free. Figures that differed by up to about 300 ps for what was taken as the same
+in ``bzm_fair``), and the kept RTL of the latest run gave the same netlist with
+``SYNTH_THREADS=1`` in a copy of the tree in another folder and with
+``SYNTH_THREADS=2`` in the tree itself. ``SYNTH_THREADS`` therefore sets only the
+run time and is left free. Figures that differed by up to about 300 ps for what was taken as the same
 RTL (for example -169.8 and -108.0 ps in ``bzm_req``) cannot come from synthesis
 itself, so those runs saw different trees. The main tree moved between them, and
 a change to any unit gives a different flat netlist. The -108.0 ps is the figure
