@@ -318,15 +318,17 @@ judged by one run of its own RTL.
 
 The thread count does not change the netlist either. Three runs on one tree, two
 with ``SYNTH_THREADS=2`` and one with ``SYNTH_THREADS=3``, gave byte-identical
-netlists and reports (-108.0 ps in ``bzm_req``, -188.7 ps in ``bzm_mshr``, -79.5 ps
-in ``bzm_fair``), and the kept RTL of the latest run gave the same netlist with
+netlists and reports (-108.0 ps in ``bzm_req``, -188.7 ps in ``bzm_mshr``, -79.5
+ps in ``bzm_fair``). The kept RTL of the latest run gave the same netlist with
 ``SYNTH_THREADS=1`` in a copy of the tree in another folder and with
 ``SYNTH_THREADS=2`` in the tree itself. ``SYNTH_THREADS`` therefore sets only the
-run time and is left free. Figures that differed by up to about 300 ps for what was taken as the same
-RTL (for example -169.8 and -108.0 ps in ``bzm_req``) cannot come from synthesis
+run time and is left free.
+
+Figures that differed by up to about 300 ps for what was taken as the same RTL
+(for example -169.8 and -108.0 ps in ``bzm_req``) cannot come from synthesis
 itself, so those runs saw different trees. The main tree moved between them, and
 a change to any unit gives a different flat netlist. The -108.0 ps is the figure
-of the tree measured here.
+of the tree measured here before the third attempt.
 
 The figures of one unit still move when only another unit changes, because the
 netlist is flat and optimized whole. Two runs of ``make synth`` whose RTL differed
