@@ -202,6 +202,13 @@ had to spare.
      - -115.8 (43)
      - +244.7
      - +12
+   * - the kept RTL with the command valids of CAM stage 2 passed through kept
+       wires of their own (not kept, also ``bzm_wb`` -83.8 (9))
+     - -11.4 (3)
+     - -122.1 (6)
+     - -131.5 (49)
+     - -121.9 (2)
+     - +2
 
 ``bzm_fair`` also failed in two runs (-187.8 ps at 154 endpoints with the read
 issue only, -3.6 ps in the first attempt) and ``bzm_wb`` in two (-3.9 and
@@ -247,7 +254,9 @@ victim's whole entry off ``wb_ok``, but the same tree gave -84.5 ps in place of
 every command and picking among them with the registered command valids took the
 late valids off CAM stage 2, but the pick then sat at the start of every path from
 the CAM result into the decision, and the run failed at 164 endpoints with about
-15,000 more cells.
+15,000 more cells. Kept wires of their own for the command valids into the CAM,
+meant to part the CAM's loads from those of the entry updates, gave the worst
+run of the round.
 
 The remaining miss is the command valids' fan-out into CAM stage 2. The CAM
 result already holds one precomputed value per command, so a further change has
