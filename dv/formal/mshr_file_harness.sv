@@ -487,6 +487,8 @@ module mshr_file_harness
       i_slots_agree : assert (slots_agree && used == '1);
       i_tags_agree : assert (tags_agree);
       i_walk_agrees : assert (walk_agrees);
+      i_walk_tail : assert (!u_mshr.walk_valid_r
+                            || u_mshr.walk_tail_r == u_mshr.tail_r[u_mshr.walk_entry_r]);
       i_watch_agrees : assert (watched_r == u_mshr.u_file_check.added_r
                                && (!u_mshr.u_file_check.left_r || u_mshr.u_file_check.added_r));
       i_watched_valid : assert (!u_mshr.u_file_check.added_r || u_mshr.u_file_check.left_r
