@@ -245,7 +245,8 @@ entries. The kept changes are these:
   merge reaches an entry after its walk has begun. The walk's last target then
   compares two registers instead of selecting one of 128 tails, and that compare
   moves the next free entry register, which had failed by 88.1 ps. An assertion
-  checks that the taken tail stays the entry's tail.
+  checks that the taken tail stays the entry's tail, and the walk proof holds the
+  same as one of its invariants.
 
 Two changes aimed at the T2 decision itself were measured and not kept. A
 write-back bit per way, formed beside the victim pick, took the select of the
