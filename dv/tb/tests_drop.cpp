@@ -125,16 +125,15 @@ BZM_TEST(rand_drop) {
 }
 
 // DROP OF A POISONED DIRTY SECTOR
-// The sector goes without a write and is counted as a poison drop, and the drop has no error.
+// A partial write whose fill fails leaves its sector dirty and poisoned. The sector goes without
+// a write and is counted as a poison drop, and the drop has no error.
 BZM_TEST(drop_poisoned_sector) {
   standard_setup(h);
   uint64_t line = line_of(kWbBase) + 21;
   h.model.track_line(line, false);
   h.mem->force_read_error(line, kRespSlvErr);
-  Response failed = transact(h, kOpRead, kScopeDie, line_addr(line), ~0ull, 1);
-  expect_error(failed, true, "read of a failed fill");
-  h.model.line_state(line).relaxed = true;  // the partial write below is dropped by design
-  transact(h, kOpWrite, kScopeDie, line_addr(line), 0xFF, 2);
+  Response failed = transact(h, kOpWrite, kScopeDie, line_addr(line), 0xFF, 2);
+  expect_error(failed, true, "partial write whose fill failed");
   uint64_t aw = h.mem->aw_count;
   Response drop = transact(h, kOpDrop, kScopeDie, line_addr(line), 0xFF, 3);
   expect_error(drop, false, "drop of a poisoned dirty sector");

@@ -176,11 +176,11 @@ BZM_TEST(drop_read_behind_writeback) {
 }
 
 // DROP OF POISONED SECTORS
-// Round 0: a read's fill fails, so sector 0 is poisoned, and a partial write into it leaves it
-// dirty and poisoned. Round 1: a partial write allocates the entry whose fill fails, so it is
-// answered with error. In both rounds the drop of sector 0 is answered without error and sends
-// no AW, and a read after it misses and returns memory as it was, without the written bytes.
-// Round 0 must also count one poison drop.
+// Round 0: a read's fill fails, so sector 0 is poisoned, and a partial write into it is refused
+// with an error, which leaves the sector clean. Round 1: a partial write allocates the entry whose
+// fill fails, so it is answered with error and its sector is dirty and poisoned. In both rounds
+// the drop of sector 0 is answered without error and sends no AW, and a read after it misses and
+// returns memory as it was, without the written bytes. Only round 1 counts a poison drop.
 BZM_TEST(drop_poisoned_write) {
   standard_setup(h);
   h.response_stall = 0.0;
@@ -198,7 +198,7 @@ BZM_TEST(drop_poisoned_write) {
     if (round == 0) {
       expect_error(transact(h, kOpRead, kScopeDie, addr, kSectorZero, kWriter), true, "read of the failed fill");
       std::snprintf(what, sizeof what, "round %d: partial write into the poisoned sector", round);
-      transact(h, kOpWrite, kScopeDie, addr, kFirstBytes, kWriter, data);
+      expect_error(transact(h, kOpWrite, kScopeDie, addr, kFirstBytes, kWriter, data), true, what);
     } else {
       std::snprintf(what, sizeof what, "round %d: write whose fill fails", round);
       expect_error(transact(h, kOpWrite, kScopeDie, addr, kFirstBytes, kWriter, data), true, what);
@@ -212,8 +212,9 @@ BZM_TEST(drop_poisoned_write) {
     h.run(50);
     if (h.mem->aw_count != aw_before) TB_ERROR("round %d: the drop of a poisoned sector sent an AW", round);
     uint32_t drops = h.apb_read(kRegCntPoisonDrop) - drops_before;
-    if (round == 0 && drops != 1) TB_ERROR("round 0: CNT_POISON_DROP rose by %u, expected 1", drops);
-    if (round == 0 && !(h.apb_read(kRegErrStatus) & kErrPoisonDrop)) TB_ERROR("round 0: ERR_STATUS.POISON_DROP is clear");
+    if (drops != uint32_t(round))
+      TB_ERROR("round %d: CNT_POISON_DROP rose by %u, expected %d", round, drops, round);
+    if (round == 1 && !(h.apb_read(kRegErrStatus) & kErrPoisonDrop)) TB_ERROR("round 1: ERR_STATUS.POISON_DROP is clear");
 
     Response rsp = transact(h, kOpRead, kScopeDie, addr, kSectorZero, kOtherGroup);
     std::snprintf(what, sizeof what, "round %d: read after the drop", round);

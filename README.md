@@ -92,8 +92,8 @@ figures of the load tests move a little from run to run (`doc/verification.rst`,
 | use case 4, second load with all 16 groups backlogged in every window | at most 10% | 11.7% to 15.5% worst per seed, 2 to 4 of 128 group windows outside (missed, see known issues) | `make uc4` (uc4_fairness_all_groups) |
 | use case 5: requests accepted per cycle on all-hit traffic with 25% partial writes | at least 0.95 | 0.980 | `make uc5` |
 | use case 6: region and merge-mode writes under traffic (every pair of policies and of modes) | scoreboard clean | clean | `make test` (uc6_mode_changes, uc6_wb_exit_remote) |
-| line and branch coverage of `rtl/` | at least 90% | 99.3% of lines, 99.2% of branches | `make coverage` |
-| cover points of the test plan | every point reached | 109 of 109 reached | `make coverage` |
+| line and branch coverage of `rtl/` | at least 90% | 99.4% of lines, 99.3% of branches | `make coverage` |
+| cover points of the test plan | every point reached | 126 of 126 reached | `make coverage` |
 | protocol models (scope messages with two and three requesters, the T1/T2 pipeline) | every run passes | 5 of 5 pass, the longest in 197 s | `make model` |
 | formal proofs at reduced size | every proof passes | 7 proofs pass, all unbounded | `make formal` |
 | mutants killed | 30, at most 2 waived | 28 of 30 killed, 2 waived | `make mutants` |
@@ -140,8 +140,5 @@ notes), `syn/` (constraints), `pnr/` (layout settings and checks), `tools/`
 | The reduced layout is not under 40,000 cells | the full-width data path keeps about 12,000 registers, so the smallest sizes that keep every structure give about 158,000 cells after synthesis (`doc/layout.rst`) |
 | Two mutants are waived, not killed | M23 and M24 change reset values that no test tells apart; an equivalence check of each unit alone finds differences only under traffic that the slice never gives it during reset (`dv/mutants/waivers.tsv`) |
 | Tag writes of T2 and a fill to one way slice in different sets | T2 pauses one cycle instead of queueing and forwarding the later write |
-| A no-allocate entry's copy of a sector can be older than a later write | found by reasoning and not yet shown by a test: a streaming read of sectors 0 and 1 copies valid sector 0 into its entry and fetches sector 1; a streaming or write-through write of sector 0 does not wait for that entry, because only fetched sectors conflict, and is answered; a later streaming read of both sectors merges into the entry and is answered with the old copy of sector 0. A drop avoids the case by waiting for every entry of its line |
 | Writes wait longer than needed on superseded entries | a write to a sector that a superseded entry fetches waits for that fill, and a write-target wait lasts until the entry is freed |
-| A write answered with an error can still take effect in a valid sector | a write-back write that allocates an entry on a present line, for a sector it must fetch, writes the other sectors it covers that are already valid at once, so when the fill fails it is answered with the error while reads return its bytes in those sectors (`write_error_on_valid_sector`, listed in `dv/tests/known_issues.list`) |
-| A partial write into a poisoned sector is answered OKAY and dropped | the sector keeps its poison, so reads of it get an error response and an eviction drops the written bytes |
 | The gate-level runs check function only | both runs are zero-delay with timing checks off, and the run from unknown values drives a short AXI sequence with no error responses or backpressure |
