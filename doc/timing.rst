@@ -11,25 +11,25 @@ make a path pass.
 Latest run
 ----------
 
-The last ``make synth SYNTH_THREADS=2`` on the current RTL gives 343,115 cells
-(68,917 registers). The layout estimate meets the clock with 21 ps to spare, on
-a path from the T2 tag entries through the T2 decision into CAM stage 2 of
-``bzm_mshr``. The netlist view misses the clock at 5 endpoints, all in CAM stage
-2, and every failing path runs through the T2 decision. The clock is therefore
-not met, and the miss is a known issue of the release.
+The last ``make synth`` on the current RTL gives 347,262 cells (69,045
+registers). The layout estimate meets the clock with 7 ps to spare, on a path
+from the claim registers of the tag array through the T2 decision into CAM stage
+2 of ``bzm_mshr``. The netlist view misses the clock at 6 endpoints in two units,
+and every failing path runs from the T2 tag entries through the T2 decision. The
+clock is therefore not met, and the miss is a known issue of the release.
 
 =========  ===========  =================  ==================================
 unit       worst (ps)   failing endpoints  worst endpoint
 =========  ===========  =================  ==================================
-bzm_req    +6.0         0                  PLRU bits
-bzm_mshr   -38.5        5                  CAM stage 2 registers
-bzm_scope  +73.0        0                  fence slot state
-bzm_fair   +49.9        0                  ``older_r``
-bzm_data   +220.3       0                  ``cmdq_r``
-bzm_wb     +29.8        0                  ``line_r``
-bzm_axi    +184.8       0                  ``awlen_r``
-bzm_csr    +286.1       0                  ``prdata_r``
-ports      +743.4       0                  ``o_wdata``
+bzm_req    +72.8        0                  T2 tag entries
+bzm_mshr   -22.6        1                  CAM stage 2 registers
+bzm_scope  +112.0       0                  ``werror_r``
+bzm_fair   +113.2       0                  ``offer_slot_r``
+bzm_data   +113.4       0                  ``cmdq_r``
+bzm_wb     -64.5        5                  ``error_r``
+bzm_axi    +156.7       0                  ``awlen_r``
+bzm_csr    +412.0       0                  ``prdata_r``
+ports      +739.0       0                  ``o_wdata``
 =========  ===========  =================  ==================================
 
 The five worst paths of the run:
@@ -37,33 +37,32 @@ The five worst paths of the run:
 =  ===========================  =========================  ==========  =====
 #  start                        end                        slack (ps)  cells
 =  ===========================  =========================  ==========  =====
-1  ``u_req.t2_entries_r[447]``  ``u_mshr.u_cam.t2_r[62]``  -38.5       42
-2  ``u_req.t2_entries_r[447]``  ``u_mshr.u_cam.t2_r[75]``  -15.6       43
-3  ``u_req.t2_entries_r[447]``  ``u_mshr.u_cam.t2_r[81]``  -13.5       43
-4  ``u_req.t2_entries_r[447]``  ``u_mshr.u_cam.t2_r[79]``  -11.8       43
-5  ``u_req.t2_entries_r[447]``  ``u_mshr.u_cam.t2_r[76]``  -8.1        43
+1  ``u_req.t2_entries_r[127]``  ``u_wb.error_r[3]``        -64.5       37
+2  ``u_req.t2_entries_r[127]``  ``u_wb.error_r[14]``       -43.9       37
+3  ``u_req.t2_entries_r[127]``  ``u_mshr.u_cam.t2_r[74]``  -22.6       35
+4  ``u_req.t2_entries_r[127]``  ``u_wb.error_r[2]``        -17.7       37
+5  ``u_req.t2_entries_r[127]``  ``u_wb.error_r[13]``       -15.0       37
 =  ===========================  =========================  ==========  =====
 
-All five start at the line-valid bit of way 6 in the T2 tag entries, run through
-the T2 decision, and end in the merge and allocating-entry fields of the CAM's T2
-result, which take this cycle's command into account. Near their end they cross
-two nets of fan-out 103 and 35, by their place the command valids of the
-decision, which take about 0.35 ns because the netlist view times them without
-the buffer trees that layout builds. An earlier net of fan-out 48 matches the
-victim one-hot of the diagnostic run. The next endpoints, at +6.0 ps and
-above, are the rest of the same CAM fields and the PLRU bits of ``bzm_req``.
+All five start at the line-valid bit of way 1 in the T2 tag entries and share
+the T2 decision up to its command valids. Four end in the error bits of the write
+buffer, which an allocation clears for its entry, and one in the CAM's T2 result,
+which takes this cycle's command into account. Near their end they cross nets of
+fan-out 69 and 71 (into the write buffer) or 50 and 87 (into the CAM), by their
+place the command valids of the decision. These take 0.4 to 0.55 ns, because the
+netlist view times them without the buffer trees that layout builds.
 
 The layout estimate of the same run lists its four worst register paths, all
-from the T2 tag entries through the T2 decision:
+from the claim registers of the tag array through the T2 decision:
 
-=  ===========================  ===========================  ==========
-#  start                        end                          slack (ps)
-=  ===========================  ===========================  ==========
-1  ``u_req.t2_entries_r[319]``  ``u_mshr.u_cam.t2_r[62]``    +20.7
-2  ``u_req.t2_entries_r[319]``  ``u_scope.slot_r[2][26]``    +22.5
-3  ``u_req.t2_entries_r[319]``  ``u_scope.slot_r[1][26]``    +22.6
-4  ``u_req.t2_entries_r[319]``  ``u_req.t2_entries_r[985]``  +29.0
-=  ===========================  ===========================  ==========
+=  ===============================  =========================  ==========
+#  start                            end                        slack (ps)
+=  ===============================  =========================  ==========
+1  ``u_req.u_tags.t2_claim_r[9]``   ``u_mshr.u_cam.t2_r[51]``  +6.8
+2  ``u_req.u_tags.t2_claim_r[9]``   ``u_mshr.u_cam.t2_r[49]``  +9.1
+3  ``u_req.u_tags.t2_claim_r[9]``   ``u_mshr.u_cam.t2_r[74]``  +13.4
+4  ``u_req.u_tags.t2_claim_r[9]``   ``u_mshr.u_cam.t2_r[75]``  +28.5
+=  ===============================  =========================  ==========
 
 The three paths of the run before these changes
 -----------------------------------------------
@@ -209,6 +208,20 @@ had to spare.
      - -131.5 (49)
      - -121.9 (2)
      - +2
+   * - the kept RTL after the write branch changes of the T2 decision (kept,
+       also ``bzm_wb`` -64.5 (5))
+     - +72.8
+     - -22.6 (1)
+     - +112.0
+     - +156.7
+     - +7
+   * - the same with the drop and error bits of free write buffer entries loaded
+       in every cycle (not kept, ``bzm_wb`` +75.3)
+     - -122.9 (18)
+     - +2.8
+     - +173.8
+     - +290.4
+     - +5
 
 ``bzm_fair`` also failed in two runs (-187.8 ps at 154 endpoints with the read
 issue only, -3.6 ps in the first attempt) and ``bzm_wb`` in two (-3.9 and
@@ -257,11 +270,17 @@ late valids off CAM stage 2, but the pick then sat at the start of every path fr
 the CAM result into the decision, and the run failed at 164 endpoints with about
 15,000 more cells. Kept wires of their own for the command valids into the CAM,
 meant to part the CAM's loads from those of the entry updates, gave the worst
-run of the round.
+run of the round. After the write branch changes the write buffer's error bits
+failed, because an allocation clears the bit of its entry. Loading the drop and
+error bits of every free entry in every cycle took the allocation valid off them
+and passed ``bzm_wb`` and ``bzm_mshr``, but the same run failed by 122.9 ps at 18
+bits of the T2 tag entries, on a path from the T1 set through the T1 to T2 merge
+that the change does not touch. It was not kept, so the figures recorded are
+those of the better run.
 
-The remaining miss is the command valids' fan-out into CAM stage 2. The CAM
-result already holds one precomputed value per command, so a further change has
-to shorten the decision ahead of it (the victim pick from the line-valid bits, for
+The remaining misses are the command valids' fan-out into CAM stage 2 and the
+write buffer. The CAM result already holds one precomputed value per command, so
+a further change has to shorten the decision ahead of it (the victim pick from the line-valid bits, for
 example, could be formed a cycle earlier from the T1 tags with the T2 write merged
 in), and that was not done here.
 
@@ -329,10 +348,11 @@ judged by one run of its own RTL.
 The thread count does not change the netlist either. Three runs on one tree, two
 with ``SYNTH_THREADS=2`` and one with ``SYNTH_THREADS=3``, gave byte-identical
 netlists and reports (-108.0 ps in ``bzm_req``, -188.7 ps in ``bzm_mshr``, -79.5
-ps in ``bzm_fair``). The kept RTL of the latest run gave the same netlist with
-``SYNTH_THREADS=1`` in a copy of the tree in another folder and with
-``SYNTH_THREADS=2`` in the tree itself. ``SYNTH_THREADS`` therefore sets only the
-run time and is left free.
+ps in ``bzm_fair``). The kept RTL before the write branch changes gave the same
+netlist with ``SYNTH_THREADS=1`` in a copy of the tree in another folder and with
+``SYNTH_THREADS=2`` in the tree itself, and the RTL of the latest run gave the
+same netlist with one and with two threads. ``SYNTH_THREADS`` therefore sets only
+the run time and is left free.
 
 Figures that differed by up to about 300 ps for what was taken as the same RTL
 (for example -169.8 and -108.0 ps in ``bzm_req``) cannot come from synthesis
