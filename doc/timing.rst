@@ -194,15 +194,17 @@ had to spare.
      - -46.1 (12)
      - -56.2 (1)
      - +4
-   * - the same with every command's CAM result registered and picked by the
-       registered command valids (not kept, also ``bzm_fair`` -82.6 (24))
+   * - the kept RTL after the drop operation with every command's CAM result
+       registered and picked by the registered command valids (not kept, also
+       ``bzm_fair`` -82.6 (24))
      - -60.9 (69)
      - -51.5 (28)
      - -115.8 (43)
      - +244.7
      - +12
-   * - the kept RTL with the command valids of CAM stage 2 passed through kept
-       wires of their own (not kept, also ``bzm_wb`` -83.8 (9))
+   * - the kept RTL after the drop operation with the command valids of CAM
+       stage 2 passed through kept wires of their own (not kept, also ``bzm_wb``
+       -83.8 (9))
      - -11.4 (3)
      - -122.1 (6)
      - -131.5 (49)
