@@ -801,5 +801,6 @@ Not covered here
   after layout (``make pnr``).
 * The macros are timed from their Liberty files, which the platform provides for the
   typical corner only.
-* The netlist has 3,255 nets over the slew limit and 54 over the capacitance limit,
-  which layout repair will fix. They lengthen some of the paths above.
+* The netlist of the latest run has 4,074 nets over the slew limit and 55 over the
+  capacitance limit, which layout repair will fix. They lengthen some of the paths
+  above.
