@@ -228,12 +228,18 @@ module bzm_wb
       drop_r  <= '0;
       error_r <= '0;
     end else begin
+      // The error bit is cleared when its entry is freed, so a new entry finds it
+      // clear and the late allocation valid stays off it.
+      for (int i = 0; i < WB_ENTRIES; i++) begin
+        if (freeing[i]) begin
+          error_r[i] <= 1'b0;
+        end
+      end
       if (i_b_valid) begin
         error_r[i_b_idx] <= i_b_error;
       end
       if (i_alloc_valid) begin
-        drop_r[alloc_idx]  <= i_alloc.drop;
-        error_r[alloc_idx] <= 1'b0;
+        drop_r[alloc_idx] <= i_alloc.drop;
       end
     end
   end
