@@ -11,58 +11,58 @@ make a path pass.
 Latest run
 ----------
 
-The last ``make synth`` on the current RTL gives 347,262 cells (69,045
-registers). The layout estimate meets the clock with 7 ps to spare, on a path
+The last ``make synth`` on the current RTL gives 348,568 cells (69,045
+registers). The layout estimate meets the clock with 5 ps to spare, on a path
 from the claim registers of the tag array through the T2 decision into CAM stage
-2 of ``bzm_mshr``. The netlist view misses the clock at 6 endpoints in two units,
-and every failing path runs from the T2 tag entries through the T2 decision. The
-clock is therefore not met, and the miss is a known issue of the release.
+2 of ``bzm_mshr``. The netlist view misses the clock at 2 endpoints, both bits of
+the AW burst length in ``bzm_axi``. No failing path runs through the T2 decision.
+The clock is therefore not met, and the miss is a known issue of the release.
 
 =========  ===========  =================  ==================================
 unit       worst (ps)   failing endpoints  worst endpoint
 =========  ===========  =================  ==================================
-bzm_req    +72.8        0                  T2 tag entries
-bzm_mshr   -22.6        1                  CAM stage 2 registers
-bzm_scope  +112.0       0                  ``werror_r``
-bzm_fair   +113.2       0                  ``offer_slot_r``
-bzm_data   +113.4       0                  ``cmdq_r``
-bzm_wb     -64.5        5                  ``error_r``
-bzm_axi    +156.7       0                  ``awlen_r``
-bzm_csr    +412.0       0                  ``prdata_r``
-ports      +739.0       0                  ``o_wdata``
+bzm_req    +108.3       0                  tag slice read row
+bzm_mshr   +43.1        0                  ``chain_error_r``
+bzm_scope  +66.7        0                  fence slot state
+bzm_fair   +110.5       0                  ``offer_slot_r``
+bzm_data   +167.9       0                  ``cmdq_r``
+bzm_wb     +166.5       0                  ``line_r``
+bzm_axi    -34.2        2                  ``awlen_r``
+bzm_csr    +432.7       0                  ``rd_bytes_hi_r``
+ports      +742.2       0                  ``o_wdata``
 =========  ===========  =================  ==================================
 
 The five worst paths of the run:
 
-=  ===========================  =========================  ==========  =====
-#  start                        end                        slack (ps)  cells
-=  ===========================  =========================  ==========  =====
-1  ``u_req.t2_entries_r[127]``  ``u_wb.error_r[3]``        -64.5       37
-2  ``u_req.t2_entries_r[127]``  ``u_wb.error_r[14]``       -43.9       37
-3  ``u_req.t2_entries_r[127]``  ``u_mshr.u_cam.t2_r[74]``  -22.6       35
-4  ``u_req.t2_entries_r[127]``  ``u_wb.error_r[2]``        -17.7       37
-5  ``u_req.t2_entries_r[127]``  ``u_wb.error_r[13]``       -15.0       37
-=  ===========================  =========================  ==========  =====
+=  ==============================  ===============================  ==========  =====
+#  start                           end                              slack (ps)  cells
+=  ==============================  ===============================  ==========  =====
+1  ``u_wb.valid_r[9]``             ``u_axi.u_write.awlen_r[0]``     -34.2       28
+2  ``u_wb.valid_r[9]``             ``u_axi.u_write.awlen_r[1]``     -33.8       28
+3  ``i_rst_n``                     ``u_mshr.chain_error_r[107]``    +43.1       13
+4  ``i_rst_n``                     ``u_mshr.held_r[107]``           +56.8       14
+5  ``i_rst_n``                     ``u_mshr.chain_error_r[27]``     +65.6       12
+=  ==============================  ===============================  ==========  =====
 
-All five start at the line-valid bit of way 1 in the T2 tag entries and share
-the T2 decision up to its command valids. Four end in the error bits of the write
-buffer, which an allocation clears for its entry, and one in the CAM's T2 result,
-which takes this cycle's command into account. Near their end they cross nets of
-fan-out 69 and 71 (into the write buffer) or 50 and 87 (into the CAM), by their
-place the command valids of the decision. These take 0.4 to 0.55 ns, because the
-netlist view times them without the buffer trees that layout builds.
+The two failing paths run from the valid bit of a write buffer entry through the
+pick of the oldest entry ready for its AW, the select of that entry's sectors and
+the span between its first and last sector into ``awlen_r``. They start and end
+in registers of the write buffer and the AXI master, and their largest net has a
+fan-out of 28. No change of this round touched that logic, and the path passed
+by 156.7 ps in the run before, so the miss comes with the different flat netlist.
+Paths 3 to 5 start at the reset input, which reaches the MSHR file's registers
+through their synchronous reset.
 
-The layout estimate of the same run lists its four worst register paths, all
-from the claim registers of the tag array through the T2 decision:
+The layout estimate of the same run lists its four worst register paths:
 
-=  ===============================  =========================  ==========
-#  start                            end                        slack (ps)
-=  ===============================  =========================  ==========
-1  ``u_req.u_tags.t2_claim_r[9]``   ``u_mshr.u_cam.t2_r[51]``  +6.8
-2  ``u_req.u_tags.t2_claim_r[9]``   ``u_mshr.u_cam.t2_r[49]``  +9.1
-3  ``u_req.u_tags.t2_claim_r[9]``   ``u_mshr.u_cam.t2_r[74]``  +13.4
-4  ``u_req.u_tags.t2_claim_r[9]``   ``u_mshr.u_cam.t2_r[75]``  +28.5
-=  ===============================  =========================  ==========
+=  ===============================  ===================================  ==========
+#  start                            end                                  slack (ps)
+=  ===============================  ===================================  ==========
+1  ``u_req.u_tags.fill_claim_r[1]``  ``u_mshr.u_cam.t2_r[73]``            +4.7
+2  ``u_req.t2_entries_r[959]``       ``u_mshr.u_ar_queue.tail_r[6]``      +15.1
+3  ``u_req.u_tags.fill_claim_r[1]``  ``u_mshr.u_cam.t2_r[76]``            +16.0
+4  ``u_req.t2_entries_r[959]``       ``u_scope.slot_r[14][26]``           +18.3
+=  ===============================  ===================================  ==========
 
 The three paths of the run before these changes
 -----------------------------------------------
@@ -224,6 +224,13 @@ had to spare.
      - +173.8
      - +290.4
      - +5
+   * - the same with the write buffer's error bit cleared when its entry is
+       freed (kept, ``bzm_wb`` +166.5)
+     - +108.3
+     - +43.1
+     - +66.7
+     - -34.2 (2)
+     - +5
 
 ``bzm_fair`` also failed in two runs (-187.8 ps at 154 endpoints with the read
 issue only, -3.6 ps in the first attempt) and ``bzm_wb`` in two (-3.9 and
@@ -262,8 +269,12 @@ entries. The kept changes are these:
   moves the next free entry register, which had failed by 88.1 ps. An assertion
   checks that the taken tail stays the entry's tail, and the walk proof holds the
   same as one of its invariants.
+* A write buffer entry's error bit, which only the answer of a valid drop entry
+  reads, is cleared when the entry is freed instead of by the allocation. The
+  error bits had failed by 64.5 ps through the allocation valid after the write
+  branch changes of the T2 decision.
 
-Two changes aimed at the T2 decision itself were measured and not kept. A
+Three changes aimed at the T2 decision's fan-out were measured and not kept. A
 write-back bit per way, formed beside the victim pick, took the select of the
 victim's whole entry off ``wb_ok``, but the same tree gave -84.5 ps in place of
 -38.5 ps and failing endpoints in three more units. Registering the CAM result of
@@ -272,19 +283,24 @@ late valids off CAM stage 2, but the pick then sat at the start of every path fr
 the CAM result into the decision, and the run failed at 164 endpoints with about
 15,000 more cells. Kept wires of their own for the command valids into the CAM,
 meant to part the CAM's loads from those of the entry updates, gave the worst
-run of the round. After the write branch changes the write buffer's error bits
-failed, because an allocation clears the bit of its entry. Loading the drop and
-error bits of every free entry in every cycle took the allocation valid off them
-and passed ``bzm_wb`` and ``bzm_mshr``, but the same run failed by 122.9 ps at 18
-bits of the T2 tag entries, on a path from the T1 set through the T1 to T2 merge
-that the change does not touch. It was not kept, so the figures recorded are
-those of the better run.
+run of the round.
 
-The remaining misses are the command valids' fan-out into CAM stage 2 and the
-write buffer. The CAM result already holds one precomputed value per command, so
-a further change has to shorten the decision ahead of it (the victim pick from the line-valid bits, for
-example, could be formed a cycle earlier from the T1 tags with the T2 write merged
-in), and that was not done here.
+A first form of the write buffer change loaded the drop and error bits of every
+free entry in every cycle. It passed ``bzm_wb`` and ``bzm_mshr``, but the same
+run failed by 122.9 ps at 18 bits of the T2 tag entries, on a path from the T1
+set through the T1 to T2 merge that the change does not touch, so it was not
+kept. The run of the kept form passes every unit but ``bzm_axi``, whose AW burst
+length fails by 34.2 ps on a path of the write buffer and the AXI master alone
+(see Latest run).
+
+No path of the T2 decision fails in the latest run, but the layout estimate's
+worst path still runs through it with 5 ps to spare, and runs of this round moved
+its paths by up to 200 ps after changes elsewhere. The CAM result already holds
+one precomputed value per command, so a further change has to shorten the
+decision ahead of the command valids (the victim pick from the line-valid bits,
+for example, could be formed a cycle earlier from the T1 tags with the T2 write
+merged in). The AW burst length could likewise come from a pick of the write
+buffer registered a cycle ahead. Neither was done here.
 
 Earlier changes
 ~~~~~~~~~~~~~~~
@@ -352,8 +368,8 @@ with ``SYNTH_THREADS=2`` and one with ``SYNTH_THREADS=3``, gave byte-identical
 netlists and reports (-108.0 ps in ``bzm_req``, -188.7 ps in ``bzm_mshr``, -79.5
 ps in ``bzm_fair``). The kept RTL before the write branch changes gave the same
 netlist with ``SYNTH_THREADS=1`` in a copy of the tree in another folder and with
-``SYNTH_THREADS=2`` in the tree itself, and the RTL of the latest run gave the
-same netlist with one and with two threads. ``SYNTH_THREADS`` therefore sets only
+``SYNTH_THREADS=2`` in the tree itself, and the RTL after the write branch
+changes gave the same netlist with one and with two threads. ``SYNTH_THREADS`` therefore sets only
 the run time and is left free.
 
 Figures that differed by up to about 300 ps for what was taken as the same RTL
@@ -801,6 +817,6 @@ Not covered here
   after layout (``make pnr``).
 * The macros are timed from their Liberty files, which the platform provides for the
   typical corner only.
-* The netlist of the latest run has 4,074 nets over the slew limit and 55 over the
+* The netlist of the latest run has 4,198 nets over the slew limit and 49 over the
   capacitance limit, which layout repair will fix. They lengthen some of the paths
   above.
