@@ -261,7 +261,8 @@ module bzm_wb
   // WRITE ADDRESS ISSUE
   logic [WB_ENTRIES-1:0] aw_ready;
   logic [WB_ENTRIES-1:0] aw_pick;
-  logic [SECTORS-1:0]    aw_sectors;
+  logic [SECTOR_W-1:0]   first_of[WB_ENTRIES];
+  logic [SECTOR_W-1:0]   last_of[WB_ENTRIES];
 
   always_comb begin
     for (int i = 0; i < WB_ENTRIES; i++) begin
@@ -285,19 +286,30 @@ module bzm_wb
   assign o_aw_req_valid = |aw_ready;
   assign o_aw_line      = line_r[o_aw_req_idx];
   assign o_aw_scope     = scope_r[o_aw_req_idx];
-  assign aw_sectors     = sectors_r[o_aw_req_idx];
 
+  // Every entry's first and last sector are formed ahead of the pick, which selects
+  // them in its one-hot form.
   always_comb begin
-    o_aw_first = '0;
-    o_aw_last  = '0;
-    for (int s = SECTORS - 1; s >= 0; s--) begin
-      if (aw_sectors[s]) begin
-        o_aw_first = SECTOR_W'(s);
+    for (int i = 0; i < WB_ENTRIES; i++) begin
+      first_of[i] = '0;
+      last_of[i]  = '0;
+      for (int s = SECTORS - 1; s >= 0; s--) begin
+        if (sectors_r[i][s]) begin
+          first_of[i] = SECTOR_W'(s);
+        end
+      end
+      for (int s = 0; s < SECTORS; s++) begin
+        if (sectors_r[i][s]) begin
+          last_of[i] = SECTOR_W'(s);
+        end
       end
     end
-    for (int s = 0; s < SECTORS; s++) begin
-      if (aw_sectors[s]) begin
-        o_aw_last = SECTOR_W'(s);
+    o_aw_first = '0;
+    o_aw_last  = '0;
+    for (int i = 0; i < WB_ENTRIES; i++) begin
+      if (aw_pick[i]) begin
+        o_aw_first = o_aw_first | first_of[i];
+        o_aw_last  = o_aw_last | last_of[i];
       end
     end
   end
@@ -513,6 +525,10 @@ module bzm_wb
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_aw_pick_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0(aw_pick) && (aw_ready == '0 || aw_pick != '0))
+  else $error("bzm_wb: AW pick not one ready entry");
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc_valid |-> o_free_count != '0 && !valid_r[o_free_idx])
