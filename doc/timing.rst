@@ -6,63 +6,58 @@ against its one clock of 2.5 ns (400 MHz). In the first run the netlist met that
 clock only by the synthesis estimate of the layout, with 2 ps to spare, and missed
 it by up to 334 ps when timed as it stands. The failing paths come from five structures, each of which
 needs an RTL change. The clock is the requirement's figure and is never relaxed to
-make a path pass.
+make a path pass. The latest run meets it in both views.
 
 Latest run
 ----------
 
-The last ``make synth`` on the current RTL gives 348,568 cells (69,045
-registers). The layout estimate meets the clock with 5 ps to spare, on a path
-from the claim registers of the tag array through the T2 decision into CAM stage
-2 of ``bzm_mshr``. The netlist view misses the clock at 2 endpoints, both bits of
-the AW burst length in ``bzm_axi``. No failing path runs through the T2 decision.
-The clock is therefore not met, and the miss is a known issue of the release.
+The last ``make synth`` on the current RTL gives 348,099 cells (69,061
+registers) and meets the clock in both views. The netlist view has no failing
+endpoint, with 12.3 ps to spare on the worst path, and the layout estimate meets
+the clock with 9 ps to spare. The margins are small, and the section on
+repeatability shows how far one change can move them, so every change to the
+RTL needs a new run.
 
 =========  ===========  =================  ==================================
 unit       worst (ps)   failing endpoints  worst endpoint
 =========  ===========  =================  ==================================
-bzm_req    +108.3       0                  tag slice read row
-bzm_mshr   +43.1        0                  ``chain_error_r``
-bzm_scope  +66.7        0                  fence slot state
-bzm_fair   +110.5       0                  ``offer_slot_r``
-bzm_data   +167.9       0                  ``cmdq_r``
-bzm_wb     +166.5       0                  ``line_r``
-bzm_axi    -34.2        2                  ``awlen_r``
-bzm_csr    +432.7       0                  ``rd_bytes_hi_r``
-ports      +742.2       0                  ``o_wdata``
+bzm_req    +46.5        0                  T2 tag entries
+bzm_mshr   +97.3        0                  ``chain_error_r``
+bzm_scope  +12.3        0                  fence slot state
+bzm_fair   +94.7        0                  ``offer_slot_r``
+bzm_data   +300.3       0                  ``cmdq_r``
+bzm_wb     +173.4       0                  ``b_done_r``
+bzm_axi    +312.5       0                  read beat registers
+bzm_csr    +454.5       0                  ``prdata_r``
+ports      +707.7       0                  ``o_wdata``
 =========  ===========  =================  ==================================
 
 The five worst paths of the run:
 
-=  ==============================  ===============================  ==========  =====
-#  start                           end                              slack (ps)  cells
-=  ==============================  ===============================  ==========  =====
-1  ``u_wb.valid_r[9]``             ``u_axi.u_write.awlen_r[0]``     -34.2       28
-2  ``u_wb.valid_r[9]``             ``u_axi.u_write.awlen_r[1]``     -33.8       28
-3  ``i_rst_n``                     ``u_mshr.chain_error_r[107]``    +43.1       13
-4  ``i_rst_n``                     ``u_mshr.held_r[107]``           +56.8       14
-5  ``i_rst_n``                     ``u_mshr.chain_error_r[27]``     +65.6       12
-=  ==============================  ===============================  ==========  =====
+=  ===========================  ============================  ==========  =====
+#  start                        end                           slack (ps)  cells
+=  ===========================  ============================  ==========  =====
+1  ``u_req.t2_entries_r[639]``  ``u_scope.slot_r[2][26]``     +12.3       43
+2  ``u_req.t2_entries_r[639]``  ``u_scope.slot_r[4][26]``     +12.3       43
+3  ``u_req.t2_entries_r[639]``  ``u_scope.slot_r[12][26]``    +12.3       43
+4  ``u_req.t2_entries_r[639]``  ``u_scope.slot_r[1][26]``     +18.8       43
+5  ``u_req.t2_entries_r[639]``  ``u_scope.slot_r[5][26]``     +18.8       43
+=  ===========================  ============================  ==========  =====
 
-The two failing paths run from the valid bit of a write buffer entry through the
-pick of the oldest entry ready for its AW, the select of that entry's sectors and
-the span between its first and last sector into ``awlen_r``. They start and end
-in registers of the write buffer and the AXI master, and their largest net has a
-fan-out of 28. No change of this round touched that logic, and the path passed
-by 156.7 ps in the run before, so the miss comes with the different flat netlist.
-Paths 3 to 5 start at the reset input, which reaches the MSHR file's registers
-through their synchronous reset.
+All five start at the line-valid bit of way 9 in the T2 tag entries and run
+through the T2 decision into the state of a fence slot.
 
-The layout estimate of the same run lists its four worst register paths:
+The layout estimate of the same run lists its four worst register paths, which
+start in the T1 request or the T2 tag entries:
 
-=  ===============================  ===================================  ==========
-#  start                            end                                  slack (ps)
-=  ===============================  ===================================  ==========
-1  ``u_req.u_tags.fill_claim_r[1]``  ``u_mshr.u_cam.t2_r[73]``            +4.7
-2  ``u_req.t2_entries_r[959]``       ``u_mshr.u_ar_queue.tail_r[6]``      +15.1
-3  ``u_req.u_tags.fill_claim_r[1]``  ``u_mshr.u_cam.t2_r[76]``            +16.0
-4  ``u_req.t2_entries_r[959]``       ``u_scope.slot_r[14][26]``           +18.3
-=  ===============================  ===================================  ==========
+=  ===========================  ===============================  ==========
+#  start                        end                              slack (ps)
+=  ===========================  ===============================  ==========
+1  ``u_req.t1_r[106]``          ``u_mshr.u_cam.t2_r[76]``        +9.4
+2  ``u_req.t2_entries_r[575]``  ``u_req.t2_entries_r[791]``      +10.0
+3  ``u_req.t2_entries_r[575]``  ``u_scope.slot_r[4][26]``        +11.3
+4  ``u_req.t2_entries_r[575]``  ``u_scope.slot_r[2][26]``        +11.4
+=  ===========================  ===============================  ==========
 
 The three paths of the run before these changes
 -----------------------------------------------
@@ -231,6 +226,13 @@ had to spare.
      - +66.7
      - -34.2 (2)
      - +5
+   * - the same with every write buffer entry's first and last sector formed
+       ahead of the AW pick (kept, the clock met in both views)
+     - +46.5
+     - +97.3
+     - +12.3
+     - +312.5
+     - +9
 
 ``bzm_fair`` also failed in two runs (-187.8 ps at 154 endpoints with the read
 issue only, -3.6 ps in the first attempt) and ``bzm_wb`` in two (-3.9 and
@@ -273,6 +275,10 @@ entries. The kept changes are these:
   reads, is cleared when the entry is freed instead of by the allocation. The
   error bits had failed by 64.5 ps through the allocation valid after the write
   branch changes of the T2 decision.
+* Every write buffer entry's first and last sector are formed from its own
+  registers, and the one-hot AW pick selects them. The AW burst length had
+  selected the picked entry's sectors through the encoded pick and searched them
+  afterwards, and failed by 34.2 ps once the error bits passed.
 
 Three changes aimed at the T2 decision's fan-out were measured and not kept. A
 write-back bit per way, formed beside the victim pick, took the select of the
@@ -289,18 +295,20 @@ A first form of the write buffer change loaded the drop and error bits of every
 free entry in every cycle. It passed ``bzm_wb`` and ``bzm_mshr``, but the same
 run failed by 122.9 ps at 18 bits of the T2 tag entries, on a path from the T1
 set through the T1 to T2 merge that the change does not touch, so it was not
-kept. The run of the kept form passes every unit but ``bzm_axi``, whose AW burst
-length fails by 34.2 ps on a path of the write buffer and the AXI master alone
-(see Latest run).
+kept. The run of the kept form passed every unit but ``bzm_axi``, whose AW burst
+length failed by 34.2 ps on a path of the write buffer and the AXI master alone,
+from an entry's valid bit through the AW pick. That path had passed by 156.7 ps
+in the run before, and it passes by a wide margin with the sectors formed ahead
+of the pick.
 
-No path of the T2 decision fails in the latest run, but the layout estimate's
-worst path still runs through it with 5 ps to spare, and runs of this round moved
-its paths by up to 200 ps after changes elsewhere. The CAM result already holds
-one precomputed value per command, so a further change has to shorten the
-decision ahead of the command valids (the victim pick from the line-valid bits,
-for example, could be formed a cycle earlier from the T1 tags with the T2 write
-merged in). The AW burst length could likewise come from a pick of the write
-buffer registered a cycle ahead. Neither was done here.
+The clock is met in both views, with 12.3 ps to spare in the netlist view and
+9 ps in the layout estimate. Every path of the netlist view within 20 ps of the
+clock runs through the T2 decision, and the estimate's worst paths start in the
+T1 request or the T2 tag entries. Runs of this round moved such paths by up to 200 ps
+after changes elsewhere, so the margin may not survive the next change. More
+room has to come from a shorter decision ahead of the command valids (the victim
+pick from the line-valid bits, for example, could be formed a cycle earlier from
+the T1 tags with the T2 write merged in), which was not done here.
 
 Earlier changes
 ~~~~~~~~~~~~~~~
@@ -368,8 +376,9 @@ with ``SYNTH_THREADS=2`` and one with ``SYNTH_THREADS=3``, gave byte-identical
 netlists and reports (-108.0 ps in ``bzm_req``, -188.7 ps in ``bzm_mshr``, -79.5
 ps in ``bzm_fair``). The kept RTL before the write branch changes gave the same
 netlist with ``SYNTH_THREADS=1`` in a copy of the tree in another folder and with
-``SYNTH_THREADS=2`` in the tree itself, and the RTL after the write branch
-changes gave the same netlist with one and with two threads. ``SYNTH_THREADS`` therefore sets only
+``SYNTH_THREADS=2`` in the tree itself. The RTL after the write branch changes
+and the RTL of the latest run each gave the same netlist with one and with two
+threads. ``SYNTH_THREADS`` therefore sets only
 the run time and is left free.
 
 Figures that differed by up to about 300 ps for what was taken as the same RTL
@@ -817,6 +826,6 @@ Not covered here
   after layout (``make pnr``).
 * The macros are timed from their Liberty files, which the platform provides for the
   typical corner only.
-* The netlist of the latest run has 4,198 nets over the slew limit and 49 over the
+* The netlist of the latest run has 4,119 nets over the slew limit and 51 over the
   capacitance limit, which layout repair will fix. They lengthen some of the paths
   above.
