@@ -9,24 +9,32 @@ relaxed to make a path pass.
 Latest run
 ----------
 
-The last ``make amo-synth SYNTH_THREADS=2`` on the integrated unit as it stands
-(all seven blocks, 40 far request entries, with the slice's current package)
-gives 502,551 cells (102,278 registers) and an area of 72,370 um2. The layout
-estimate of the run meets the clock with 73 ps to spare, on a path from the
-buffer's L2 register into the ALU's first stage. Timed as it stands (netlist
-view), one block fails, so the clock is not met there:
+Synthesis builds every operator only as fast as its own layout estimate asks,
+and that estimate counts on the buffers that repair adds in layout. The netlist
+view times the same paths by fan-out before any repair, so it used to miss by
+some percent on the long F32 paths while the estimate met. The unit's synthesis
+targets therefore set a derate of 0.08 on the estimate (``AMO_SYNTH_DERATE``),
+which makes synthesis build for paths 8% longer than it estimates. The clock
+stays 2.5 ns and every slack below is timed against it.
+
+The last ``make amo-synth SYNTH_THREADS=2`` on the unit as merged with the slice's
+current package (all seven blocks, 40 far request entries, the F32 adder with its
+compound sum) gives 492,000 cells (103,762 registers) and an area of
+71,315 um2. The layout estimate meets the clock with 25 ps to spare, on a path
+from ``u_hold.retry_r`` into ``u_buf.clean_req_r``. The netlist view meets the
+clock in every block:
 
 =========  ===========  =================  ======================================
 block      worst (ps)   failing endpoints  worst endpoint
 =========  ===========  =================  ======================================
-u_in       +239.4       0                  ``staged_r``
-u_hold     +186.8       0                  ``older_r``
-u_buf      +158.3       0                  ``u_pick.write_entry_r``
-u_alu      -297.6       408                ``w_wr`` (result register)
-u_far      +79.6        0                  ``wdata_r``
-u_down     +72.5        0                  ``out_r`` (output queue)
-u_csr      +430.0       0                  ``regions_r``
-ports      +433.7       0                  ``o_dn_req_addr``
+u_in       +239.7       0                  ``staged_r``
+u_hold     +394.7       0                  ``index_r``
+u_buf      +251.0       0                  ``u_pick.write_entry_r``
+u_alu      +48.2        0                  ``w_wr`` (result register)
+u_far      +184.3       0                  ``queue_lane_r``
+u_down     +207.6       0                  ``out_r`` (output queue)
+u_csr      +474.8       0                  ``regions_r``
+ports      +552.5       0                  ``o_dn_req_tag``
 =========  ===========  =================  ======================================
 
 The five worst paths of the run:
@@ -34,18 +42,38 @@ The five worst paths of the run:
 =  ==========================================  ========================  ==========  =====
 #  start                                       end                       slack (ps)  cells
 =  ==========================================  ========================  ==========  =====
-1  ``u_alu.g_fadd[8].u_fadd.stage_q[0]``       ``u_alu.w_wr[285]``       -297.6      37
-2  ``u_alu.g_fadd[11].u_fadd.stage_q[0]``      ``u_alu.w_wr[382]``       -262.2      42
-3  ``u_alu.g_fadd[11].u_fadd.stage_q[0]``      ``u_alu.w_wr[381]``       -238.0      42
-4  ``u_alu.g_fadd[8].u_fadd.stage_q[0]``       ``u_alu.w_wr[258]``       -230.2      36
-5  ``u_alu.g_fadd[8].u_fadd.stage_q[0]``       ``u_alu.w_wr[259]``       -230.2      36
+1  ``u_alu.g_fadd[7].u_fadd.stage_q[3]``       ``u_alu.w_wr[253]``       +48.2       38
+2  ``u_alu.g_fadd[0].u_fadd.stage_q[1]``       ``u_alu.w_wr[30]``        +77.2       36
+3  ``u_alu.g_fadd[5].u_fadd.stage_q[0]``       ``u_alu.w_wr[187]``       +81.5       41
+4  ``u_alu.g_fadd[7].u_fadd.stage_q[3]``       ``u_alu.w_wr[254]``       +83.2       37
+5  ``u_alu.g_fadd[8].u_fadd.stage_q[3]``       ``u_alu.w_wr[286]``       +95.8       39
 =  ==========================================  ========================  ==========  =====
 
-The five paths are one structure: the second stage of the F32 adder of a lane
-(normalize and round, a chain of full adders) into the forwarding select of the
-ALU's result register, with high fan-out at the first stage's register and at
-the select. It has not been pipelined yet, so it stands as a miss with the
-figure above.
+All five are the F32 second stage: the 28-bit sum, the choice of placement and
+the select into the result register. Synthesis still builds the sum as a chain
+of full adders, because it fits in the time left. An earlier run of the same
+ALU on its own branch, with the far engine before its last pipelining, gave
+505,117 cells, +25.9 ps worst in ``u_alu`` on the path from the buffer's L2
+register into the F32 first stage, and an estimate met by 6 ps.
+
+The ALU alone (``make amo-alu-synth``) gave these figures in the netlist view
+for the versions we tried, with the ALU's own port budgets:
+
+===============================================  ======  ========================
+version                                          derate  worst (ps)
+===============================================  ======  ========================
+adder before the compound sum                    0       -137.8
+adder before the compound sum                    0.05    -84.8
+compound sum                                     0       -117.8
+compound sum, the package's adders as operators  0       -186.3 (F32 first stage)
+compound sum                                     0.05    -5.1
+compound sum                                     0.08    +8.5
+===============================================  ======  ========================
+
+The runs with a derate above 0 were made with the synthesis script changed by
+hand before the make variable existed. Runs of similar RTL move by tens of
+picoseconds, so single runs do not rank the two changes apart. Only the two
+together met the clock in these runs.
 
 Earlier runs
 ------------
@@ -67,8 +95,13 @@ The runs on the integrated unit before the latest, oldest first:
   ``req_slot_r`` through the choice of the next lane into ``wdata_r``) and
   ``u_down`` at -11.9 ps (from the answer tag port ``i_dn_rsp_tag`` through the
   tag pool lookup into the output queue).
+* 40 entries, the F32 adder with placements rounded at once and a tree count of
+  leading zeros (before the leading zero anticipation), no derate: 502,551 cells (102,278 registers), area 72,370 um2,
+  layout estimate met by 73 ps, netlist view ``u_alu`` at -297.6 ps (408
+  endpoints, all through the F32 second stage into the result register), every
+  other block passing.
 
-The ALU did not change over the last three runs, so its figure moves by up to
+The ALU did not change from the second of these runs to the fourth, so its figure moves by up to
 about 120 ps from one synthesis to the next. The far request entries cost most
 of the growth: 16 to 32 added about 100,000 cells and 15,000 um2, and 32 to 40
 about 64,000 cells and 8,900 um2, nearly all of it in the entries' operand,
