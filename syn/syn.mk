@@ -1,6 +1,11 @@
 # SYNTHESIS SETTINGS
 SYNTH_DIR     ?= $(BUILD)/synth
 SYNTH_THREADS ?= 4
+
+# The slice is built for paths 8% longer than its layout estimate. The netlist view,
+# timed before repair, then keeps about 100 ps where the plain build kept 12 ps.
+SYNTH_DERATE  ?= 0.08
+
 ASAP7_DIR     ?= $(FLOW_HOME)/platforms/asap7
 
 # Slow corner, RVT, in the order of the platform's WC list. The macros come last
@@ -29,7 +34,7 @@ synth:
 	@SYNTH="$(SYNTH)" SYNTH_TOP="$(TOP)" SYNTH_FILELIST="$(RTL_F)" SYNTH_LIBS="$(SYNTH_LIBS)" \
 	  SYNTH_LEFS="$(SYNTH_LEFS)" SYNTH_SDC="$(SYNTH_SDC)" SYNTH_DONT_USE="$(ASAP7_DONT_USE)" \
 	  SYNTH_RESET=i_rst_n SYNTH_UNITS="$(SYNTH_UNITS)" SYNTH_THREADS=$(SYNTH_THREADS) \
-	  SYNTH_OUT="$(SYNTH_DIR)" sh tools/synth.sh
+	  SYNTH_DERATE=$(SYNTH_DERATE) SYNTH_OUT="$(SYNTH_DIR)" sh tools/synth.sh
 
 # ATOMIC UNIT ALU ALONE
 # The lane ALU, to check its two stages before the unit is whole. AMO_ALU_SDC selects the
