@@ -6,30 +6,31 @@ against its one clock of 2.5 ns (400 MHz). In the first run the netlist met that
 clock only by the synthesis estimate of the layout, with 2 ps to spare, and missed
 it by up to 334 ps when timed as it stands. The failing paths come from five structures, each of which
 needs an RTL change. The clock is the requirement's figure and is never relaxed to
-make a path pass. The latest run meets it in both views.
+make a path pass. The latest run meets it in both views, with and without the
+derate described below.
 
 Latest run
 ----------
 
-The last ``make synth`` on the current RTL gives 348,099 cells (69,061
-registers) and meets the clock in both views. The netlist view has no failing
-endpoint, with 12.3 ps to spare on the worst path, and the layout estimate meets
-the clock with 9 ps to spare. The margins are small, and the section on
-repeatability shows how far one change can move them, so every change to the
-RTL needs a new run.
+The slice is synthesized for paths 8% longer than its layout estimate
+(``SYNTH_DERATE`` of ``syn/syn.mk``, 0.08), and the reports time the netlist at
+the clock of the constraints. The last ``make synth`` on the current RTL gives
+346,923 cells (69,061 registers) and meets the clock in both views. The netlist
+view has no failing endpoint, with 99.2 ps to spare on the worst path, and the
+layout estimate, with the derate, meets the clock with 6 ps to spare.
 
 =========  ===========  =================  ==================================
 unit       worst (ps)   failing endpoints  worst endpoint
 =========  ===========  =================  ==================================
-bzm_req    +46.5        0                  T2 tag entries
-bzm_mshr   +97.3        0                  ``chain_error_r``
-bzm_scope  +12.3        0                  fence slot state
-bzm_fair   +94.7        0                  ``offer_slot_r``
-bzm_data   +300.3       0                  ``cmdq_r``
-bzm_wb     +173.4       0                  ``b_done_r``
-bzm_axi    +312.5       0                  read beat registers
-bzm_csr    +454.5       0                  ``prdata_r``
-ports      +707.7       0                  ``o_wdata``
+bzm_req    +172.2       0                  T2 tag entries
+bzm_mshr   +99.2        0                  CAM stage 2 registers
+bzm_scope  +125.2       0                  fence slot state
+bzm_fair   +142.2       0                  ``offer_slot_r``
+bzm_data   +291.2       0                  ``cmdq_r``
+bzm_wb     +190.0       0                  ``sectors_r``
+bzm_axi    +313.3       0                  read slot registers
+bzm_csr    +427.3       0                  ``alloc_count_r``
+ports      +751.0       0                  ``o_wdata``
 =========  ===========  =================  ==================================
 
 The five worst paths of the run:
@@ -37,27 +38,32 @@ The five worst paths of the run:
 =  ===========================  ============================  ==========  =====
 #  start                        end                           slack (ps)  cells
 =  ===========================  ============================  ==========  =====
-1  ``u_req.t2_entries_r[639]``  ``u_scope.slot_r[2][26]``     +12.3       43
-2  ``u_req.t2_entries_r[639]``  ``u_scope.slot_r[4][26]``     +12.3       43
-3  ``u_req.t2_entries_r[639]``  ``u_scope.slot_r[12][26]``    +12.3       43
-4  ``u_req.t2_entries_r[639]``  ``u_scope.slot_r[1][26]``     +18.8       43
-5  ``u_req.t2_entries_r[639]``  ``u_scope.slot_r[5][26]``     +18.8       43
+1  ``u_req.t2_entries_r[639]``  ``u_mshr.u_cam.t2_r[49]``     +99.2       45
+2  ``u_req.t2_entries_r[639]``  ``u_scope.slot_r[0][26]``     +125.2      43
+3  ``u_req.t2_entries_r[639]``  ``u_mshr.u_cam.t2_r[47]``     +130.8      40
+4  ``u_req.t2_entries_r[639]``  ``u_scope.slot_r[10][26]``    +136.5      43
+5  ``u_req.t2_entries_r[639]``  ``u_mshr.u_cam.t2_r[51]``     +136.8      41
 =  ===========================  ============================  ==========  =====
 
 All five start at the line-valid bit of way 9 in the T2 tag entries and run
-through the T2 decision into the state of a fence slot.
+through the T2 decision into CAM stage 2 or the state of a fence slot.
 
-The layout estimate of the same run lists its four worst register paths, which
-start in the T1 request or the T2 tag entries:
+The layout estimate of the same run lists its four worst register paths:
 
-=  ===========================  ===============================  ==========
-#  start                        end                              slack (ps)
-=  ===========================  ===============================  ==========
-1  ``u_req.t1_r[106]``          ``u_mshr.u_cam.t2_r[76]``        +9.4
-2  ``u_req.t2_entries_r[575]``  ``u_req.t2_entries_r[791]``      +10.0
-3  ``u_req.t2_entries_r[575]``  ``u_scope.slot_r[4][26]``        +11.3
-4  ``u_req.t2_entries_r[575]``  ``u_scope.slot_r[2][26]``        +11.4
-=  ===========================  ===============================  ==========
+=  ===============================  ===============================  ==========
+#  start                            end                              slack (ps)
+=  ===============================  ===============================  ==========
+1  ``u_req.u_tags.fill_claim_r[0]``  ``u_mshr.u_cam.t2_r[49]``        +6.3
+2  ``u_req.u_tags.fill_claim_r[0]``  ``u_mshr.u_cam.t2_r[74]``        +27.8
+3  ``u_req.u_tags.fill_claim_r[0]``  ``u_mshr.u_cam.t2_r[73]``        +29.4
+4  ``u_req.t2_entries_r[639]``       ``u_scope.slot_r[0][26]``        +31.0
+=  ===============================  ===============================  ==========
+
+The same RTL without the derate (``make synth SYNTH_DERATE=0``) also meets the
+clock in both views, with 12.3 ps to spare in the netlist view (five paths from
+the T2 tag entries into fence slot state) and 9 ps in the layout estimate. A
+derate of 0.05 misses by 21.5 ps in the netlist view at 6 endpoints in
+``bzm_mshr`` and ``bzm_scope``, with the estimate met by 20 ps.
 
 The three paths of the run before these changes
 -----------------------------------------------
@@ -238,6 +244,18 @@ had to spare.
      - +12.3
      - +312.5
      - +9
+   * - the same, synthesized with a derate of 0.05 (not kept)
+     - +4.4
+     - -16.4 (2)
+     - -21.5 (4)
+     - +335.5
+     - +20
+   * - the same, synthesized with a derate of 0.08 (kept)
+     - +172.2
+     - +99.2
+     - +125.2
+     - +313.3
+     - +6
 
 ``bzm_fair`` also failed in two runs (-187.8 ps at 154 endpoints with the read
 issue only, -3.6 ps in the first attempt) and ``bzm_wb`` in two (-3.9 and
@@ -306,14 +324,17 @@ from an entry's valid bit through the AW pick. That path had passed by 156.7 ps
 in the run before, and it passes by a wide margin with the sectors formed ahead
 of the pick.
 
-The clock is met in both views, with 12.3 ps to spare in the netlist view and
-9 ps in the layout estimate. Every path of the netlist view within 20 ps of the
-clock runs through the T2 decision, and the estimate's worst paths start in the
-T1 request or the T2 tag entries. Runs of this round moved such paths by up to 200 ps
-after changes elsewhere, so the margin may not survive the next change. More
-room has to come from a shorter decision ahead of the command valids (the victim
-pick from the line-valid bits, for example, could be formed a cycle earlier from
-the T1 tags with the T2 write merged in), which was not done here.
+The RTL changes alone meet the clock in both views, with 12.3 ps to spare in
+the netlist view and 9 ps in the layout estimate. Synthesis with a derate of 0.08
+builds the paths for an estimate 8% longer, which leaves 99.2 ps in the netlist
+view and 6 ps in the derated estimate, so the slice is synthesized that way. The
+tightest paths of both views still start in the T2 tag entries, the T1 request
+or the claim registers of the tag array and run through the T2 decision. Runs of
+this round moved such paths by up to 200 ps after changes elsewhere, so every
+change to the RTL needs a new run. More room has to come from a shorter decision
+ahead of the command valids (the victim pick from the line-valid bits, for
+example, could be formed a cycle earlier from the T1 tags with the T2 write
+merged in), which was not done here.
 
 Earlier changes
 ~~~~~~~~~~~~~~~
@@ -382,8 +403,9 @@ netlists and reports (-108.0 ps in ``bzm_req``, -188.7 ps in ``bzm_mshr``, -79.5
 ps in ``bzm_fair``). The kept RTL before the write branch changes gave the same
 netlist with ``SYNTH_THREADS=1`` in a copy of the tree in another folder and with
 ``SYNTH_THREADS=2`` in the tree itself. The RTL after the write branch changes
-and the RTL of the latest run each gave the same netlist with one and with two
-threads. ``SYNTH_THREADS`` therefore sets only
+and the latest run each gave the same netlist with one and with two threads, and
+the plain build of the latest RTL stayed the same when simulation-only assertions
+were added to the write buffer and the read issue. ``SYNTH_THREADS`` therefore sets only
 the run time and is left free.
 
 Figures that differed by up to about 300 ps for what was taken as the same RTL
@@ -831,6 +853,6 @@ Not covered here
   after layout (``make pnr``).
 * The macros are timed from their Liberty files, which the platform provides for the
   typical corner only.
-* The netlist of the latest run has 4,119 nets over the slew limit and 51 over the
+* The netlist of the latest run has 3,910 nets over the slew limit and 50 over the
   capacitance limit, which layout repair will fix. They lengthen some of the paths
   above.
