@@ -4,17 +4,17 @@ Synthesis and timing
 The slice is synthesized whole, at full size, for ASAP7 at the slow corner and timed
 against its one clock of 2.5 ns (400 MHz). In the first run the netlist met that
 clock only by the synthesis estimate of the layout, with 2 ps to spare, and missed
-it by up to 334 ps when timed as it stands. The failing paths come from five structures, each of which
-needs an RTL change. The clock is the requirement's figure and is never relaxed to
+it by up to 334 ps when timed as it stands. The failing paths came from five
+structures, each of which needed an RTL change. The clock is the requirement's figure and is never relaxed to
 make a path pass. The latest run meets it in both views, with and without the
 derate described below.
 
 Latest run
 ----------
 
-The slice is synthesized for paths 8% longer than its layout estimate
-(``SYNTH_DERATE`` of ``syn/syn.mk``, 0.08), and the reports time the netlist at
-the clock of the constraints. The last ``make synth`` on the current RTL gives
+The slice is synthesized for paths 8% longer than its layout estimate (the make
+variable ``SYNTH_DERATE``, 0.08), and the reports time the netlist at the clock
+of the constraints. The last ``make synth`` on the current RTL gives
 346,923 cells (69,061 registers) and meets the clock in both views. The netlist
 view has no failing endpoint, with 99.2 ps to spare on the worst path, and the
 layout estimate, with the derate, meets the clock with 6 ps to spare.
