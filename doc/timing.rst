@@ -4,54 +4,66 @@ Synthesis and timing
 The slice is synthesized whole, at full size, for ASAP7 at the slow corner and timed
 against its one clock of 2.5 ns (400 MHz). In the first run the netlist met that
 clock only by the synthesis estimate of the layout, with 2 ps to spare, and missed
-it by up to 334 ps when timed as it stands. The failing paths come from five structures, each of which
-needs an RTL change. The clock is the requirement's figure and is never relaxed to
-make a path pass.
+it by up to 334 ps when timed as it stands. The failing paths came from five
+structures, each of which needed an RTL change. The clock is the requirement's figure and is never relaxed to
+make a path pass. The latest run meets it in both views, with and without the
+derate described below.
 
 Latest run
 ----------
 
-The last ``make synth SYNTH_THREADS=2`` on the current RTL gives 340,906 cells
-(68,641 registers). The layout estimate meets the clock with 29 ps to spare, on
-a path from the claim copies of the tag array through the T2 pause and decision
-into CAM stage 2 of ``bzm_mshr``. The netlist view misses the clock at 16
-endpoints in three units, and every failing path runs through the T2 decision.
-The clock is therefore not met, and the miss is a known issue of the release.
+The slice is synthesized for paths 8% longer than its layout estimate (the make
+variable ``SYNTH_DERATE``, 0.08), and the reports time the netlist at the clock
+of the constraints. The last ``make synth`` on the current RTL gives
+346,923 cells (69,061 registers) and meets the clock in both views. The netlist
+view has no failing endpoint, with 99.2 ps to spare on the worst path, and the
+layout estimate, with the derate, meets the clock with 6 ps to spare.
 
 =========  ===========  =================  ==================================
 unit       worst (ps)   failing endpoints  worst endpoint
 =========  ===========  =================  ==================================
-bzm_req    -53.6        6                  T2 tag entries
-bzm_mshr   -82.1        7                  CAM stage 2 registers
-bzm_scope  -9.1         3                  fence slot state
-bzm_fair   +134.0       0                  ``order_block_r``
-bzm_data   +218.7       0                  fill pipeline
-bzm_wb     +255.6       0                  ``colour_r``
-bzm_axi    +130.8       0                  ``awlen_r``
-bzm_csr    +348.9       0                  ``prdata_r``
-ports      +524.1       0                  ``o_wdata``
+bzm_req    +172.2       0                  T2 tag entries
+bzm_mshr   +99.2        0                  CAM stage 2 registers
+bzm_scope  +125.2       0                  fence slot state
+bzm_fair   +142.2       0                  ``offer_slot_r``
+bzm_data   +291.2       0                  ``cmdq_r``
+bzm_wb     +190.0       0                  ``sectors_r``
+bzm_axi    +313.3       0                  read slot registers
+bzm_csr    +427.3       0                  ``alloc_count_r``
+ports      +751.0       0                  ``o_wdata``
 =========  ===========  =================  ==================================
 
 The five worst paths of the run:
 
-=  ============================  ==========================  ==========  =====
-#  start                         end                         slack (ps)  cells
-=  ============================  ==========================  ==========  =====
-1  ``u_req.t2_entries_r[1023]``  ``u_mshr.u_cam.t2_r[71]``   -82.1       49
-2  ``u_req.t2_entries_r[1023]``  ``u_mshr.u_cam.t2_r[72]``   -76.8       50
-3  ``u_req.t2_entries_r[1023]``  ``u_mshr.u_cam.t2_r[69]``   -72.0       48
-4  ``u_req.t2_entries_r[1023]``  ``u_mshr.u_cam.t2_r[45]``   -64.8       49
-5  ``u_req.t2_entries_r[1023]``  ``u_mshr.u_cam.t2_r[70]``   -57.2       48
-=  ============================  ==========================  ==========  =====
+=  ===========================  ============================  ==========  =====
+#  start                        end                           slack (ps)  cells
+=  ===========================  ============================  ==========  =====
+1  ``u_req.t2_entries_r[639]``  ``u_mshr.u_cam.t2_r[49]``     +99.2       45
+2  ``u_req.t2_entries_r[639]``  ``u_scope.slot_r[0][26]``     +125.2      43
+3  ``u_req.t2_entries_r[639]``  ``u_mshr.u_cam.t2_r[47]``     +130.8      40
+4  ``u_req.t2_entries_r[639]``  ``u_scope.slot_r[10][26]``    +136.5      43
+5  ``u_req.t2_entries_r[639]``  ``u_mshr.u_cam.t2_r[51]``     +136.8      41
+=  ===========================  ============================  ==========  =====
 
-All five run from the T2 tag entries through the T2 decision into the merge
-and read sectors of the CAM's T2 result, which take this cycle's merge into
-account. The failing paths of ``bzm_req`` (into the T2 tag entries of the
-request behind) and ``bzm_scope`` (into the state of a fence slot) share their
-first half. Nets of fan-out 17 to 42 with small drivers take about 0.4 ns of
-each, because the netlist view times them without the buffer trees that layout
-builds. None of the failing paths runs through the read issue, the write events
-of the fence engine or the tag array's pause.
+All five start at the line-valid bit of way 9 in the T2 tag entries and run
+through the T2 decision into CAM stage 2 or the state of a fence slot.
+
+The layout estimate of the same run lists its four worst register paths:
+
+=  ===============================  ===============================  ==========
+#  start                            end                              slack (ps)
+=  ===============================  ===============================  ==========
+1  ``u_req.u_tags.fill_claim_r[0]``  ``u_mshr.u_cam.t2_r[49]``        +6.3
+2  ``u_req.u_tags.fill_claim_r[0]``  ``u_mshr.u_cam.t2_r[74]``        +27.8
+3  ``u_req.u_tags.fill_claim_r[0]``  ``u_mshr.u_cam.t2_r[73]``        +29.4
+4  ``u_req.t2_entries_r[639]``       ``u_scope.slot_r[0][26]``        +31.0
+=  ===============================  ===============================  ==========
+
+The same RTL without the derate (``make synth SYNTH_DERATE=0``) also meets the
+clock in both views, with 12.3 ps to spare in the netlist view (five paths from
+the T2 tag entries into fence slot state) and 9 ps in the layout estimate. A
+derate of 0.05 misses by 21.5 ps in the netlist view at 6 endpoints in
+``bzm_mshr`` and ``bzm_scope``, with the estimate met by 20 ps.
 
 The three paths of the run before these changes
 -----------------------------------------------
@@ -96,10 +108,11 @@ buffer looks up the held sectors of a read with the registered read address.
 Attempts
 ~~~~~~~~
 
-Each row is one ``make synth SYNTH_THREADS=2`` on the RTL it names. The
-netlist view is given in picoseconds as worst slack with the failing endpoints
-in brackets, for the units that failed in most runs, and the estimate as the
-time the layout estimate had to spare.
+Each row is one ``make synth`` on the RTL it names, with 1 to 3 threads, which
+give the same netlist (see Repeatability). The netlist view is given in
+picoseconds as worst slack with the failing endpoints in brackets, for the
+units that failed in most runs, and the estimate as the time the layout estimate
+had to spare.
 
 .. list-table::
    :header-rows: 1
@@ -155,6 +168,94 @@ time the layout estimate had to spare.
      - -9.1 (3)
      - +130.8
      - +29
+   * - third attempt, the tree before it (also ``bzm_fair`` -79.5 (153))
+     - -108.0 (47)
+     - -188.7 (7)
+     - +63.3
+     - +147.5
+     - +34
+   * - the admission's waiter copies and the field loads of free replay slots
+     - +32.9
+     - -88.1 (32)
+     - -31.5 (1)
+     - +229.5
+     - +14
+   * - the walked entry's tail taken with the entry (also ``bzm_fair`` -102.0 (3))
+     - +100.1
+     - +34.9
+     - +15.8
+     - +186.4
+     - +27
+   * - after the drop operation, with the waiting groups from the waiter copies
+       (kept)
+     - +6.0
+     - -38.5 (5)
+     - +73.0
+     - +184.8
+     - +21
+   * - the same with a write-back bit per way for the victim (not kept, also
+       ``bzm_wb`` -36.1 (1))
+     - +15.3
+     - -84.5 (8)
+     - -46.1 (12)
+     - -56.2 (1)
+     - +4
+   * - the kept RTL after the drop operation with every command's CAM result
+       registered and picked by the registered command valids (not kept, also
+       ``bzm_fair`` -82.6 (24))
+     - -60.9 (69)
+     - -51.5 (28)
+     - -115.8 (43)
+     - +244.7
+     - +12
+   * - the kept RTL after the drop operation with the command valids of CAM
+       stage 2 passed through kept wires of their own (not kept, also ``bzm_wb``
+       -83.8 (9))
+     - -11.4 (3)
+     - -122.1 (6)
+     - -131.5 (49)
+     - -121.9 (2)
+     - +2
+   * - the kept RTL after the write branch changes of the T2 decision (kept,
+       also ``bzm_wb`` -64.5 (5))
+     - +72.8
+     - -22.6 (1)
+     - +112.0
+     - +156.7
+     - +7
+   * - the same with the drop and error bits of free write buffer entries loaded
+       in every cycle (not kept, ``bzm_wb`` +75.3)
+     - -122.9 (18)
+     - +2.8
+     - +173.8
+     - +290.4
+     - +5
+   * - the same with the write buffer's error bit cleared when its entry is
+       freed (kept, ``bzm_wb`` +166.5)
+     - +108.3
+     - +43.1
+     - +66.7
+     - -34.2 (2)
+     - +5
+   * - the same with every write buffer entry's first and last sector formed
+       ahead of the AW pick (kept, the clock met in both views)
+     - +46.5
+     - +97.3
+     - +12.3
+     - +312.5
+     - +9
+   * - the same, synthesized with a derate of 0.05 (not kept)
+     - +4.4
+     - -16.4 (2)
+     - -21.5 (4)
+     - +335.5
+     - +20
+   * - the same, synthesized with a derate of 0.08 (kept)
+     - +172.2
+     - +99.2
+     - +125.2
+     - +313.3
+     - +6
 
 ``bzm_fair`` also failed in two runs (-187.8 ps at 154 endpoints with the read
 issue only, -3.6 ps in the first attempt) and ``bzm_wb`` in two (-3.9 and
@@ -175,9 +276,65 @@ kept RTL gives the best figure of these runs. The figures of the units that no
 change touched moved by up to about 300 ps between runs, as the section on
 repeatability below describes, so no single run ranks the changes.
 
-The remaining misses need the fan-out of the T2 decision itself to come from
-registers or copies, which is the logic of ``bzm_req`` and ``bzm_req_decide``.
-That change was not made here.
+In the third attempt the worst paths at first started in the replay queue of
+``bzm_fair``. Each slot's valid bit drives the whole queue (fan-out about 40 on a
+small flop), and the admission grant of the T2 decision ORed the waiters of all
+slots from it, so the grant was the late term into CAM stage 2 and the T2 tag
+entries. The kept changes are these:
+
+* The waiter state of every slot is kept in a register of its own, set and
+  cleared with the slot, and the admission grant and the group rotation read only
+  these. An assertion checks them against the slot state in every simulation.
+* A free replay slot loads the line, id and kind fields of the registered update
+  in every cycle, which takes the push select (fan-out up to 87) off their enables.
+  A kept copy of the free bits drives these loads.
+* The walk of an entry takes the entry's tail when it takes the entry, because no
+  merge reaches an entry after its walk has begun. The walk's last target then
+  compares two registers instead of selecting one of 128 tails, and that compare
+  moves the next free entry register, which had failed by 88.1 ps. An assertion
+  checks that the taken tail stays the entry's tail, and the walk proof holds the
+  same as one of its invariants.
+* A write buffer entry's error bit, which only the answer of a valid drop entry
+  reads, is cleared when the entry is freed instead of by the allocation. The
+  error bits had failed by 64.5 ps through the allocation valid after the write
+  branch changes of the T2 decision.
+* Every write buffer entry's first and last sector are formed from its own
+  registers, and the one-hot AW pick selects them. The AW burst length had
+  selected the picked entry's sectors through the encoded pick and searched them
+  afterwards, and failed by 34.2 ps once the error bits passed.
+
+Three changes aimed at the T2 decision's fan-out were measured and not kept. A
+write-back bit per way, formed beside the victim pick, took the select of the
+victim's whole entry off ``wb_ok``, but the same tree gave -84.5 ps in place of
+-38.5 ps and failing endpoints in three more units. Registering the CAM result of
+every command and picking among them with the registered command valids took the
+late valids off CAM stage 2, but the pick then sat at the start of every path from
+the CAM result into the decision, and the run failed at 164 endpoints with about
+15,000 more cells. Kept wires of their own for the command valids into the CAM,
+meant to part the CAM's loads from those of the entry updates, gave the worst
+run of the round.
+
+A first form of the write buffer change loaded the drop and error bits of every
+free entry in every cycle. It passed ``bzm_wb`` and ``bzm_mshr``, but the same
+run failed by 122.9 ps at 18 bits of the T2 tag entries, on a path from the T1
+set through the T1 to T2 merge that the change does not touch, so it was not
+kept. The run of the kept form passed every unit but ``bzm_axi``, whose AW burst
+length failed by 34.2 ps on a path of the write buffer and the AXI master alone,
+from an entry's valid bit through the AW pick. That path had passed by 156.7 ps
+in the run before, and it passes by a wide margin with the sectors formed ahead
+of the pick.
+
+The RTL changes alone meet the clock in both views, with 12.3 ps to spare in
+the netlist view and 9 ps in the layout estimate. Synthesis with a derate of 0.08
+builds the paths for an estimate 8% longer, which leaves 99.2 ps in the netlist
+view and 6 ps in the derated estimate, so the slice is synthesized that way. The
+tightest paths of both views still start in the T2 tag entries, the T1 request
+or the claim registers of the tag array and run through the T2 decision. Runs of
+this round moved such paths by up to 200 ps after changes elsewhere, so every
+change to the RTL needs a new run. More room has to come from a shorter decision
+ahead of the command valids (the victim pick from the line-valid bits, for
+example, could be formed a cycle earlier from the T1 tags with the T2 write
+merged in), which was not done here.
 
 Earlier changes
 ~~~~~~~~~~~~~~~
@@ -239,6 +396,23 @@ tree gave byte-identical netlists and identical reports (-134.7 ps in
 ``bzm_req``, -35.5 ps in ``bzm_mshr``, -303.1 ps in ``bzm_scope``), and the
 final RTL gave the same netlist in two separate trees. A fix can therefore be
 judged by one run of its own RTL.
+
+The thread count does not change the netlist either. Three runs on one tree, two
+with ``SYNTH_THREADS=2`` and one with ``SYNTH_THREADS=3``, gave byte-identical
+netlists and reports (-108.0 ps in ``bzm_req``, -188.7 ps in ``bzm_mshr``, -79.5
+ps in ``bzm_fair``). The kept RTL before the write branch changes gave the same
+netlist with ``SYNTH_THREADS=1`` in a copy of the tree in another folder and with
+``SYNTH_THREADS=2`` in the tree itself. The RTL after the write branch changes
+and the latest run each gave the same netlist with one and with two threads, and
+the plain build of the latest RTL stayed the same when simulation-only assertions
+were added to the write buffer and the read issue. ``SYNTH_THREADS`` therefore sets only
+the run time and is left free.
+
+Figures that differed by up to about 300 ps for what was taken as the same RTL
+(for example -169.8 and -108.0 ps in ``bzm_req``) cannot come from synthesis
+itself, so those runs saw different trees. The main tree moved between them, and
+a change to any unit gives a different flat netlist. The -108.0 ps is the figure
+of the tree measured here before the third attempt.
 
 The figures of one unit still move when only another unit changes, because the
 netlist is flat and optimized whole. Two runs of ``make synth`` whose RTL differed
@@ -679,5 +853,6 @@ Not covered here
   after layout (``make pnr``).
 * The macros are timed from their Liberty files, which the platform provides for the
   typical corner only.
-* The netlist has 3,255 nets over the slew limit and 54 over the capacitance limit,
-  which layout repair will fix. They lengthen some of the paths above.
+* The netlist of the latest run has 3,910 nets over the slew limit and 50 over the
+  capacitance limit, which layout repair will fix. They lengthen some of the paths
+  above.
