@@ -1668,6 +1668,8 @@ Assumptions
   entry whose earlier read has left (``a_push_entry_free`` in simulation).
   The harness keeps its own failed-write table by line, so it does not rely on
   the buffer's table. Reset may be asserted in any cycle after the first.
+  Both proofs read one harness, whose read issue checks, covers and reset
+  input are compiled only for ``wb_issue``.
 * ``fair_replay``: T2 reports each replay once and pushes a new request only
   into a free slot. Admission is idle, so a waiter for an entry is ready only
   once granted. Wake levels and ``i_replay_ready`` are free.

@@ -98,7 +98,7 @@ figures of the load tests move a little from run to run (`doc/verification.rst`,
 | protocol models (scope messages with two and three requesters, the T1/T2 pipeline) | every run passes | 5 of 5 pass, the longest in 197 s | `make model` |
 | formal proofs at reduced size | every proof passes | 8 proofs pass, all unbounded | `make formal` |
 | mutants killed | 30, at most 2 waived | 28 of 30 killed, 2 waived | `make mutants` |
-| worst setup slack at 2.5 ns, slow corner, full size | at least 0 | -82.1 ps in the netlist view, 16 failing endpoints in three units, all through the T2 decision (missed, see known issues); the layout estimate meets the clock with 29 ps to spare | `make synth` |
+| worst setup slack at 2.5 ns, slow corner, full size | at least 0 | +99.2 ps in the netlist view, no failing endpoint; the layout estimate, derated by 8%, meets the clock with 6 ps to spare (met; without the derate +12.3 ps and 9 ps) | `make synth` |
 | layout at reduced size, 2.5 ns, slow and fast corners | no DRC violation, every net routed, no negative slack | met: 0 violations, 0 of 192,799 nets unrouted; worst slack from extracted parasitics +324.4 ps setup and +60.8 ps hold at the slow corner, +756.2 ps and +16.0 ps at the fast corner (184,098 cells and 62 macros on a 500 um die) | `make pnr` |
 | routed netlist equal to its RTL | proved | proved | `make pnr` |
 | synthesized full slice: one top-level test, and a run from X with control outputs known after reset and AXI traffic | pass | pass (netlist of 341,178 cells; ready first high in cycle 257, an acquire answered 5 cycles after acceptance; from X, 5 read and 1 write bursts, every response checked) | `make gates` |
@@ -165,7 +165,7 @@ described in `doc/amo/microarchitecture.rst`.
 | far atomics, DEVICE scope, write-through region, 40 to 400 cycles of memory latency | 32 outstanding sustained, final values exact with a remote agent adding | peak 32, mean 31.27 over the run, exact | `make amo-target-far` |
 | local atomic on a buffered chunk | response at most 6 cycles after acceptance | 6 cycles | `make amo-target-latency` |
 | unit tests: alone against the slice-port, AXI atomic memory and reference models, and in front of the real slice | every run passes | 38 of 38 alone, 13 of 13 in front of the slice | `make amo-test` |
-| line and branch coverage of the unit's RTL (with the RAM wrapper it uses) | at least 90% | 90.3% of lines, 97.1% of branches | `make amo-coverage` |
+| line and branch coverage of the unit's RTL (with the RAM wrapper it uses) | at least 90% | 90.6% of lines, 97.3% of branches | `make amo-coverage` |
 | worst setup slack at 2.5 ns, slow corner, full size (492,000 cells) | at least 0 | +48.2 ps in the netlist view (F32 second stage), +25 ps by the layout estimate | `make amo-synth` |
 
 Hot reductions use 63 requesters because id 63 is the unit's own. The far target
@@ -203,7 +203,7 @@ notes), `syn/` (constraints), `pnr/` (layout settings and checks), `tools/`
 | issue | reason |
 |---|---|
 | Use case 4 misses 10% when every group is backlogged | Under the second load the port accepts as many reads from every group, and the even groups merge 10 to 14% of theirs into pending entries, so they allocate about 134 a window against 151 for the odd groups. An admission that holds at most 33 misses cannot move that gap; two changes of the credit backlog were measured and made it worse (`doc/verification.rst`, "Every group backlogged"). |
-| The netlist view of `make synth` misses 2.5 ns | worst -82.1 ps in `bzm_mshr`, -53.6 ps in `bzm_req` and -9.1 ps in `bzm_scope`, 16 failing endpoints, all on paths from the T2 tag entries through the T2 decision, whose nets of fan-out up to 42 are timed without buffer trees; the layout estimate of the same run meets the clock. The read issue, the fence engine's write events and the tag array's T2 pause were restructured and no longer fail. The runs and attempts are in Synthesis and timing, section "Latest run". |
+| The layout estimate meets the clock with little margin | `make synth` meets 2.5 ns with 99.2 ps to spare in the netlist view but only 6 ps in the layout estimate (derated by 8%), and the tightest paths run through the T2 decision. Runs moved such paths by up to 200 ps after RTL changes in other units, because the netlist is flat, so a later change anywhere can bring a miss back and needs a new run (Synthesis and timing, sections "Latest run" and "Repeatability"). |
 | The reduced layout is not under 40,000 cells | the full-width data path keeps about 12,000 registers, so the smallest sizes that keep every structure give about 158,000 cells after synthesis (`doc/layout.rst`) |
 | Two mutants are waived, not killed | M23 and M24 change reset values that no test tells apart; an equivalence check of each unit alone finds differences only under traffic that the slice never gives it during reset (`dv/mutants/waivers.tsv`) |
 | Tag writes of T2 and a fill to one way slice in different sets | T2 pauses one cycle instead of queueing and forwarding the later write |
