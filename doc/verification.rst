@@ -1634,6 +1634,17 @@ passed all 21 rows on the Verilator build, so these tests never push a read
 while its line is in the table, and only the ``wb_issue`` proof covers that
 case.
 
+An assertion that checks several cases is written as one boolean expression,
+not as properties joined by ``and``. The Verilator build evaluates the operands
+of such an ``and`` at the first edge in reset, from the random start state,
+although ``disable iff`` should hold them off. In that form ``a_line_order`` and
+``a_leave_known`` failed at that edge in rows whose start seed happened to set
+``ar_load`` or a forward start, although no read had left out of order. In the
+single-expression form the whole regression list passed on the Verilator build
+(``dv/tb/run_tests.sh --no-sim``), and a copy with a deliberate test bug in which
+a new read no longer parks behind a slot of its line that parks stopped on
+``a_line_order`` in 23 rows.
+
 The checks in ``bzm_top`` reach into the units by name, because each compares
 two units. The reference checks of the fence engine and the MSHR queues are also
 bound into the unit testbenches (``dv/formal/scope_bind.sv``,
