@@ -15,51 +15,56 @@ Latest run
 The slice is synthesized for paths 8% longer than its layout estimate (the make
 variable ``SYNTH_DERATE``, 0.08), and the reports time the netlist at the clock
 of the constraints. The last ``make synth`` on the current RTL gives
-346,923 cells (69,061 registers) and meets the clock in both views. The netlist
-view has no failing endpoint, with 99.2 ps to spare on the worst path, and the
-layout estimate, with the derate, meets the clock with 6 ps to spare.
+347,163 cells (69,061 registers) and meets the clock in both views. The netlist
+view has no failing endpoint, with 81.2 ps to spare on the worst path, and the
+layout estimate, with the derate, meets the clock with 2 ps to spare.
 
 =========  ===========  =================  ==================================
 unit       worst (ps)   failing endpoints  worst endpoint
 =========  ===========  =================  ==================================
-bzm_req    +172.2       0                  T2 tag entries
-bzm_mshr   +99.2        0                  CAM stage 2 registers
-bzm_scope  +125.2       0                  fence slot state
-bzm_fair   +142.2       0                  ``offer_slot_r``
-bzm_data   +291.2       0                  ``cmdq_r``
-bzm_wb     +190.0       0                  ``sectors_r``
-bzm_axi    +313.3       0                  read slot registers
-bzm_csr    +427.3       0                  ``alloc_count_r``
-ports      +751.0       0                  ``o_wdata``
+bzm_req    +81.2        0                  T2 tag entries
+bzm_mshr   +85.9        0                  CAM stage 2 registers
+bzm_scope  +142.2       0                  fence slot state
+bzm_fair   +158.1       0                  ``offer_slot_r``
+bzm_data   +226.0       0                  ``cmdq_r``
+bzm_wb     +237.5       0                  ``captured_r``
+bzm_axi    +263.8       0                  ``awaddr_r``
+bzm_csr    +474.7       0                  ``count_clear_r``
+ports      +586.8       0                  ``o_wdata``
 =========  ===========  =================  ==================================
 
 The five worst paths of the run:
 
-=  ===========================  ============================  ==========  =====
-#  start                        end                           slack (ps)  cells
-=  ===========================  ============================  ==========  =====
-1  ``u_req.t2_entries_r[639]``  ``u_mshr.u_cam.t2_r[49]``     +99.2       45
-2  ``u_req.t2_entries_r[639]``  ``u_scope.slot_r[0][26]``     +125.2      43
-3  ``u_req.t2_entries_r[639]``  ``u_mshr.u_cam.t2_r[47]``     +130.8      40
-4  ``u_req.t2_entries_r[639]``  ``u_scope.slot_r[10][26]``    +136.5      43
-5  ``u_req.t2_entries_r[639]``  ``u_mshr.u_cam.t2_r[51]``     +136.8      41
-=  ===========================  ============================  ==========  =====
+=  ==================  ===============================  ==========  =====
+#  start               end                              slack (ps)  cells
+=  ==================  ===============================  ==========  =====
+1  ``u_req.t1_r[104]``  ``u_req.t2_entries_r[264]``      +81.2       28
+2  ``u_req.t1_r[104]``  ``u_req.t2_entries_r[268]``      +81.3       28
+3  ``u_req.t1_r[104]``  ``u_req.t2_entries_r[265]``      +81.3       28
+4  ``u_req.t1_r[104]``  ``u_req.t2_entries_r[270]``      +81.3       28
+5  ``u_req.t1_r[104]``  ``u_req.t2_entries_r[271]``      +81.3       28
+=  ==================  ===============================  ==========  =====
 
-All five start at the line-valid bit of way 9 in the T2 tag entries and run
-through the T2 decision into CAM stage 2 or the state of a fence slot.
+All five run from the lookup registers of T1 through the tag compare into the
+T2 tag entries.
 
 The layout estimate of the same run lists its four worst register paths:
 
-=  ===============================  ===============================  ==========
-#  start                            end                              slack (ps)
-=  ===============================  ===============================  ==========
-1  ``u_req.u_tags.fill_claim_r[0]``  ``u_mshr.u_cam.t2_r[49]``        +6.3
-2  ``u_req.u_tags.fill_claim_r[0]``  ``u_mshr.u_cam.t2_r[74]``        +27.8
-3  ``u_req.u_tags.fill_claim_r[0]``  ``u_mshr.u_cam.t2_r[73]``        +29.4
-4  ``u_req.t2_entries_r[639]``       ``u_scope.slot_r[0][26]``        +31.0
-=  ===============================  ===============================  ==========
+=  ===============================  ====================================  ==========
+#  start                            end                                   slack (ps)
+=  ===============================  ====================================  ==========
+1  ``u_req.t2_entries_r[447]``      ``u_scope.pending_r[1][7]``           +1.7
+2  ``u_mshr.merge_r[21]``           ``u_fair.order_block_r``              +11.2
+3  ``u_req.t2_entries_r[447]``      ``u_mshr.successor_r[61][5]``         +14.2
+4  ``u_req.u_tags.fill_claim_r[7]``  ``u_mshr.u_cam.t2_r[51]``             +17.9
+=  ===============================  ====================================  ==========
 
-The same RTL without the derate (``make synth SYNTH_DERATE=0``) also meets the
+An earlier run on the tree before the region registers moved into their own
+module gave 346,923 cells, +99.2 ps in the netlist view (into CAM stage 2) and
++6 ps in the estimate, so the figures move by tens of picoseconds with any
+change of the netlist (section "Repeatability").
+
+On that earlier tree, the same RTL without the derate (``make synth SYNTH_DERATE=0``) also met the
 clock in both views, with 12.3 ps to spare in the netlist view (five paths from
 the T2 tag entries into fence slot state) and 9 ps in the layout estimate. A
 derate of 0.05 misses by 21.5 ps in the netlist view at 6 endpoints in
