@@ -1919,4 +1919,6 @@ notes. Those runs predate the AXI traffic of the run from unknown values. With
 it, on a netlist of 341,178 cells, ``make gates`` passed with the netlist
 testbench built in 88 s, ``smoke`` in 1 s and the run from unknown values in
 3 s. The netlist testbench also passed ``rand_mixed`` (seed 1, 41,782 cycles,
-7,732 responses checked) in 273 s, run by hand and not part of ``make gates``.
+7,732 responses checked) in 273 s, run by hand and not part of ``make gates``. On the current netlist of 347,163 cells, ``make gates`` passed again: 12
+responses checked by ``smoke``, and 421 cycles with 5 read and 1 write bursts
+from unknown values, with the ready first high in cycle 257.

@@ -101,7 +101,7 @@ figures of the load tests move a little from run to run (`doc/verification.rst`,
 | worst setup slack at 2.5 ns, slow corner, full size | at least 0 | +81.2 ps in the netlist view, no failing endpoint; the layout estimate, derated by 8%, meets the clock with 2 ps to spare (met; 347,163 cells) | `make synth` |
 | layout at reduced size, 2.5 ns, slow and fast corners | no DRC violation, every net routed, no negative slack | met: 0 violations, 0 of 192,799 nets unrouted; worst slack from extracted parasitics +324.4 ps setup and +60.8 ps hold at the slow corner, +756.2 ps and +16.0 ps at the fast corner (184,098 cells and 62 macros on a 500 um die) | `make pnr` |
 | routed netlist equal to its RTL | proved | proved | `make pnr` |
-| synthesized full slice: one top-level test, and a run from X with control outputs known after reset and AXI traffic | pass | pass (netlist of 341,178 cells; ready first high in cycle 257, an acquire answered 5 cycles after acceptance; from X, 5 read and 1 write bursts, every response checked) | `make gates` |
+| synthesized full slice: one top-level test, and a run from X with control outputs known after reset and AXI traffic | pass | pass (netlist of 347,163 cells; ready first high in cycle 257, an acquire answered 5 cycles after acceptance; from X, 5 read and 1 write bursts, every response checked) | `make gates` |
 
 `make uc1` also reads the bandwidth of use case 1 from the CNT_RD_BYTES counter
 over the same cycles and fails if it differs from the testbench's count of R
