@@ -2,7 +2,7 @@ Layout
 ======
 
 The slice is laid out whole, at reduced sizes, for ASAP7 with the OpenROAD flow
-scripts. The full slice (341,178 cells and 64 data macros in ``make synth``) is far
+scripts. The full slice (347,163 cells and 64 data macros in ``make synth``) is far
 past the 40,000 cells up to which a block is laid out as it ships, so ``make pnr``
 lays out the same top level with a smaller package. Every unit and every
 connection between units is placed and routed, and the RTL is the shipped RTL.
@@ -60,8 +60,9 @@ Why it stands for the full slice
   arrays that are tiles at full size fall under 4,096 bits and become flops: the
   target table, its list of free slots and the replay queue payload.
 
-The reduced slice is not under 40,000 cells (158,394 after synthesis, 34,562 of
-them registers, against 341,178 and 68,341 at full size). The data path keeps
+The reduced slice is not under 40,000 cells (162,718 after synthesis on this
+release, against 347,163 at full size; 158,394 with 34,562 registers at a96a220,
+against 341,178 and 68,341). The data path keeps
 its full width, and its registers alone (the way outputs of the four banks, the
 bank write stages, the response queue and the fill and write buffer staging)
 come to nearly 12,000 of the registers. A smaller layout would have to narrow the line
@@ -151,31 +152,34 @@ up after 38,091 buffers.
 Results
 -------
 
-Figures of ``make pnr`` at 2.5 ns, read by ``pnr/check.py``, for the RTL at
-commit a96a220:
+Figures of ``make pnr`` at 2.5 ns, read by ``pnr/check.py``, for the RTL of this
+release (with the two-stage read issue, the sector drop and the write and replay
+rules), and for the RTL at commit a96a220, on which the floorplan was first made:
 
-=================================  ==============  ==================================
-figure                             target          measured
-=================================  ==============  ==================================
-standard cells                                     184,098 (158,394 after synthesis)
-macros                                             62
-standard cell area                                 24,657.2 um2
-macro area                                         53,191.5 um2
-die                                                500 x 500 um
-parasitics of the slacks           extracted       extracted
-worst setup slack, slow corner     at least 0      +324.4 ps
-worst hold slack, slow corner      at least 0      +60.8 ps
-worst setup slack, fast corner     at least 0      +756.2 ps
-worst hold slack, fast corner      at least 0      +16.0 ps
-router DRC violations              0               0
-unrouted nets                      0               0 of 192,799
-routed netlist equal to the RTL    proved          proved
-=================================  ==============  ==================================
+=================================  ==============  ====================  ====================
+figure                             target          this release          a96a220
+=================================  ==============  ====================  ====================
+standard cells                                     190,709 (162,718      184,098 (158,394
+                                                   after synthesis)      after synthesis)
+macros                                             62                    62
+standard cell area                                 25,322.9 um2          24,657.2 um2
+macro area                                         53,191.5 um2          53,191.5 um2
+die                                                500 x 500 um          500 x 500 um
+parasitics of the slacks           extracted       extracted             extracted
+worst setup slack, slow corner     at least 0      +160.3 ps             +324.4 ps
+worst hold slack, slow corner      at least 0      +53.2 ps              +60.8 ps
+worst setup slack, fast corner     at least 0      +584.5 ps             +756.2 ps
+worst hold slack, fast corner      at least 0      +11.7 ps              +16.0 ps
+router DRC violations              0               0                     0
+unrouted nets                      0               0 of 199,550          0 of 192,799
+routed netlist equal to the RTL    proved          proved                proved
+=================================  ==============  ====================  ====================
 
-The clock tree step reported an insertion delay of 467 to 484 ps with 17 ps of
-skew at the slow corner. The hold repair found no violation after the clock tree
-and added 3,707 buffers after global routing. An earlier run of the same steps
-from the same netlist gave the same figures.
+On this release the clock tree has an insertion delay of 487 to 502 ps with
+15 ps of skew at the slow corner (467 to 484 ps and 17 ps at a96a220). At a96a220
+the hold repair found no violation after the clock tree and added 3,707 buffers
+after global routing, and an earlier run of the same steps from the same netlist
+gave the same figures.
 
 The equivalence checker proves the routed netlist equal to the reduced RTL with
 the 62 macros compared at their pins, registers matched freely and the RTL's

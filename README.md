@@ -99,7 +99,7 @@ figures of the load tests move a little from run to run (`doc/verification.rst`,
 | formal proofs at reduced size | every proof passes | 8 proofs pass, all unbounded | `make formal` |
 | mutants killed | 30, at most 2 waived | 28 of 30 killed, 2 waived | `make mutants` |
 | worst setup slack at 2.5 ns, slow corner, full size | at least 0 | +81.2 ps in the netlist view, no failing endpoint; the layout estimate, derated by 8%, meets the clock with 2 ps to spare (met; 347,163 cells) | `make synth` |
-| layout at reduced size, 2.5 ns, slow and fast corners | no DRC violation, every net routed, no negative slack | met: 0 violations, 0 of 192,799 nets unrouted; worst slack from extracted parasitics +324.4 ps setup and +60.8 ps hold at the slow corner, +756.2 ps and +16.0 ps at the fast corner (184,098 cells and 62 macros on a 500 um die) | `make pnr` |
+| layout at reduced size, 2.5 ns, slow and fast corners | no DRC violation, every net routed, no negative slack | met: 0 violations, 0 of 199,550 nets unrouted; worst slack from extracted parasitics +160.3 ps setup and +53.2 ps hold at the slow corner, +584.5 ps and +11.7 ps at the fast corner (190,709 cells and 62 macros on a 500 um die) | `make pnr` |
 | routed netlist equal to its RTL | proved | proved | `make pnr` |
 | synthesized full slice: one top-level test, and a run from X with control outputs known after reset and AXI traffic | pass | pass (netlist of 347,163 cells; ready first high in cycle 257, an acquire answered 5 cycles after acceptance; from X, 5 read and 1 write bursts, every response checked) | `make gates` |
 
@@ -204,7 +204,7 @@ notes), `syn/` (constraints), `pnr/` (layout settings and checks), `tools/`
 |---|---|
 | Use case 4 misses 10% when every group is backlogged | Under the second load the port accepts as many reads from every group, and the even groups merge 10 to 14% of theirs into pending entries, so they allocate about 134 a window against 151 for the odd groups. An admission that holds at most 33 misses cannot move that gap; two changes of the credit backlog were measured and made it worse (`doc/verification.rst`, "Every group backlogged"). |
 | The layout estimate meets the clock with little margin | `make synth` meets 2.5 ns with 81.2 ps to spare in the netlist view but only 2 ps in the layout estimate (derated by 8%), and the tightest estimated paths run through the T2 decision. Runs moved such paths by up to 200 ps after RTL changes in other units, because the netlist is flat, so a later change anywhere can bring a miss back and needs a new run (Synthesis and timing, sections "Latest run" and "Repeatability"). |
-| The reduced layout is not under 40,000 cells | the full-width data path keeps about 12,000 registers, so the smallest sizes that keep every structure give about 158,000 cells after synthesis (`doc/layout.rst`) |
+| The reduced layout is not under 40,000 cells | the full-width data path keeps about 12,000 registers, so the smallest sizes that keep every structure give about 163,000 cells after synthesis (`doc/layout.rst`) |
 | Two mutants are waived, not killed | M23 and M24 change reset values that no test tells apart; an equivalence check of each unit alone finds differences only under traffic that the slice never gives it during reset (`dv/mutants/waivers.tsv`) |
 | Tag writes of T2 and a fill to one way slice in different sets | T2 pauses one cycle instead of queueing and forwarding the later write |
 | Writes wait longer than needed on superseded entries | a write to a sector that a superseded entry fetches waits for that fill, and a write-target wait lasts until the entry is freed |
