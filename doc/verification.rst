@@ -1430,10 +1430,13 @@ used 20 CPU minutes in all, so on eight idle cores it should take a few minutes.
 That was not measured.
 
 A whole ``.ci/run`` on a clean clone, with an empty home folder, on the 8-core
-machine (``JOBS`` 8) took 970 s while a layout run used three of the cores: lint,
-elaboration check, the nine formal proofs, coverage with its 109 cover points,
-the 30 mutant rows and ``make test`` with 139 regression runs, all passing but the
-one listed known failure. An earlier run of 29 mutant rows and 109 regression
+machine (``JOBS`` 8) took 1,025 s while a layout run used four of the cores: lint
+and elaboration check of the slice and the atomic unit, the eight formal proofs,
+coverage of the slice with its 126 cover points and of the atomic unit, the 30
+mutant rows, and ``make test`` with the unit testbenches, 172 regression runs of
+the slice (171 passed, one listed known failure) and the atomic unit's 38 runs
+alone and 13 in front of the slice. An earlier run, before the atomic unit, took
+970 s. An earlier run of 29 mutant rows and 109 regression
 runs on the idle machine took 693 s.
 
 With few build jobs Verilator concatenates its generated files into a few large
