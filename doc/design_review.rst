@@ -455,7 +455,7 @@ in which a slot that T2 sends back becomes the youngest.
      - severity
      - fix
      - covered by
-   * - R1
+   * - O1
      - If the order rules read the age that a re-arm changes, a write of one
        group and line that T2 sends back becomes younger than a later read of
        the same group and line, and the read passes it. In the same way one
