@@ -3,6 +3,7 @@ module tb;
   import bzm_amo_pkg::*;
 
   localparam int unsigned OWN = 63;
+  localparam int unsigned FAIL_LINES = 0;
   localparam logic [ADDR_W-1:0] WB_BASE = 48'h0000_0010_0000;
   localparam logic [ADDR_W-1:0] WT_BASE = 48'h0000_0020_0000;
   localparam logic [ADDR_W-1:0] ST_BASE = 48'h0000_0030_0000;
@@ -98,12 +99,7 @@ module tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  task automatic check(input logic condition, input string what);
-    if (!condition) begin
-      errors++;
-      $display("FAIL cycle %0d: %s", cycle, what);
-    end
-  endtask
+  `include "check.svh"
 
   task automatic idle_inputs();
     req_valid    = 1'b0;

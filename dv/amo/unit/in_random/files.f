@@ -1,3 +1,4 @@
++incdir+dv/amo/unit/common
 rtl/bzm_pkg.sv
 rtl/amo/bzm_amo_pkg.sv
 rtl/amo/bzm_amo_in.sv

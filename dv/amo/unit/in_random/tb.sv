@@ -3,6 +3,7 @@ module tb;
   import bzm_amo_pkg::*;
 
   localparam int unsigned OWN = 63;
+  localparam int unsigned FAIL_LINES = 19;
   localparam int unsigned REQUESTS = 3000;
   localparam logic [ADDR_W-1:0] WB_BASE = 48'h0000_0010_0000;
   localparam logic [ADDR_W-1:0] WT_BASE = 48'h0000_0020_0000;
@@ -121,14 +122,7 @@ module tb;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  task automatic check(input logic condition, input string what);
-    if (!condition) begin
-      errors++;
-      if (errors < 20) begin
-        $display("FAIL cycle %0d: %s", cycle, what);
-      end
-    end
-  endtask
+  `include "check.svh"
 
   // REFERENCE DECODE
   function automatic expect_t reference(
