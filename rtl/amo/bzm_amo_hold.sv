@@ -83,6 +83,8 @@ module bzm_amo_hold
   logic [HOLD_ENTRIES-1:0] fetch_wait_r;  // an atomic waiting for a fetch
   logic [HOLD_ENTRIES-1:0] failed_r;  // that fetch failed
   logic [HOLD_ENTRIES-1:0] failed_nxt;
+  logic [HOLD_ENTRIES-1:0] half_r;  // chunk of the line
+  logic [HOLD_ENTRIES-1:0] local_r;  // a local atomic
   logic [HOLD_ENTRIES-1:0] before_r[HOLD_ENTRIES];  // older entries of the same line
   logic [HOLD_ENTRIES-1:0] older_r[HOLD_ENTRIES];  // every older entry
 
@@ -385,6 +387,18 @@ module bzm_amo_hold
       end
     end
 
+    // The local atomics of the chunk queued behind a failed one fail with it, because
+    // the buffer frees the entry and they would otherwise fetch the chunk again. Only
+    // the atomic whose own fetch failed marks them. An atomic still behind a marked one
+    // came after the failed one left, so it must fetch the chunk again.
+    if (leave && candidate_failed && fetch_wait_r[retry_slot_r]) begin
+      for (int i = 0; i < HOLD_ENTRIES; i++) begin
+        if (line_eq[i] && local_r[i] && half_r[i] == candidate.chunk[0]) begin
+          failed_nxt[i] = 1'b1;
+        end
+      end
+    end
+
     // An entry set to wait in this cycle takes the wake-ups of this cycle, because
     // its check saw the state before them.
     if (insert || update) begin
@@ -430,6 +444,8 @@ module bzm_amo_hold
         older_r[k][free_slot]  <= 1'b0;
       end
       line_r[free_slot]   <= candidate_line;
+      half_r[free_slot]   <= candidate.chunk[0];
+      local_r[free_slot]  <= candidate.cls == CLASS_LOCAL;
       id_r[free_slot]     <= candidate.id;
       before_r[free_slot] <= line_eq;
       older_r[free_slot]  <= valid_r;

@@ -26,6 +26,7 @@ module tb;
   int unsigned                   allocs;
   int unsigned                   cleans;
   int unsigned                   frees;
+  int unsigned                   allocs_before_full;
   logic        [      BUF_W-1:0] last_clean;
   logic        [      BUF_W-1:0] last_free;
   logic                          last_far_hit;
@@ -105,17 +106,27 @@ module tb;
     dec_valid = 1'b0;
   endtask
 
-  task automatic expect_left(input out_e kind, input logic [TXN_TAG_W-1:0] tag, input string what);
+  // next request to leave I2, within 30 cycles
+  task automatic next_left(input string what, output left_t l, output logic seen);
     int unsigned waited = 0;
     while (left.size() == 0 && waited < 30) begin
       @(posedge clk);
       #1;
       waited++;
     end
-    if (left.size() == 0) begin
-      check(1'b0, {what, ": nothing left I2"});
+    seen = left.size() != 0;
+    if (seen) begin
+      l = left.pop_front();
     end else begin
-      left_t l = left.pop_front();
+      check(1'b0, {what, ": nothing left I2"});
+    end
+  endtask
+
+  task automatic expect_left(input out_e kind, input logic [TXN_TAG_W-1:0] tag, input string what);
+    left_t l;
+    logic  seen;
+    next_left(what, l, seen);
+    if (seen) begin
       check(l.kind == kind && l.tag == tag, $sformatf(
             "%s: left as %s tag %0d, expected %s tag %0d",
             what,
@@ -127,10 +138,47 @@ module tb;
     end
   endtask
 
+  task automatic expect_error(input logic [TXN_TAG_W-1:0] tag, input string what);
+    left_t l;
+    logic  seen;
+    next_left(what, l, seen);
+    if (seen) begin
+      check(l.kind == OUT_RSP && l.tag == tag && l.error, $sformatf(
+            "%s: left as %s tag %0d error %0d, expected an error answer of tag %0d",
+            what,
+            l.kind.name(),
+            l.tag,
+            l.error,
+            tag
+            ));
+    end
+  endtask
+
   task automatic expect_quiet(input string what);
     wait_cycles(3);
     check(left.size() == 0, $sformatf("%s: %0d requests left I2", what, left.size()));
     left.delete();
+  endtask
+
+  // offer an atomic of a missing chunk, which allocates `entry` and leaves its fetch in flight
+  task automatic offer_miss(input int unsigned entry, input amo_req_t r);
+    alloc_ok    = 1'b1;
+    alloc_entry = BUF_W'(entry);
+    offer(r);
+    alloc_ok = 1'b0;
+    buf_tags[entry].valid    = 1'b1;
+    buf_tags[entry].chunk    = r.chunk;
+    buf_tags[entry].fetching = 1'b1;
+  endtask
+
+  // the fetch of `entry` fails
+  task automatic fail_fetch(input int unsigned entry);
+    buf_tags[entry] = '0;
+    buf_fail[entry] = 1'b1;
+    buf_wake[entry] = 1'b1;
+    wait_cycles(1);
+    buf_fail[entry] = 1'b0;
+    buf_wake[entry] = 1'b0;
   endtask
 
   task automatic pulse_wake(input int unsigned entry);
@@ -176,14 +224,8 @@ module tb;
     expect_left(OUT_LOCAL, 8'd2, "atomic on a valid entry");
 
     // MISS: ALLOCATE, HOLD, WAKE ON THE FETCH, THEN THE PLAIN READ BEHIND IT
-    alloc_ok    = 1'b1;
-    alloc_entry = 5'd5;
-    offer(make(REQ_ATOMIC, CLASS_LOCAL, chunk_at(30, 0), 6'd3, 8'd3));
+    offer_miss(5, make(REQ_ATOMIC, CLASS_LOCAL, chunk_at(30, 0), 6'd3, 8'd3));
     check(allocs == 1, "no allocation for a missing chunk");
-    alloc_ok = 1'b0;
-    buf_tags[5].valid    = 1'b1;
-    buf_tags[5].chunk    = chunk_at(30, 0);
-    buf_tags[5].fetching = 1'b1;
     wait_cycles(1);
     check(held_ids[3] && evt_hold, "missing atomic not held");
     offer(make(REQ_READ, CLASS_PASS, chunk_at(30, 1), 6'd4, 8'd4));
@@ -252,21 +294,96 @@ module tb;
     buf_tags[9] = '0;
 
     // FAILED FETCH ANSWERS THE WAITING ATOMIC WITH ERROR
-    alloc_ok    = 1'b1;
-    alloc_entry = 5'd7;
-    offer(make(REQ_ATOMIC, CLASS_LOCAL, chunk_at(50, 0), 6'd9, 8'd9));
-    alloc_ok = 1'b0;
-    buf_tags[7].valid    = 1'b1;
-    buf_tags[7].chunk    = chunk_at(50, 0);
-    buf_tags[7].fetching = 1'b1;
+    offer_miss(7, make(REQ_ATOMIC, CLASS_LOCAL, chunk_at(50, 0), 6'd9, 8'd9));
     wait_cycles(2);
-    buf_tags[7] = '0;
-    buf_fail[7] = 1'b1;
-    buf_wake[7] = 1'b1;
-    wait_cycles(1);
-    buf_fail[7] = 1'b0;
-    buf_wake[7] = 1'b0;
+    fail_fetch(7);
     expect_left(OUT_RSP, 8'd9, "atomic whose fetch failed");
+
+    // FAILED FETCH ANSWERS EVERY ATOMIC OF THE CHUNK QUEUED BEHIND THE FIRST
+    // Later fetches would succeed, so a second allocation of the chunk shows a refetch.
+    // The atomic of the line's other chunk is not failed.
+    begin
+      int unsigned count_before;
+      count_before = allocs;
+      offer_miss(12, make(REQ_ATOMIC, CLASS_LOCAL, chunk_at(80, 0), 6'd20, 8'd70));
+      offer(make(REQ_REDUCE, CLASS_LOCAL, chunk_at(80, 0), 6'd21, 8'd71));
+      offer(make(REQ_ATOMIC, CLASS_LOCAL, chunk_at(80, 0), 6'd22, 8'd72));
+      offer(make(REQ_REDUCE, CLASS_LOCAL, chunk_at(80, 0), 6'd23, 8'd73));
+      offer(make(REQ_ATOMIC, CLASS_LOCAL, chunk_at(80, 1), 6'd24, 8'd74));
+      expect_quiet("atomics of a chunk while its fetch is in flight");
+      alloc_ok    = 1'b1;
+      alloc_entry = 5'd13;
+      fail_fetch(12);
+      expect_error(8'd70, "first atomic of a failed fetch");
+      expect_error(8'd71, "second atomic of a failed fetch");
+      expect_error(8'd72, "third atomic of a failed fetch");
+      expect_error(8'd73, "fourth atomic of a failed fetch");
+      wait_cycles(2);
+      alloc_ok = 1'b0;
+      check(allocs == count_before + 2, $sformatf(
+            "%0d allocations for one failed fetch and the other chunk, expected 2",
+            allocs - count_before));
+      check(held_ids[24] && !held_ids[21] && !held_ids[22] && !held_ids[23],
+            "queue after the failed fetch holds more than the other chunk's atomic");
+      buf_tags[13].valid = 1'b1;
+      buf_tags[13].chunk = chunk_at(80, 1);
+      pulse_wake(13);
+      expect_left(OUT_LOCAL, 8'd74, "atomic of the other chunk after its own fetch");
+      buf_tags[13] = '0;
+    end
+
+    // AN ATOMIC FAILED BEHIND A FAILED FETCH DOES NOT FAIL THE NEXT ONE
+    // A plain read of the other chunk, held by a unit write, keeps the second atomic
+    // queued, and a third one arrives after the first was answered. The third was
+    // never waiting on the failed fetch, so it must fetch the chunk again.
+    begin
+      int unsigned count_before;
+      buf_tags[15].valid   = 1'b1;
+      buf_tags[15].chunk   = chunk_at(90, 1);
+      buf_tags[15].writing = 1'b1;
+      alloc_ok             = 1'b1;
+      alloc_entry          = 5'd14;
+      offer(make(REQ_ATOMIC, CLASS_LOCAL, chunk_at(90, 0), 6'd30, 8'd100));
+      alloc_ok              = 1'b0;
+      buf_tags[14].valid    = 1'b1;
+      buf_tags[14].chunk    = chunk_at(90, 0);
+      buf_tags[14].fetching = 1'b1;
+      offer(make(REQ_READ, CLASS_PASS, chunk_at(90, 1), 6'd31, 8'd101));
+      offer(make(REQ_REDUCE, CLASS_LOCAL, chunk_at(90, 0), 6'd32, 8'd102));
+      expect_quiet("atomics and read of a line before the fetch");
+      buf_tags[14] = '0;
+      buf_fail[14] = 1'b1;
+      buf_wake[14] = 1'b1;
+      wait_cycles(1);
+      buf_fail[14] = 1'b0;
+      buf_wake[14] = 1'b0;
+      expect_error(8'd100, "atomic whose fetch failed");
+      expect_quiet("read and atomic while the unit write is in flight");
+      count_before = allocs;
+      alloc_ok     = 1'b1;
+      alloc_entry  = 5'd16;
+      offer(make(REQ_REDUCE, CLASS_LOCAL, chunk_at(90, 0), 6'd33, 8'd103));
+      buf_tags[15].writing = 1'b0;
+      pulse_wake(15);
+      expect_left(OUT_PASS, 8'd101, "read after the unit write");
+      expect_error(8'd102, "atomic queued behind the failed fetch");
+      for (int c = 0; c < 10 && allocs == count_before && left.size() == 0; c++) begin
+        wait_cycles(1);
+      end
+      alloc_ok = 1'b0;
+      check(left.size() == 0, "atomic accepted after the failed fetch left without a fetch");
+      left.delete();
+      check(allocs == count_before + 1, $sformatf(
+            "%0d allocations for the atomic accepted after the failed fetch, expected 1",
+            allocs - count_before));
+      buf_tags[16].valid = 1'b1;
+      buf_tags[16].chunk = chunk_at(90, 0);
+      pulse_wake(16);
+      expect_left(OUT_LOCAL, 8'd103, "atomic accepted after the failed fetch, after its own fetch");
+      check(!evt_hold, "queue not empty after the line drained");
+      buf_tags[15] = '0;
+      buf_tags[16] = '0;
+    end
 
     // BUCKET BLOCK HOLDS A PLAIN REQUEST
     bucket_block[bucket_of(LINE_W'(60))] = 1'b1;
@@ -301,6 +418,7 @@ module tb;
     buf_tags[11] = '0;
 
     // QUEUE FULL: SIXTEEN WAIT FOR AN ENTRY, THE NEXT ONE STALLS, A FENCE STILL PASSES
+    allocs_before_full = allocs;
     for (int i = 0; i < HOLD_ENTRIES; i++) begin
       offer(make(REQ_ATOMIC, CLASS_LOCAL, chunk_at(100 + i, 0), 6'd11, 8'(32 + i)));
     end
@@ -317,8 +435,8 @@ module tb;
     expect_left(OUT_PASS, 8'd61, "fence past a full queue");
     alloc_ok = 1'b1;
     wait_cycles(40);
-    check(allocs == 3 + HOLD_ENTRIES, $sformatf(
-          "%0d allocations for the waiting atomics", allocs - 3));
+    check(allocs == allocs_before_full + HOLD_ENTRIES, $sformatf(
+          "%0d allocations for the waiting atomics", allocs - allocs_before_full));
     alloc_ok = 1'b0;
 
     wait_cycles(5);
