@@ -111,6 +111,7 @@ module bzm_amo_in
   logic                          own_error_r;  // the unit's own release failed
   logic                          own_error_nxt;
   logic                          drained;
+  logic                          plain_die;  // plain DIE release, step 1 only
 
   // DECODE CHECKS
   always_comb begin
@@ -199,6 +200,7 @@ module bzm_amo_in
   assign head_wide = head.req.scope == bzm_pkg::SCOPE_DEVICE ||
                      head.req.scope == bzm_pkg::SCOPE_SYSTEM;
   assign drained = !i_held_ids[head.req.id] && !i_far_busy_ids[head.req.id];
+  assign plain_die = head.release_part && !head_atomic && !head_wide;
 
   always_comb begin
     o_dec_valid = 1'b0;
@@ -214,6 +216,8 @@ module bzm_amo_in
         o_err_valid = 1'b1;
       end else if (!head.release_part) begin
         o_dec_valid = 1'b1;
+      end else if (plain_die && (step_r == STEP_IDLE || step_r == STEP_DRAIN)) begin
+        o_dec_valid = drained && i_rel_room[head.req.id];
       end else if (step_r == STEP_DONE) begin
         if (head_atomic && (part_error_r || own_error_r)) begin
           o_err_valid = 1'b1;
@@ -232,6 +236,8 @@ module bzm_amo_in
   assign take = (o_dec_valid && i_dec_ready) || (o_err_valid && i_err_ready);
 
   // RELEASE PART STEPS
+  // A plain DIE release is offered from its first cycle at the head once its requester
+  // is drained. When I2 does not take it, it waits in STEP_DONE, where it stays offered.
   always_comb begin
     step_nxt       = step_r;
     part_error_nxt = part_error_r;
@@ -246,17 +252,26 @@ module bzm_amo_in
       STEP_IDLE: begin
         part_error_nxt = 1'b0;
         own_error_nxt  = 1'b0;
-        if (head_valid && head.release_part) begin
+        if (head_valid && plain_die) begin
+          if (drained && !take) begin
+            step_nxt = STEP_DONE;
+          end else if (!drained) begin
+            step_nxt = STEP_DRAIN;
+          end
+        end else if (head_valid && head.release_part) begin
           step_nxt = STEP_DRAIN;
         end
       end
       STEP_DRAIN: begin
-        if (drained) begin
-          if (head_atomic) begin
-            step_nxt = STEP_RELEASE;
-          end else begin
-            step_nxt = head_wide ? STEP_FLUSH : STEP_DONE;
+        if (plain_die) begin
+          if (take) begin
+            step_nxt = STEP_IDLE;
+          end else if (drained) begin
+            step_nxt = STEP_DONE;
           end
+        end else if (drained) begin
+          // a plain release here is wide
+          step_nxt = head_atomic ? STEP_RELEASE : STEP_FLUSH;
         end
       end
       STEP_RELEASE: begin

@@ -56,6 +56,7 @@ module tb;
   int unsigned releases_seen;
   logic [REQ_ID_W-1:0] release_id;
   logic [TXN_TAG_W-1:0] release_tag;
+  int unsigned release_at;
 
   assign no_tags  = '0;
   assign no_slots = '0;
@@ -162,6 +163,36 @@ module tb;
 
   `include "check.svh"
 
+  // offer one DIE request until the unit takes it, and give the cycle it was taken in
+  task automatic offer(input logic [2:0] op, input logic [ADDR_W-1:0] addr, input logic [1:0] sem,
+                       input logic [REQ_ID_W-1:0] id, input logic [TXN_TAG_W-1:0] tag,
+                       output int unsigned taken_at);
+    req_valid = 1'b1;
+    req_op    = op;
+    req_scope = 2'(bzm_pkg::SCOPE_DIE);
+    req_addr  = addr;
+    req_sem   = sem;
+    req_id    = id;
+    req_tag   = tag;
+    @(negedge clk);
+    while (!req_ready) @(negedge clk);
+    taken_at = cycle;
+    @(posedge clk);
+    #1;
+    req_valid = 1'b0;
+  endtask
+
+  // answer the release the slice model saw last
+  task automatic answer_release();
+    inject     = 1'b1;
+    inject_id  = release_id;
+    inject_tag = release_tag;
+    while (!(dn_rsp_valid && !echo && dn_rsp_ready)) @(negedge clk);
+    inject = 1'b0;
+    @(posedge clk);
+    #1;
+  endtask
+
   // SLICE MODEL
   // Every read or write is answered two cycles after the slice takes it, so the
   // unit's own cycles are what the checks measure. Releases are answered by the test.
@@ -177,6 +208,7 @@ module tb;
           releases_seen++;
           release_id  = dn_req_id;
           release_tag = dn_req_tag;
+          release_at  = cycle;
         end else begin
           if (accepted_at.exists({dn_req_id, 8'(dn_req_addr[13:6])})) begin
             int unsigned waited;
@@ -251,6 +283,7 @@ module tb;
 
   initial begin
     int unsigned first;
+    int unsigned atomic_at;
     int unsigned rate_accepted;
     errors            = 0;
     cycle             = 0;
@@ -311,18 +344,7 @@ module tb;
              rate_accepted, RATE_CYCLES, worst_in);
 
     // RELEASE PART OF A FAR ATOMIC
-    req_valid = 1'b1;
-    req_op    = 3'(REQ_ATOMIC);
-    req_scope = 2'(bzm_pkg::SCOPE_DIE);
-    req_addr  = UC_BASE;
-    req_sem   = 2'(SEM_RELEASE);
-    req_id    = 6'd7;
-    req_tag   = 8'hE1;
-    @(negedge clk);
-    while (!req_ready) @(negedge clk);
-    @(posedge clk);
-    #1;
-    req_valid = 1'b0;
+    offer(3'(REQ_ATOMIC), UC_BASE, 2'(SEM_RELEASE), 6'd7, 8'hE1, atomic_at);
     first = cycle;
     while (releases_seen == 0 && cycle < first + 20) begin
       @(posedge clk);
@@ -333,17 +355,23 @@ module tb;
     repeat (3) @(posedge clk);
     #1;
     check(far_taken == 0, "atomic went far before its release was answered");
-    inject     = 1'b1;
-    inject_id  = release_id;
-    inject_tag = release_tag;
-    while (!(dn_rsp_valid && !echo && dn_rsp_ready)) @(negedge clk);
-    inject = 1'b0;
-    @(posedge clk);
-    #1;
+    answer_release();
     repeat (6) @(posedge clk);
     #1;
     check(far_taken == 1 && far_tag == 8'hE1, "atomic not sent far after its release part");
     check(!rsp_valid, "the release part's answer went upstream");
+
+    // PLAIN DIE RELEASE REACHES THE SLICE PORT IN THE SECOND CYCLE AFTER ACCEPTANCE
+    offer(3'(REQ_RELEASE), '0, 2'(SEM_RELAXED), 6'd9, 8'hE2, first);
+    while (releases_seen == 1 && cycle < first + 20) begin
+      @(posedge clk);
+      #1;
+    end
+    check(releases_seen == 2 && release_id == 6'd9, "plain DIE release never reached the slice");
+    check(release_at == first + 2, $sformatf(
+          "plain DIE release reached the slice %0d cycles after acceptance", release_at - first));
+    answer_release();
+    check(rsp_valid && rsp_id == 6'd9 && rsp_tag == 8'hE2, "plain DIE release not answered upstream");
 
     if (errors == 0) begin
       $display("PASS bzm_amo front after %0d cycles", cycle);

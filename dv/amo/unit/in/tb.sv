@@ -389,6 +389,25 @@ module tb;
     rel_room[5] = 1'b1;
     expect_dec(CLASS_PASS, 8'd42, "plain DIE release");
 
+    // PLAIN DIE RELEASE IS OFFERED IN THE CYCLE AFTER ITS ACCEPTANCE, AS A READ IS
+    // Each send returns one step into the cycle after the acceptance.
+    send(3'(REQ_READ), 2'd0, WB_BASE, '1, 4'd0, 3'd0, 2'd0, 6'd8, 8'd44);
+    check(dec_valid && dec.tag == 8'd44, "read not offered in the cycle after its acceptance");
+    expect_dec(CLASS_PASS, 8'd44, "read before a plain release");
+    send(3'(REQ_RELEASE), 2'(bzm_pkg::SCOPE_DIE), '0, '0, 4'd0, 3'd0, 2'd0, 6'd8, 8'd45);
+    check(dec_valid && dec.tag == 8'd45,
+          "plain DIE release not offered in the cycle after its acceptance");
+    repeat (3) begin
+      wait_cycles(1);
+      check(dec_valid && dec.tag == 8'd45 && dec.op == REQ_RELEASE && !dec.rel_error,
+            "plain DIE release withdrawn or changed while I2 was not ready");
+    end
+    check(!fence_valid && !flush_valid, "plain DIE release sent a release or flush of its own");
+    expect_dec(CLASS_PASS, 8'd45, "plain DIE release");
+    send(3'(REQ_RELEASE), 2'(bzm_pkg::SCOPE_DIE), '0, '0, 4'd0, 3'd0, 2'd0, 6'd8, 8'd46);
+    check(dec_valid && dec.tag == 8'd46, "second plain DIE release not offered at once");
+    expect_dec(CLASS_PASS, 8'd46, "second plain DIE release");
+
     // PLAIN SYSTEM RELEASE WITH A FAILED OWN RELEASE
     send(3'(REQ_RELEASE), 2'(bzm_pkg::SCOPE_SYSTEM), '0, '0, 4'd0, 3'd0, 2'd0, 6'd6, 8'd43);
     wait_cycles(3);
