@@ -137,7 +137,9 @@ module bzm_amo_far
   logic [TXNS-1:0] txn_error_r;
   logic [TXNS-1:0][SEQ_W-1:0] txn_b_seq_r;
   logic [TXNS-1:0][SEQ_W-1:0] txn_r_seq_r;
-  logic [FAR_CNT_W-1:0] outstanding_r;
+  logic [FAR_CNT_W-1:0] pending_r;  // between the AW handshake and the last response
+  logic [FAR_CNT_W-1:0] pending_nxt;
+  logic aw_taken_r;
 
   // INPUT REGISTER
   logic in_valid_r;
@@ -437,6 +439,18 @@ module bzm_amo_far
 
   assign retire = |finished;
 
+  // PENDING COUNT
+  // Both ends are seen one cycle late, the AW handshake from a register and the last
+  // response at its match. The event is the next count, so in each cycle it gives the
+  // transactions whose AW handshake came before that cycle and whose last response did
+  // not. A B and an R can end two transactions.
+  logic end_b;
+  logic end_r;
+
+  assign end_b = |(b_match & (txn_r_done_r | ~txn_has_r_r | r_match));
+  assign end_r = |(r_match & txn_b_done_r);
+  assign pending_nxt = pending_r + FAR_CNT_W'(aw_taken_r) - FAR_CNT_W'(end_b) - FAR_CNT_W'(end_r);
+
   // RESPONSES
   logic [FAR_REQS-1:0] req_done;
   logic [FAR_REQS-1:0] req_failed;
@@ -654,17 +668,19 @@ module bzm_amo_far
   // TRANSACTION REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      txn_valid_r   <= '0;
-      outstanding_r <= '0;
+      txn_valid_r <= '0;
+      aw_taken_r  <= 1'b0;
+      pending_r   <= '0;
     end else begin
       if (issue) txn_valid_r[free_txn] <= 1'b1;
       if (retire) txn_valid_r[retire_txn] <= 1'b0;
-      outstanding_r <= outstanding_r + FAR_CNT_W'(issue) - FAR_CNT_W'(retire);
+      aw_taken_r <= o_awvalid && i_awready;
+      pending_r  <= pending_nxt;
     end
   end
 
-  // A transaction is counted from its choice, and its fields and sequence numbers are
-  // written when AW/W take it from the queue, which is the order memory sees.
+  // A transaction takes its table entry at its choice, and its fields and sequence
+  // numbers are written when AW/W take it from the queue, which is the order memory sees.
   always_ff @(posedge i_clk) begin
     if (issue) begin
       txn_sent_r[free_txn]   <= 1'b0;
@@ -843,7 +859,7 @@ module bzm_amo_far
   assign o_rready         = axi_ready_r;
 
   assign o_evt_far        = evt_far_r;
-  assign o_evt_pending    = outstanding_r;
+  assign o_evt_pending    = pending_nxt;
   assign o_evt_far_error  = retire && txn_error_r[retire_txn];
   assign o_evt_drop_error = evt_drop_error_r;
 
@@ -906,14 +922,11 @@ module bzm_amo_far
       o_rsp
   ))
   else $error("bzm_amo_far: response changed before it was taken");
-  a_outstanding_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r <= FAR_CNT_W'(FAR_OUTSTANDING))
-  else $error("bzm_amo_far: more than 32 AXI atomics outstanding");
-  a_outstanding_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r == FAR_CNT_W'($countones(
-      txn_valid_r
+  a_pending_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_nxt <= FAR_CNT_W'($countones(
+      txn_valid_r & txn_sent_r
   )))
-  else $error("bzm_amo_far: outstanding count differs from the transaction table");
+  else $error("bzm_amo_far: more AXI atomics pending than sent and unretired");
   a_one_slot_per_chunk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_dup == '0)
   else $error("bzm_amo_far: two slots hold one chunk");
@@ -961,7 +974,7 @@ module bzm_amo_far
   else $error("bzm_amo_far: wake of a slot still in use");
 
   c_outstanding_full :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r == FAR_CNT_W'(FAR_OUTSTANDING));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) &txn_valid_r);
   c_drop_failed :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_drop_error);
   c_join :

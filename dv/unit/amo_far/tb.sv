@@ -352,6 +352,7 @@ module tb;
     logic [2:0]            size;
     logic [AXI_ATOP_W-1:0] atop;
     logic [AXI_USER_W-1:0] user;
+    longint                taken;  // cycle of the AW handshake
   } aw_t;
 
   typedef struct {
@@ -379,6 +380,13 @@ module tb;
   int max_outstanding = 0;
   longint pending_sum = 0;
   longint pending_cycles = 0;
+  longint txn_aw_at[int];
+  longint pending_total = 0;  // pending count summed over every cycle
+  longint interval_total = 0;  // cycles from AW handshake to last response, summed
+  int unsigned closed_total = 0;  // AXI atomics whose last response was taken
+  int unsigned pending_peak = 0;
+  int open_before = 0;  // outstanding at the start of the cycle
+  int unsigned pending_misses = 0;  // cycles whose pending event differs from open_before
 
   function automatic logic [63:0] axi_apply(input aw_t aw, input logic [63:0] old,
                                             input logic [63:0] x, input logic [63:0] c,
@@ -463,6 +471,7 @@ module tb;
     beat.data = {8{rnd32()}};
     beat.txn = txn_next;
     txn_owed[txn_next] = aw.atop[5] ? 2 : 1;
+    txn_aw_at[txn_next] = aw.taken;
     txn_next++;
     for (int b = 0; b < int'(bytes); b++) beat.data[8*(offset+b)+:8] = old[8*b+:8];
     beat.due = cycle + lat_min + rnd(lat_max - lat_min + 1);
@@ -500,6 +509,9 @@ module tb;
   task automatic beat_taken(input beat_t beat);
     txn_owed[beat.txn]--;
     if (txn_owed[beat.txn] == 0) begin
+      interval_total += cycle - txn_aw_at[beat.txn];
+      closed_total++;
+      txn_aw_at.delete(beat.txn);
       txn_owed.delete(beat.txn);
       outstanding--;
     end
@@ -582,6 +594,7 @@ module tb;
       tags_seen = tags;
 
       // AW and W
+      open_before = outstanding;
       if (awvalid && awready) begin
         aw_t aw;
         if (aw_order[chunk_of(awaddr)].size() == 0)
@@ -599,6 +612,7 @@ module tb;
         aw.size = awsize;
         aw.atop = awatop;
         aw.user = awuser;
+        aw.taken = cycle;
         aw_queue.push_back(aw);
         aw_count++;
         outstanding++;
@@ -665,6 +679,14 @@ module tb;
         pending_sum += evt_pending;
       end
       pending_cycles++;
+      pending_total += evt_pending;
+      if (evt_pending > pending_peak) pending_peak = evt_pending;
+      if (int'(evt_pending) != open_before) begin
+        if (pending_misses == 0)
+          $display("cycle %0d: pending event %0d, %0d AXI atomics outstanding", cycle, evt_pending,
+                   open_before);
+        pending_misses++;
+      end
 
       if (cycle > WATCHDOG_CYCLES) $fatal(1, "FAIL amo_far: watchdog at %0d cycles", cycle);
     end
@@ -847,6 +869,45 @@ module tb;
       fail($sformatf("%0d requests unanswered after %0d cycles", expected.size(), limit));
   endtask
 
+  // EXACT PENDING COUNT
+  // The sum is compared at quiet points only, where every AXI atomic counted so far has
+  // closed. Each cycle's event must count the AXI atomics whose AW handshake came in an
+  // earlier cycle and whose last response did not.
+  longint pending_mark = 0;
+  longint interval_mark = 0;
+  int unsigned closed_mark = 0;
+  int unsigned misses_mark = 0;
+
+  task automatic check_pending(input string phase);
+    int unsigned waited;
+    longint pending;
+    longint intervals;
+    waited = 0;
+    while ((outstanding != 0 || evt_pending != 0) && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (4) @(posedge clk);
+    pending   = pending_total - pending_mark;
+    intervals = interval_total - interval_mark;
+    $display("pending count, %s: %0d AXI atomics, pending sum %0d, AW to last response %0d, peak %0d",
+             phase, closed_total - closed_mark, pending, intervals, pending_peak);
+    if (outstanding != 0) fail($sformatf("%s: %0d AXI atomics still open", phase, outstanding));
+    if (evt_pending != 0) fail($sformatf("%s: %0d pending when idle", phase, evt_pending));
+    if (pending != intervals)
+      fail($sformatf("%s: pending count summed to %0d over %0d AXI atomics, expected %0d", phase,
+                     pending, closed_total - closed_mark, intervals));
+    if (pending_misses != misses_mark)
+      fail($sformatf("%s: pending event differs from the AXI atomics outstanding in %0d cycles",
+                     phase, pending_misses - misses_mark));
+    if (pending_peak > FAR_OUTSTANDING)
+      fail($sformatf("%s: %0d AXI atomics pending at once", phase, pending_peak));
+    pending_mark  = pending_total;
+    interval_mark = interval_total;
+    closed_mark   = closed_total;
+    misses_mark   = pending_misses;
+  endtask
+
   int unsigned stall_aw;
 
   initial begin
@@ -878,6 +939,7 @@ module tb;
 
     // DIRECTED TIMING
     directed_timing();
+    check_pending("directed timing");
 
     // OUTSTANDING LIMIT
     // Requests of every lane, more than 32 in all, with memory stalled: exactly 32 AWs go out.
@@ -896,6 +958,7 @@ module tb;
     axi_stall  = 0;
     full_lanes = 0;
     wait_quiet(5000);
+    check_pending("outstanding limit");
 
     // RANDOM TRAFFIC, SHORT LATENCY
     source_chunks = CHUNKS;
@@ -904,6 +967,7 @@ module tb;
     while (taken_count < take_limit) @(posedge clk);
     source_on = 0;
     wait_quiet(20000);
+    check_pending("short latency");
 
     // RANDOM TRAFFIC, 40 TO 400 CYCLES, MEMORY ALWAYS READY
     lat_min = 40;
@@ -920,6 +984,7 @@ module tb;
              pending_cycles);
     source_on = 0;
     wait_quiet(40000);
+    check_pending("long latency");
 
     // SINGLE LANES, 40 TO 400 CYCLES
     // Each request holds one entry for one AXI atomic, so 32 outstanding need 32 entries.
@@ -935,6 +1000,7 @@ module tb;
     source_on   = 0;
     single_lane = 0;
     wait_quiet(40000);
+    check_pending("single lanes");
 
     // FINAL MEMORY
     foreach (ref_mem[w]) begin
