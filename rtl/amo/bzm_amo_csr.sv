@@ -304,8 +304,11 @@ module bzm_amo_csr
   end
 
   // The setup-phase decode relies on every access phase following its own setup phase.
+  // An access phase may also go on from one that PREADY held, which happens only in
+  // cycle 0 after a setup phase in reset.
   a_access_after_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $past(setup))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    access |-> $past(setup) || ($past(access && !o_pready) && {i_pwrite, i_paddr} == request_r))
   else $error("bzm_amo_csr: APB access phase without a setup phase");
   a_setup_then_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -113,7 +113,7 @@ class Bench {
   explicit Bench(uint64_t seed) : rng_(seed) {}
 
   uint64_t failures = 0, reads = 0, writes = 0, slverrs = 0, clears = 0, leaves = 0, changes = 0,
-           irq_cycles = 0, flush_reads = 0;
+           irq_cycles = 0, flush_reads = 0, reset_accesses = 0;
 
   void run() {
     model_.reset();
@@ -122,7 +122,20 @@ class Bench {
     for (int i = 0; i < 4; i++) step(false);
     dut_->i_rst_n = 1;
     model_.pready = false;
-    while (cycle_ < CYCLES) transfer();
+
+    // accesses whose setup phase fell in reset, then ordinary ones to the same registers
+    access_across_reset(false, BZM_AMO_ID_OFFSET, 0);
+    access_across_reset(true, BZM_AMO_AGE_LIMIT_OFFSET, 77);
+    transfer(false, BZM_AMO_ID_OFFSET, 0);
+    transfer(true, BZM_AMO_AGE_LIMIT_OFFSET, 77);
+
+    while (cycle_ < CYCLES) {
+      random_transfer();
+      if (cycle_ >= CYCLES / 2 && reset_accesses == 2) {
+        access_across_reset(false, BZM_AMO_ID_OFFSET, 0);
+        access_across_reset(true, BZM_AMO_AGE_LIMIT_OFFSET, uint32_t(rng_()));
+      }
+    }
     dut_->final();
   }
 
@@ -302,18 +315,26 @@ class Bench {
     changes += m.region_change;
   }
 
-  // One APB access with its setup and access phases, then up to two idle cycles.
-  void transfer() {
+  void random_transfer() {
     uint32_t addr = random_offset();
     bool write = chance(500);
     uint32_t data = uint32_t(rng_());
     if (addr == BZM_AMO_CNT_CTRL_OFFSET && chance(700)) data &= ~BZM_AMO_CNT_CTRL_CLEAR_MASK;
     if (addr == BZM_AMO_CNT_CTRL_OFFSET && chance(300)) data |= BZM_AMO_CNT_CTRL_CLEAR_MASK;
+    transfer(write, addr, data);
+  }
+
+  void setup_phase(bool write, uint32_t addr, uint32_t data) {
     dut_->i_psel = 1;
     dut_->i_penable = 0;
     dut_->i_pwrite = write;
     dut_->i_paddr = addr;
     dut_->i_pwdata = data;
+  }
+
+  // One APB access with its setup and access phases, then up to two idle cycles.
+  void transfer(bool write, uint32_t addr, uint32_t data) {
+    setup_phase(write, addr, data);
     step(false);
     dut_->i_penable = 1;
     bool error = setup_error_;
@@ -323,6 +344,31 @@ class Bench {
     if (error) slverrs++;
     idle();
     for (unsigned i = pick(3); i > 0; i--) step(false);
+  }
+
+  // Reset with an APB setup phase in its last cycle. The access phase goes on from cycle 0,
+  // where PREADY is low, and must end in cycle 1 with no PSLVERR, PRDATA 0 and no write.
+  void access_across_reset(bool write, uint32_t addr, uint32_t data) {
+    dut_->i_rst_n = 0;
+    idle();
+    step(false);
+
+    // The model resets only now, since the registers hold their values until the first
+    // reset edge.
+    model_.reset();
+    setup_edge_ = setup_ok_ = setup_error_ = access_ok_ = false;
+    setup_value_ = 0;
+    step(false);
+    setup_phase(write, addr, data);
+    step(false);
+
+    dut_->i_rst_n = 1;
+    dut_->i_penable = 1;
+    step(false);
+    step(true);
+    reset_accesses++;
+    idle();
+    step(false);
   }
 };
 
@@ -337,12 +383,12 @@ int main(int argc, char** argv) {
   Bench b(seed);
   b.run();
   std::printf("seed %lu: %lu reads, %lu writes, %lu PSLVERR, %lu counter clears, %lu leave write-back, "
-              "%lu region changes, %lu interrupt cycles, %lu FLUSH_BUSY reads\n",
+              "%lu region changes, %lu interrupt cycles, %lu FLUSH_BUSY reads, %lu accesses across reset\n",
               (unsigned long)seed, (unsigned long)b.reads, (unsigned long)b.writes, (unsigned long)b.slverrs,
               (unsigned long)b.clears, (unsigned long)b.leaves, (unsigned long)b.changes,
-              (unsigned long)b.irq_cycles, (unsigned long)b.flush_reads);
+              (unsigned long)b.irq_cycles, (unsigned long)b.flush_reads, (unsigned long)b.reset_accesses);
   bool exercised = b.reads && b.writes && b.slverrs && b.clears && b.leaves && b.changes && b.irq_cycles &&
-                   b.flush_reads;
+                   b.flush_reads && b.reset_accesses == 4;
   if (!exercised) std::printf("ERROR: a register path was never exercised\n");
   if (b.failures || !exercised) {
     std::printf("FAIL amo_csr: %lu errors\n", (unsigned long)b.failures);
