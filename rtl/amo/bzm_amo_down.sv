@@ -449,8 +449,8 @@ module bzm_amo_down
     answer_rsp.op    = bzm_pkg::rsp_op_e'(i_dn_rsp_op);
     answer_rsp.id    = i_dn_rsp_id;
     answer_rsp.tag   = answer_slot.tag;
-    answer_rsp.data  = i_dn_rsp_data;
     answer_rsp.error = i_dn_rsp_error || answer_slot.force_error;
+    answer_rsp.data  = answer_rsp.error ? '0 : i_dn_rsp_data;
   end
 
   assign answer_write = answer && answer_own &&
@@ -830,6 +830,9 @@ module bzm_amo_down
       o_rsp_error
   ))
   else $error("bzm_amo_down: upstream response withdrawn or changed before it was taken");
+  a_error_data_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid && o_rsp_error |-> o_rsp_data == '0)
+  else $error("bzm_amo_down: error response with data");
   a_fill_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_fill_valid && !i_fill_ready |=> o_fill_valid && $stable(
