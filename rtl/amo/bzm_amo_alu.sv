@@ -129,6 +129,7 @@ module bzm_amo_alu
   logic                  s_float;
   logic [BUF_W-1:0]      s_entry;
   logic [MASK_W-1:0]     s_mask;
+  logic [MASK_W-1:0]     s_float_mask;  // bytes taken from the F32 sum
   logic [CHUNK_BITS-1:0] s_old;
   logic [CHUNK_BITS-1:0] s_new;  // whole chunk after an integer operation
   logic                  s_reduce;
@@ -259,23 +260,26 @@ module bzm_amo_alu
 
   always_ff @(posedge i_clk) begin
     if (take) begin
-      s_float   <= is_float;
-      s_entry   <= i_op.entry;
-      s_mask    <= i_op.mask;
-      s_old     <= old;
-      s_new     <= int_result;
-      s_reduce  <= i_op.reduce;
-      s_id      <= i_op.id;
-      s_tag     <= i_op.tag;
-      s_acquire <= i_op.acquire;
-      s_scope   <= i_op.scope;
+      s_float      <= is_float;
+      s_entry      <= i_op.entry;
+      s_mask       <= i_op.mask;
+      s_float_mask <= is_float ? i_op.mask : '0;
+      s_old        <= old;
+      s_new        <= int_result;
+      s_reduce     <= i_op.reduce;
+      s_id         <= i_op.id;
+      s_tag        <= i_op.tag;
+      s_acquire    <= i_op.acquire;
+      s_scope      <= i_op.scope;
     end
   end
 
   // SECOND STAGE
+  // The F32 sum is placed by a byte select of its own, which drives eight bits where
+  // s_float drove the whole chunk. The other bytes of an F32 operation are old in s_new.
   logic [CHUNK_BITS-1:0] s_image;
 
-  assign s_image = s_float ? (float_result & bits_of(s_mask)) | (s_old & ~bits_of(s_mask)) : s_new;
+  assign s_image = (float_result & bits_of(s_float_mask)) | (s_new & ~bits_of(s_float_mask));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

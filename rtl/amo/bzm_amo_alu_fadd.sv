@@ -126,11 +126,11 @@ module bzm_amo_alu_fadd
   // The leading one of a significand is implied in the packed sum.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [2:0][24:0]  place_round;
-  logic [26:0]       cancel_norm;
+  logic [25:0]       cancel_norm;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [2:0][31:0]  place_sum;
   logic [ 7:0]       exp_up, exp_up2, exp_down;
-  logic              cancel;
+  logic              cancel, zero_sum;
 
   // COMPOUND SUM
   // The sum is formed beside the sum plus one unit of each placement, so rounding is a
@@ -181,53 +181,64 @@ module bzm_amo_alu_fadd
   end
 
   // A cancellation of two places or more leaves an exact sum, so it needs no rounding.
-  assign cancel = sum[27:25] == 3'b000;
+  // A sum of zero comes only from equal operands of opposite signs, which the registered
+  // operands show without waiting for the adder.
+  assign cancel   = sum[27:25] == 3'b000;
+  assign zero_sum = stage_q.subtract && stage_q.addend == ~{stage_q.big, 3'd0};
 
   // LEADING ZERO ANTICIPATION
-  // The count of leading zeros is guessed from the operands beside the adder. Below the
+  // The place of the leading one is guessed from the operands beside the adder. Below the
   // first place where they differ, the sum cancels through every place where only the
   // subtrahend has a one, and the first other place ends the run. The guess is exact or
-  // one short, which the top bit of the shifted sum tells.
+  // one short, which the sum bit at the guessed place tells. That bit is picked with the
+  // one-hot place rather than the shifted sum, because the shifter's selects fan out widely
+  // and come late.
   logic [26:0] minuend;
   logic [25:0] run_end;
+  logic [26:0] above;  // a run ends at this place or higher
+  logic [26:0] lead;  // guessed place of the leading one, one-hot
   logic [ 4:0] guess;
-  logic [26:0] guess_norm;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [25:0] guess_norm;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ 7:0] guess_exp, guess_exp_less;
   logic        guess_tiny, guess_tiny_less, guess_short;
 
   assign minuend = {stage_q.big, 3'd0};
 
   always_comb begin
-    logic [31:0]      zero;
-    logic [31:0][4:0] count;
     for (int i = 0; i < 26; i++) begin
       run_end[i] = minuend[i+1] == stage_q.addend[i+1] && !(!minuend[i] && !stage_q.addend[i]);
     end
-    for (int i = 0; i < 32; i++) begin
-      zero[i]  = i < 26 ? !run_end[25-i] : 1'b1;
-      count[i] = '0;
+
+    above = {1'b0, run_end};
+    for (int span = 1; span < 27; span = 2 * span) begin
+      above = above | (above >> span);
     end
-    for (int level = 0; level < 5; level++) begin
-      for (int i = 0; i < (32 >> (level + 1)); i++) begin
-        count[i] = zero[2*i] ? 5'((1 << level) | count[2*i+1]) : count[2*i];
-        zero[i]  = zero[2*i] && zero[2*i+1];
-      end
+
+    lead[0] = !above[0];
+    for (int q = 1; q < 27; q++) begin
+      lead[q] = run_end[q-1] && !above[q];
     end
-    guess = zero[0] ? 5'd26 : count[0];
+
+    guess = '0;
+    for (int q = 0; q < 27; q++) begin
+      guess = guess | (lead[q] ? 5'(26 - q) : 5'd0);
+    end
   end
 
   assign guess_exp       = stage_q.exp - {3'd0, guess};
   assign guess_exp_less  = stage_q.exp - {3'd0, guess} - 8'd1;
   assign guess_tiny      = stage_q.exp[7:5] == '0 && guess >= stage_q.exp[4:0];
   assign guess_tiny_less = stage_q.exp[7:5] == '0 && 6'(guess) + 6'd1 >= {1'b0, stage_q.exp[4:0]};
-  assign guess_norm      = sum[26:0] << guess;
-  assign guess_short     = !guess_norm[26];
-  assign cancel_norm     = guess_short ? guess_norm << 1 : guess_norm;
+  assign guess_short     = (lead & sum[26:0]) == '0;
+  assign guess_norm      = sum[25:0] << guess;
+  assign cancel_norm     = guess_short ? {guess_norm[24:0], 1'b0} : guess_norm;
 
   always_comb begin
     if (stage_q.special) begin
       o_sum = stage_q.special_value;
-    end else if (sum == '0) begin
+    end else if (zero_sum) begin
       o_sum = 32'd0;
     end else if (cancel) begin
       if (guess_short ? guess_tiny_less : guess_tiny) begin

@@ -195,6 +195,12 @@ const std::vector<Pair> edge_pairs = {
     {0xBF800000u, 0x0C000000u, "far smaller operand, subtract"},
     {0x40000000u, 0xB4400000u, "subtract with borrow from guard"},
     {0x3FC00000u, 0x3FC00000u, "1.5 + 1.5"},
+    {0x3FC00000u, 0xBFBFFFFFu, "cancellation of 23 places, equal exponents"},
+    {0x40000000u, 0xBFFFFFFFu, "cancellation to one ulp of 1"},
+    {0x41200000u, 0xC1100000u, "10 - 9"},
+    {0x3F9A0000u, 0xBF980000u, "cancellation of six places, equal exponents"},
+    {0x40490FDBu, 0xC0490FD0u, "pi less a near neighbour"},
+    {0x3F800001u, 0xBF000003u, "exponents one apart, one place of cancellation"},
 };
 
 // TESTBENCH
