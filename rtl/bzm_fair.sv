@@ -273,15 +273,17 @@ module bzm_fair
     end
   end
 
+  // The payload is not accessed in reset, because with 35 slots a slot register that
+  // holds its power-up value can name a place beyond the RAM.
   bzm_ram_1r1w #(
     .DEPTH(RQ_ENTRIES),
     .WIDTH(REQ_BITS)
   ) u_payload (
     .i_clk  (i_clk),
-    .i_re   (offer_valid_nxt),
+    .i_re   (offer_valid_nxt && i_rst_n),
     .i_raddr(offer_slot_nxt),
     .o_rdata(offer_req),
-    .i_we   (push || rearm),
+    .i_we   ((push || rearm) && i_rst_n),
     .i_waddr(push ? push_slot : update_r.slot),
     .i_wdata(update_r.req),
     .i_wmask('1)

@@ -37,8 +37,8 @@ package bzm_pkg;
   localparam int unsigned WB_CNT_W = 5;
   localparam int unsigned WDB_ENTRIES = 64;
   localparam int unsigned WDB_W = 6;
-  localparam int unsigned RQ_ENTRIES = 32;
-  localparam int unsigned RQ_W = 5;
+  localparam int unsigned RQ_ENTRIES = 35;  // 32 for port requests, 3 kept for acquires
+  localparam int unsigned RQ_W = 6;
   localparam int unsigned RQ_CNT_W = 6;
   localparam int unsigned EPOCH_W = 16;
   localparam int unsigned FWT_ENTRIES = 16;
@@ -238,7 +238,7 @@ package bzm_pkg;
     logic [SET_W-1:0]  set;
     logic [WAY_W-1:0]  way;
     logic              allocating;
-    logic              in_fetch;  // the beat's sector is in the entry's fetch mask
+    logic              in_fetch;  // the beat is written: fetched, and no error beat of an allocating entry
     logic              superseded;
   } fill_info_t;
 

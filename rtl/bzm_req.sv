@@ -52,6 +52,7 @@ module bzm_req
     output logic          [    REQ_ID_W-1:0] o_rel_accept_id,
     input  colour_t       [  REQUESTERS-1:0] i_colours,
     input  logic          [  REQUESTERS-1:0] i_rel_room,
+    input  logic          [             2:0] i_ack_free,
     output logic                             o_t2_fence_valid,
     output fence_req_t                       o_t2_fence,
     input  fence_result_t                    i_t2_fence_result,
@@ -74,6 +75,8 @@ module bzm_req
     output logic                             o_evt_merge,
     output logic                             o_evt_poison_drop
 );
+
+  localparam int unsigned FENCE_PLACES = 3;  // replay queue places kept for acquires
 
   // PIPELINE STATE
   logic                              t1_valid_r;
@@ -105,7 +108,11 @@ module bzm_req
   logic                              hold_allowed;
   logic                              fence_waiting;
   logic                              open;
+  logic                              command_room;
   logic                              port_room;
+  logic                              fence_room;
+  logic                              ack_room;
+  logic            [            2:0] fences_ahead;
   logic            [   RQ_CNT_W-1:0] upstream_in_flight;
   logic            [DCMD_ROOM_W-1:0] in_flight;
 
@@ -178,6 +185,10 @@ module bzm_req
   logic                              lookup_valid;
   req_t                              lookup_req;
 
+  function automatic logic stage_fence(input logic [2:0] op, input logic bad);
+    return (op == OP_ACQUIRE || op == OP_RELEASE) && !bad;
+  endfunction
+
   function automatic tag_entry_t apply_write(input tag_entry_t entry, input tag_entry_t data,
                                              input tag_entry_t mask);
     return tag_entry_t'((entry & ~mask) | (data & mask));
@@ -217,11 +228,20 @@ module bzm_req
   assign upstream_in_flight = RQ_CNT_W'(t1_valid_r && !t1_replay_r && !t1_visit_r) +
                               RQ_CNT_W'(t2_valid_r && !t2_replay_r && !t2_visit_r);
   assign in_flight = DCMD_ROOM_W'(t1_valid_r) + DCMD_ROOM_W'(t2_valid_r);
-  assign port_room = i_rq_free > upstream_in_flight;
+  // Other requests leave FENCE_PLACES places free for acquires, one for each of S0, T1
+  // and T2. An acquire needs its place only if T2 sends it back, and without the reserve
+  // it could wait behind writes that wait in the queue for Bs.
+  assign fence_room = i_rq_free > upstream_in_flight;
+  assign port_room = i_rq_free > upstream_in_flight + RQ_CNT_W'(FENCE_PLACES);
+  // Every fence in T1 and T2 may still push an acknowledgment ahead of an acquire in S0.
+  assign fences_ahead = 3'(t1_valid_r && !t1_visit_r && stage_fence(t1_r.req.op, t1_r.req.bad)) +
+                        3'(t2_valid_r && !t2_visit_r && stage_fence(t2_r.req.op, t2_r.req.bad));
+  assign ack_room = i_ack_free > fences_ahead;
   // S0 takes nothing while a visit is in T1, so no request is in T1 when a visit
   // writes its tags in T2. Requests further behind see that write through the tag
   // array's own forwarding, and the T1 to T2 merge carries no visit term.
-  assign open = walk_done && !early_hold && i_dcmd_room > in_flight && !(t1_valid_r && t1_visit_r);
+  assign open = walk_done && !early_hold && !(t1_valid_r && t1_visit_r);
+  assign command_room = i_dcmd_room > in_flight;
 
   bzm_req_port u_port (
       .i_clk           (i_clk),
@@ -271,7 +291,10 @@ module bzm_req
       .o_rel_accept_valid(o_rel_accept_valid),
       .o_rel_accept_id   (o_rel_accept_id),
       .i_open            (open),
+      .i_command_room    (command_room),
       .i_port_room       (port_room),
+      .i_fence_room      (fence_room),
+      .i_ack_room        (ack_room),
       .i_advance         (advance),
       .o_s0_valid        (s0_valid),
       .o_s0_replay       (s0_replay),
@@ -598,6 +621,38 @@ module bzm_req
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rq_update.valid && o_rq_update.requeue && !o_rq_update.replay |-> i_rq_free != '0)
   else $error("bzm_req: request queued without room in the replay queue");
+
+  // Acquires held by the replay queue, replays included. While there are none, the kept
+  // places leave room for an acquire at the port whatever is between S0 and T2.
+  logic [RQ_CNT_W-1:0] acquires_queued_r;
+  logic                update_acquire;
+
+  assign update_acquire = o_rq_update.valid && !o_rq_update.req.bad
+                       && o_rq_update.req.op == OP_ACQUIRE;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acquires_queued_r <= '0;
+    end else if (update_acquire) begin
+      acquires_queued_r <= acquires_queued_r
+                         + RQ_CNT_W'(!o_rq_update.replay && o_rq_update.requeue)
+                         - RQ_CNT_W'(o_rq_update.replay && !o_rq_update.requeue);
+    end
+  end
+
+  a_acquire_place :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) acquires_queued_r == '0 |-> fence_room)
+  else $error("bzm_req: no replay queue place for an acquire while none is queued");
+  c_acquire_queued :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) acquires_queued_r != '0);
+
+  // An acquire from the port finds a place in the T2 acknowledgment queue.
+  a_acquire_ack_place :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    request_decide && !late_hold && !t2_replay_r && !t2_r.req.bad && t2_r.req.op == OP_ACQUIRE
+    |-> i_ack_free != '0)
+  else $error("bzm_req: acquire from the port reached T2 with the acknowledgment queue full");
+
   a_hold_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     late_hold |-> hold_count_r < 4'(HOLD_CYCLES))

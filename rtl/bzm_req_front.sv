@@ -37,8 +37,11 @@ module bzm_req_front
     output logic       [REQ_ID_W-1:0] o_rel_accept_id,
 
     // PIPELINE
-    input  logic                i_open,           // S0 may take a request
+    input  logic                i_open,           // S0 may take a fence
+    input  logic                i_command_room,   // and other requests, with data command room
     input  logic                i_port_room,      // replay queue room for one more upstream request
+    input  logic                i_fence_room,     // the same for an acquire, which may use the reserve
+    input  logic                i_ack_room,       // T2 acknowledgment queue room for an acquire
     input  logic                i_advance,        // S0 moves to T1 at the end of this cycle
     output logic                o_s0_valid,
     output logic                o_s0_replay,
@@ -60,6 +63,7 @@ module bzm_req_front
 
   // UPSTREAM DECODE
   logic                      port_fence;
+  logic                      port_acquire;
   logic                      port_write;
   logic                      port_drop;
   logic                      port_release;
@@ -74,6 +78,8 @@ module bzm_req_front
 
   // HANDSHAKES
   logic                      free_slot;
+  logic                      fence_slot;
+  logic                      fence_room;
   logic                      scrub_visit;
   logic                      open;
   logic                      release_ok;
@@ -84,6 +90,7 @@ module bzm_req_front
   logic                      replay_take;
 
   assign port_fence = i_req.op == OP_ACQUIRE || i_req.op == OP_RELEASE;
+  assign port_acquire = i_req.op == OP_ACQUIRE;
   assign port_bad = i_req.bad;
   assign port_write = i_req.op == OP_WRITE && !port_bad;
   assign port_drop = i_req.op == OP_DROP && !port_bad;
@@ -115,10 +122,18 @@ module bzm_req_front
   // A fence also passes the clean walk's hold, which only has to keep writes off the
   // write buffer. Otherwise a clean visit and a scrubber visit ahead of an acquire,
   // or a long wait for a free write buffer entry, would break its 8-cycle answer.
-  assign free_slot      = i_open && !skid_valid_r;
+  // For the same reason an acquire may use the replay queue places kept free of the
+  // other requests, which fill the queue when writes wait for their Bs. Releases do not,
+  // because a release sent back waits for an earlier release or a slot, and enough of
+  // them would use up any reserve. An acquire also waits until the T2 acknowledgment
+  // queue has a place for it, so that T2 never sends one back for a full queue.
+  // A fence issues no data command and needs no room for one, unless it is bad.
+  assign free_slot      = i_open && i_command_room && !skid_valid_r;
+  assign fence_slot     = i_open && (i_command_room || !port_bad) && !skid_valid_r;
+  assign fence_room     = port_acquire ? i_fence_room && i_ack_room : i_port_room;
   assign scrub_visit    = i_visit_valid && !i_visit.clean;
   assign release_ok     = !port_release || i_rel_room[i_req.id];
-  assign fence_ok       = free_slot && !scrub_visit && i_port_room && release_ok;
+  assign fence_ok       = fence_slot && !scrub_visit && fence_room && release_ok;
   assign fence_first    = i_req_valid && port_fence && fence_ok;
   assign o_visit_take   = free_slot && i_visit_valid && !fence_first;
   assign open           = free_slot && !i_visit_valid && !i_visit_hold;
@@ -257,6 +272,16 @@ module bzm_req_front
   cover property (@(posedge i_clk) disable iff (!i_rst_n) port_take && i_visit_valid);
   c_fence_passes_hold :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) port_take && i_visit_hold);
+  c_fence_uses_reserve :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) port_take && port_acquire && !i_port_room);
+  c_fence_without_command_room :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) port_take && port_fence && !i_command_room);
+  c_acquire_waits_ack_room :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_req_valid && port_acquire && !i_ack_room && fence_slot && i_fence_room);
+  a_release_leaves_reserve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) port_take && port_release |-> i_port_room)
+  else $error("bzm_req_front: release taken into the replay queue places kept for acquires");
   a_one_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {port_take, replay_take, o_visit_take}

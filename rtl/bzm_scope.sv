@@ -35,6 +35,7 @@ module bzm_scope
   input  logic                                i_scrub_ok,
   output logic          [REQUESTER_COUNT-1:0] o_rel_pending,
   output logic                                o_slot_free,
+  output logic          [                2:0] o_ack_free,     // free places of the T2 queue
   output logic                                o_rsp_valid,
   output rsp_head_t                           o_rsp,
   input  logic                                i_rsp_ready,
@@ -175,6 +176,7 @@ module bzm_scope
 
   assign ack_room     = ack_count_r < ACK_CNT_W'(ACK_DEPTH);
   assign o_slot_free  = any_free && ack_room;
+  assign o_ack_free   = 3'(ACK_CNT_W'(ACK_DEPTH) - ack_count_r);
 
   // T2 DECISION
   assign is_acquire   = i_t2_fence.op == OP_ACQUIRE;

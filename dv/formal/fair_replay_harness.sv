@@ -107,6 +107,9 @@ module fair_replay_harness
     watch_r <= watch_r;
   end
 
+  // A queue size that is not a power of two leaves slot codes that name no slot.
+  always_comb assume (32'(watch_r) < RQ_ENTRIES);
+
   assign waiting = u_fair.valid_r[watch_r] && !u_fair.flight_r[watch_r]
                 && u_fair.wake_ok[watch_r] && !u_fair.blocked[watch_r];
 

@@ -48,6 +48,7 @@ module scope_fence_harness
   fence_mark_t                          fence_mark;
   logic          [         EPOCH_W-1:0] epoch;
   logic                                 slot_free;
+  logic [                          2:0] ack_free;
   logic                                 rsp_valid;
   rsp_head_t                            rsp;
   logic          [           FENCE_W:0] acq_waiting;
@@ -83,6 +84,7 @@ module scope_fence_harness
     .i_scrub_ok        (i_scrub_ok),
     .o_rel_pending     (rel_pending),
     .o_slot_free       (slot_free),
+    .o_ack_free        (ack_free),
     .o_rsp_valid       (rsp_valid),
     .o_rsp             (rsp),
     .i_rsp_ready       (i_rsp_ready),

@@ -286,8 +286,19 @@ module tb;
   task automatic check_cycle();
     int taken;
     bit take;
+    int occupied;
     take  = replay_valid && replay_ready;
     taken = -1;
+
+    // free places, with the update of the cycle before applied
+    occupied = 0;
+    foreach (queue[i]) begin
+      if (queue[i].joined <= cycle_count + 1 && (queue[i].left < 0 || cycle_count + 1 < queue[i].left))
+        occupied++;
+    end
+    if (free != RQ_CNT_W'(RQ_ENTRIES - occupied)) begin
+      fail($sformatf("%0d free places reported, %0d expected", free, RQ_ENTRIES - occupied));
+    end
 
     // offer
     if (replay_valid) begin

@@ -37,6 +37,7 @@ module tb;
   logic                           scrub_ok;
   logic          [REQUESTERS-1:0] rel_pending;
   logic                           slot_free;
+  logic          [           2:0] ack_free;
   logic                           rsp_valid;
   rsp_head_t                      rsp;
   logic                           rsp_ready;
@@ -71,6 +72,7 @@ module tb;
       .i_scrub_ok        (scrub_ok),
       .o_rel_pending     (rel_pending),
       .o_slot_free       (slot_free),
+      .o_ack_free        (ack_free),
       .o_rsp_valid       (rsp_valid),
       .o_rsp             (rsp),
       .i_rsp_ready       (rsp_ready),
@@ -382,6 +384,9 @@ module tb;
           $sformatf(
           "slot free %0b with %0d busy slots and %0d queued", slot_free, busy_slots(), queued_acks()
           ));
+    end
+    if (32'(ack_free) != ACK_DEPTH - queued_acks()) begin
+      fail($sformatf("%0d free acknowledgment places with %0d queued", ack_free, queued_acks()));
     end
     if (32'(acq_waiting) != waiting_acquires()) begin
       fail($sformatf("acquires waiting %0d, expected %0d", acq_waiting, waiting_acquires()));
