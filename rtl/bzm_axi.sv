@@ -16,9 +16,12 @@ module bzm_axi
   input  logic       [      LINE_W-1:0] i_wr_fail_line,
   output logic       [      LINE_W-1:0] o_park_check_line,
   output logic       [     SECTORS-1:0] o_park_check_sectors,
+  output logic                          o_park_check_split,
   input  logic                          i_park_block,
   input  logic                          i_park_fwd,
   input  logic       [        WB_W-1:0] i_park_fwd_idx,
+  input  logic       [     SECTORS-1:0] i_park_fwd_sectors,
+  input  logic                          i_park_fwd_part,
   output logic                          o_pin_valid,
   output logic       [        WB_W-1:0] o_pin_idx,
   output logic                          o_fill_valid,
@@ -99,10 +102,16 @@ module bzm_axi
   logic                     fwd_start;
   logic       [ENTRY_W-1:0] fwd_entry;
   logic       [SECTORS-1:0] fwd_fetch;
+  logic                     fwd_split;
   logic                     fwd_read_fail;
   logic                     fwd_free;
+  logic                     split_free;
   logic                     r_beat_valid;
   fill_beat_t               r_beat;
+  logic                     r_beat_split;
+  logic                     split_fwd_open_r;
+  logic                     split_rd_open_r;
+  logic       [ENTRY_W-1:0] split_entry_r;
   logic                     r_pop;
 
   bzm_axi_read u_read (
@@ -120,15 +129,23 @@ module bzm_axi
     .i_wr_fail_line      (i_wr_fail_line),
     .o_park_check_line   (o_park_check_line),
     .o_park_check_sectors(o_park_check_sectors),
+    .o_park_check_split  (o_park_check_split),
     .i_park_block        (i_park_block),
     .i_park_fwd          (i_park_fwd),
+    .i_park_fwd_sectors  (i_park_fwd_sectors),
+    .i_park_fwd_part     (i_park_fwd_part),
     .i_fwd_free          (fwd_free),
+    .i_split_free        (split_free),
     .o_fwd_start         (fwd_start),
     .o_fwd_entry         (fwd_entry),
     .o_fwd_fetch         (fwd_fetch),
+    .o_fwd_split         (fwd_split),
     .o_fwd_fail          (fwd_read_fail),
+    .i_split_open        (split_rd_open_r),
+    .i_split_entry       (split_entry_r),
     .o_beat_valid        (r_beat_valid),
     .o_beat              (r_beat),
+    .o_beat_split        (r_beat_split),
     .i_beat_pop          (r_pop),
     .o_arvalid           (o_arvalid),
     .i_arready           (i_arready),
@@ -200,7 +217,14 @@ module bzm_axi
   logic [SECTOR_W-1:0] fwd_sector;
   logic                fwd_fail_r;
 
-  assign fwd_free = !fwd_busy_r;
+  // A fill made of forwarded beats and R beats: the part that finishes first
+  // sends its last beat without the last flag. The read side marks the R beats
+  // of that entry as they arrive.
+  logic                f_last;
+  logic                r_last;
+
+  assign fwd_free   = !fwd_busy_r;
+  assign split_free = !split_fwd_open_r && !split_rd_open_r;
 
   // WRITE BUFFER READ PORT
   // The buffer's read register is the output stage of both W and forwarded
@@ -321,9 +345,12 @@ module bzm_axi
   assign fill_fwd = fill_hold_r ? fill_hold_fwd_r
                                 : f_beat_r && (!r_beat_valid || fill_prefer_fwd_r);
 
+  assign f_last = f_last_r && !(split_fwd_open_r && split_rd_open_r);
+  assign r_last = r_beat.last && !(r_beat_split && split_fwd_open_r);
+
   assign f_beat.entry = fwd_entry_r;
   assign f_beat.sector = f_sector_r;
-  assign f_beat.last = f_last_r;
+  assign f_beat.last = f_last;
   assign f_beat.error = 1'b0;
   assign f_beat.data = i_rd_data;
 
@@ -333,11 +360,44 @@ module bzm_axi
   assign fail_beat.error = 1'b1;
   assign fail_beat.data = '0;
 
+  always_comb begin
+    o_fill = r_beat;
+    o_fill.last = r_last;
+    if (fill_fwd) begin
+      o_fill = fwd_fail_r ? fail_beat : f_beat;
+    end
+  end
+
   assign o_fill_valid = r_beat_valid || f_beat_r;
-  assign o_fill = !fill_fwd ? r_beat : fwd_fail_r ? fail_beat : f_beat;
   assign o_fill_failed_write = fill_fwd && fwd_fail_r;
   assign f_accept = fill_fwd && i_fill_ready;
   assign r_pop = !fill_fwd && r_beat_valid && i_fill_ready;
+
+  // Only one entry can have a part forwarded at a time, and its R beats come only
+  // after the forward has started, so the flags are set before any beat of it
+  // and stay set until its last R beat has been taken.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      split_fwd_open_r <= 1'b0;
+      split_rd_open_r  <= 1'b0;
+    end else if (fwd_start && fwd_split) begin
+      split_fwd_open_r <= 1'b1;
+      split_rd_open_r  <= 1'b1;
+    end else begin
+      if (f_accept && f_last_r && split_fwd_open_r) begin
+        split_fwd_open_r <= 1'b0;
+      end
+      if (r_pop && r_beat.last && r_beat_split) begin
+        split_rd_open_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fwd_start && fwd_split) begin
+      split_entry_r <= fwd_entry;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -363,6 +423,10 @@ module bzm_axi
       {o_wdata, o_wstrb, o_wlast}
   ))
   else $error("bzm_axi: W changed before WREADY");
+  a_split_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fwd_start && fwd_split |-> !split_fwd_open_r && !split_rd_open_r && !fwd_read_fail)
+  else $error("bzm_axi: part forward started while another is open");
   a_fill_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_fill_valid && !i_fill_ready |=> o_fill_valid && $stable(

@@ -16,15 +16,23 @@ module bzm_axi_read
   input  logic       [    LINE_W-1:0] i_wr_fail_line,
   output logic       [    LINE_W-1:0] o_park_check_line,
   output logic       [   SECTORS-1:0] o_park_check_sectors,
+  output logic                        o_park_check_split,
   input  logic                        i_park_block,
   input  logic                        i_park_fwd,
+  input  logic       [   SECTORS-1:0] i_park_fwd_sectors,
+  input  logic                        i_park_fwd_part,
   input  logic                        i_fwd_free,
+  input  logic                        i_split_free,
   output logic                        o_fwd_start,
   output logic       [   ENTRY_W-1:0] o_fwd_entry,
   output logic       [   SECTORS-1:0] o_fwd_fetch,
+  output logic                        o_fwd_split,
   output logic                        o_fwd_fail,
+  input  logic                        i_split_open,
+  input  logic       [   ENTRY_W-1:0] i_split_entry,
   output logic                        o_beat_valid,
   output fill_beat_t                  o_beat,
+  output logic                        o_beat_split,
   input  logic                        i_beat_pop,
   output logic                        o_arvalid,
   input  logic                        i_arready,
@@ -53,6 +61,7 @@ module bzm_axi_read
     logic [LINE_W-1:0]   line;
     logic [SECTOR_W-1:0] first;
     logic [SECTOR_W-1:0] span;
+    logic [SECTORS-1:0]  skip;  // sectors of the burst whose beats are dropped
     scope_e              scope;
   } ar_word_t;
 
@@ -89,12 +98,13 @@ module bzm_axi_read
     return len;
   endfunction
 
-  function automatic ar_word_t ar_word(input ar_req_t read);
+  function automatic ar_word_t ar_word(input ar_req_t read, input logic split);
     ar_word_t word;
     word.entry = read.entry;
     word.line  = read.line;
     word.first = first_sector(read.fetch);
     word.span  = burst_span(read.fetch);
+    word.skip  = split ? ~read.fetch : '0;
     word.scope = read.scope;
     return word;
   endfunction
@@ -140,6 +150,9 @@ module bzm_axi_read
   logic    [      PARK_W-1:0] park_tail_r;
   logic    [  PARK_CNT_W-1:0] park_count_r;
   logic                       park_checked_r;  // the write buffer's registered check is of this head
+  logic                       head_split_r;  // the head's forward has started, the rest waits for AR
+  logic                       split_start;
+  logic                       fwd_ok;
   logic                       park_any;
   logic                       park_room;
   logic                       park_fresh;
@@ -200,13 +213,18 @@ module bzm_axi_read
   assign park_fresh           = i_fresh_valid && i_fresh_line == park_head.line;
   assign o_park_check_line    = park_head.line;
   assign o_park_check_sectors = park_head.fetch;
+  assign o_park_check_split   = head_split_r;
 
   // The write buffer answers for the head of the previous cycle. A head marked
-  // failed goes to the forward engine for error beats, never to AR.
+  // failed goes to the forward engine for error beats, never to AR. A forward of
+  // part of the sectors leaves the head in place with the other sectors, which
+  // then go to AR as any parked read. Only one such forward is open at a time.
+  assign fwd_ok      = park_checked_r && i_park_fwd && !park_fresh
+                       && (!i_park_fwd_part || i_split_free);
   assign park_ready  = park_any && park_checked_r && !park_head_fail && !i_park_block
                        && !i_park_fwd && !park_fresh;
-  assign park_to_fwd = park_any && (park_head_fail || (park_checked_r && i_park_fwd && !park_fresh))
-                       && i_fwd_free;
+  assign park_to_fwd = park_any && (park_head_fail || fwd_ok) && i_fwd_free;
+  assign split_start = park_to_fwd && !park_head_fail && i_park_fwd_part;
 
   // ISSUE ORDER
   // The oldest slot takes AR unless the parked head has the turn. The parked head gets
@@ -217,7 +235,7 @@ module bzm_axi_read
   assign new_to_park = new_valid && slot_parks[slot_rd_r] && park_room;
   assign new_pop     = new_to_ar || new_to_park;
   assign park_to_ar  = park_ready && ar_free && park_prio_r;
-  assign park_pop    = park_to_ar || park_to_fwd;
+  assign park_pop    = park_to_ar || (park_to_fwd && !split_start);
   assign park_push   = new_to_park;
 
   assign ar_load = park_to_ar || new_to_ar;
@@ -272,10 +290,13 @@ module bzm_axi_read
   // FAILED WRITES
   // The failing write is still live in the cycle of its B, so no read of its line
   // leaves for AR then. Reads parked or waiting in a slot by that cycle are marked
-  // here, and later ones find the line in the failed-write table.
+  // here, and later ones find the line in the failed-write table. A head whose
+  // forward has started is not marked, because it waits for no write any more.
   always_comb begin
     for (int k = 0; k < PARK_ENTRIES; k++) begin
-      park_fail_nxt[k] = park_fail_r[k] || (i_wr_fail_valid && park_q_r[k].line == i_wr_fail_line);
+      park_fail_nxt[k] = park_fail_r[k] || (i_wr_fail_valid && park_q_r[k].line == i_wr_fail_line
+                                            && !((head_split_r || split_start)
+                                                 && park_head_idx_r == PARK_W'(k)));
     end
     if (park_push) begin
       park_fail_nxt[park_tail_r] = slot_fail_r[slot_rd_r] || slot_fail_now[slot_rd_r];
@@ -290,6 +311,7 @@ module bzm_axi_read
       park_tail_r      <= '0;
       park_count_r     <= '0;
       park_checked_r   <= 1'b0;
+      head_split_r     <= 1'b0;
       park_prio_r      <= 1'b0;
       park_prio_copy_r <= '0;
     end else begin
@@ -298,7 +320,8 @@ module bzm_axi_read
       park_head_idx_r  <= park_head_idx_r + PARK_W'(park_pop);
       park_tail_r      <= park_tail_r + PARK_W'(park_push);
       park_count_r     <= park_count_r + PARK_CNT_W'(park_push) - PARK_CNT_W'(park_pop);
-      park_checked_r   <= !park_pop && !(park_push && !park_any);
+      park_checked_r   <= !park_pop && !(park_push && !park_any) && !split_start;
+      head_split_r     <= !park_pop && (head_split_r || split_start);
       park_prio_r      <= park_ready && !park_to_ar;
       park_prio_copy_r <= {COPIES{park_ready && !park_to_ar}};
     end
@@ -310,11 +333,15 @@ module bzm_axi_read
         park_q_r[k] <= new_read;
       end
     end
+    if (split_start) begin
+      park_q_r[park_head_idx_r].fetch <= park_head.fetch & ~i_park_fwd_sectors;
+    end
   end
 
   assign o_fwd_start = park_to_fwd;
   assign o_fwd_entry = park_head.entry;
-  assign o_fwd_fetch = park_head.fetch;
+  assign o_fwd_fetch = park_head_fail ? park_head.fetch : i_park_fwd_sectors;
+  assign o_fwd_split = !park_head_fail && i_park_fwd_part;
   assign o_fwd_fail  = park_head_fail;
 
   // READ ADDRESS
@@ -335,9 +362,9 @@ module bzm_axi_read
 
   always_comb begin
     for (int k = 0; k < SLOTS; k++) begin
-      slot_word[k] = ar_word(slot_r[k]);
+      slot_word[k] = ar_word(slot_r[k], 1'b0);
     end
-    park_word = ar_word(park_head);
+    park_word = ar_word(park_head, head_split_r);
   end
 
   for (genvar g = 0; g < COPIES; g++) begin : g_ar_word
@@ -370,28 +397,41 @@ module bzm_axi_read
   // READ DATA
   logic       [SECTOR_W-1:0] start_r          [ENTRIES];
   logic       [SECTOR_W-1:0] beat_r           [ENTRIES];
+  logic       [ SECTORS-1:0] keep_r           [ENTRIES];  // [e][b]: beat b of the burst is passed on
   logic                      rready_r;
   logic                      r_accept;
+  logic                      r_take;
   fill_beat_t                r_in;
+  logic                      r_in_split;  // a beat of the entry whose forward took part of its sectors
   fill_beat_t                r_main_r;
   fill_beat_t                r_skid_r;
+  logic                      r_main_split_r;
+  logic                      r_skid_split_r;
   logic                      r_main_valid_r;
   logic                      r_skid_valid_r;
   logic                      r_skid_valid_nxt;
   logic                      r_pop;
 
   assign r_accept = i_rvalid && rready_r;
-  assign r_pop = i_beat_pop;
+  assign r_take   = r_accept && (keep_r[i_rid][0] || i_rresp[1]);
+  assign r_pop    = i_beat_pop;
 
   assign r_in.entry = ENTRY_W'(i_rid);
   assign r_in.sector = start_r[i_rid] + beat_r[i_rid];
   assign r_in.last = i_rlast;
   assign r_in.error = i_rresp[1];
   assign r_in.data = i_rdata;
+  assign r_in_split = i_split_open && ENTRY_W'(i_rid) == i_split_entry;
 
+  // Beats of sectors taken from an eviction are accepted and dropped here, unless
+  // they carry an error, which fails the fill as any R error does.
   always_ff @(posedge i_clk) begin
     if (o_arvalid && i_arready) begin
       start_r[o_arid] <= ar_word_r.first;
+      keep_r[o_arid]  <= ~(ar_word_r.skip >> ar_word_r.first);
+    end
+    if (r_accept) begin
+      keep_r[i_rid] <= {1'b1, keep_r[i_rid][SECTORS-1:1]};
     end
   end
 
@@ -410,7 +450,7 @@ module bzm_axi_read
     r_skid_valid_nxt = r_skid_valid_r;
     if (r_pop) begin
       r_skid_valid_nxt = 1'b0;
-    end else if (r_accept && r_main_valid_r) begin
+    end else if (r_take && r_main_valid_r) begin
       r_skid_valid_nxt = 1'b1;
     end
   end
@@ -424,8 +464,8 @@ module bzm_axi_read
       r_skid_valid_r <= r_skid_valid_nxt;
       rready_r       <= !r_skid_valid_nxt;
       if (r_pop) begin
-        r_main_valid_r <= r_skid_valid_r || r_accept;
-      end else if (r_accept) begin
+        r_main_valid_r <= r_skid_valid_r || r_take;
+      end else if (r_take) begin
         r_main_valid_r <= 1'b1;
       end
     end
@@ -433,25 +473,33 @@ module bzm_axi_read
 
   always_ff @(posedge i_clk) begin
     if (r_pop) begin
-      r_main_r <= r_skid_valid_r ? r_skid_r : r_in;
-    end else if (r_accept && !r_main_valid_r) begin
-      r_main_r <= r_in;
+      r_main_r       <= r_skid_valid_r ? r_skid_r : r_in;
+      r_main_split_r <= r_skid_valid_r ? r_skid_split_r : r_in_split;
+    end else if (r_take && !r_main_valid_r) begin
+      r_main_r       <= r_in;
+      r_main_split_r <= r_in_split;
     end
-    if (r_accept && r_main_valid_r && !r_pop) begin
-      r_skid_r <= r_in;
+    if (r_take && r_main_valid_r && !r_pop) begin
+      r_skid_r       <= r_in;
+      r_skid_split_r <= r_in_split;
     end
   end
 
   assign o_beat_valid  = r_main_valid_r;
   assign o_beat        = r_main_r;
+  assign o_beat_split  = r_main_split_r;
   assign o_rready      = rready_r;
   assign o_evt_rd_beat = r_accept;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   ar_req_t ar_next;  // the read loaded into AR
+  logic    ar_next_split;
+  logic    park_leave;
 
-  assign ar_next = park_to_ar ? park_head : new_read;
+  assign ar_next       = park_to_ar ? park_head : new_read;
+  assign ar_next_split = park_to_ar && head_split_r;
+  assign park_leave    = park_to_fwd && !split_start;
 
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -500,8 +548,27 @@ module bzm_axi_read
     && park_prio_copy_r == {COPIES{park_prio_r}})
   else $error("bzm_axi_read: register copies differ");
   a_ar_word :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_load |=> ar_word_r == $past(ar_word(ar_next)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ar_load |=> ar_word_r == $past(ar_word(ar_next, ar_next_split)))
   else $error("bzm_axi_read: AR word differs from the read issued");
+  a_split_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_split_r |-> park_any && !park_head_fail && park_head.fetch != '0 && !park_to_fwd)
+  else $error("bzm_axi_read: parked head after a part forward is failed, empty or forwarded again");
+  a_split_sectors :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    split_start |-> (park_head.fetch & i_park_fwd_sectors) != '0
+    && (park_head.fetch & ~i_park_fwd_sectors) != '0 && (i_park_fwd_sectors & ~park_head.fetch) == '0)
+  else $error("bzm_axi_read: part forward of entry %0d with no sector taken or none left",
+              park_head.entry);
+  // A split head is never marked by a failed write. That is safe only because the
+  // pipeline holds every write to a fetched sector until the entry has filled, so no
+  // live write can hold a sector left to it, and its block in split mode stays a guard.
+  a_split_not_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_split_r && park_checked_r |-> !i_park_block)
+  else $error("bzm_axi_read: split head of entry %0d blocked by a live write of a sector left",
+              park_head.entry);
 
   // Burst tracking for the checks
   logic [  ENTRIES-1:0] rd_busy_r;
@@ -541,6 +608,7 @@ module bzm_axi_read
   // Reads by MSHR entry, from the push until AR or the forward engine takes them
   logic [ENTRIES-1:0] issue_pending_r;
   logic [ENTRIES-1:0] issue_failed_r;  // line in the table at the push, or an error B since
+  logic [ENTRIES-1:0] issue_split_r;  // part forwarded, no longer waits for a write
   logic [ LINE_W-1:0] issue_line_r  [ENTRIES];
   logic [ENTRIES-1:0] issue_ahead_r [ENTRIES];  // earlier reads of the same line
   logic [ENTRIES-1:0] issue_leaving;
@@ -550,7 +618,7 @@ module bzm_axi_read
     if (ar_load) begin
       issue_leaving[ar_next.entry] = 1'b1;
     end
-    if (park_to_fwd) begin
+    if (park_leave) begin
       issue_leaving[park_head.entry] = 1'b1;
     end
   end
@@ -559,12 +627,14 @@ module bzm_axi_read
     if (!i_rst_n) begin
       issue_pending_r <= '0;
       issue_failed_r  <= '0;
+      issue_split_r   <= '0;
       for (int e = 0; e < ENTRIES; e++) begin
         issue_ahead_r[e] <= '0;
       end
     end else begin
       for (int e = 0; e < ENTRIES; e++) begin
-        if (i_wr_fail_valid && i_wr_fail_line == issue_line_r[e]) begin
+        if (i_wr_fail_valid && i_wr_fail_line == issue_line_r[e] && !issue_split_r[e]
+            && !(split_start && park_head.entry == ENTRY_W'(e))) begin
           issue_failed_r[e] <= 1'b1;
         end
         if (issue_leaving[e]) begin
@@ -572,7 +642,11 @@ module bzm_axi_read
         end
         issue_ahead_r[e] <= issue_ahead_r[e] & ~issue_leaving;
       end
+      if (split_start) begin
+        issue_split_r[park_head.entry] <= 1'b1;
+      end
       if (push) begin
+        issue_split_r[i_ar.entry]   <= 1'b0;
         issue_pending_r[i_ar.entry] <= 1'b1;
         issue_line_r[i_ar.entry]    <= i_ar.line;
         issue_failed_r[i_ar.entry]  <= i_ar_fwt_hit
@@ -622,6 +696,12 @@ module bzm_axi_read
   cover property (@(posedge i_clk) disable iff (!i_rst_n) push && i_ar_hit);
   c_read_from_eviction :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) park_to_fwd && !park_head_fail);
+  c_read_part_from_eviction :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) split_start);
+  c_rest_of_part_read :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) park_to_ar && head_split_r);
+  c_r_beat_dropped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) r_accept && !r_take);
   c_parked_read_fails :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) park_to_fwd && park_head_fail);
   c_rresp_slverr :

@@ -152,6 +152,7 @@ module bzm_top
   // FENCE ENGINE AND REPLAY QUEUE
   logic [REQUESTERS-1:0]   rel_pending;
   logic                    fence_slot_free;
+  logic [             2:0] fence_ack_free;
 
   // FENCE ACKNOWLEDGMENTS
   logic                    fence_rsp_valid;
@@ -215,9 +216,12 @@ module bzm_top
   logic [LINE_W-1:0]       wb_fresh_line;
   logic [LINE_W-1:0]       park_check_line;
   logic [SECTORS-1:0]      park_check_sectors;
+  logic                    park_check_split;
   logic                    park_block;
   logic                    park_fwd;
   logic [WB_W-1:0]         park_fwd_idx;
+  logic [SECTORS-1:0]      park_fwd_sectors;
+  logic                    park_fwd_part;
   logic                    wb_pin_valid;
   logic [WB_W-1:0]         wb_pin_idx;
   logic                    ar_fwt_hit;
@@ -316,6 +320,7 @@ module bzm_top
     .o_rel_accept_id      (rel_accept_id),
     .i_colours            (colours),
     .i_rel_room           (rel_room),
+    .i_ack_free           (fence_ack_free),
     .o_t2_fence_valid     (t2_fence_valid),
     .o_t2_fence           (t2_fence),
     .i_t2_fence_result    (t2_fence_result),
@@ -400,6 +405,7 @@ module bzm_top
     .i_scrub_ok          (scrub_ok),
     .o_rel_pending       (rel_pending),
     .o_slot_free         (fence_slot_free),
+    .o_ack_free          (fence_ack_free),
     .o_rsp_valid         (fence_rsp_valid),
     .o_rsp               (fence_rsp),
     .i_rsp_ready         (fence_rsp_ready),
@@ -511,9 +517,12 @@ module bzm_top
     .o_fresh_line       (wb_fresh_line),
     .i_park_line        (park_check_line),
     .i_park_sectors     (park_check_sectors),
+    .i_park_split       (park_check_split),
     .o_park_block       (park_block),
     .o_park_fwd         (park_fwd),
     .o_park_fwd_idx     (park_fwd_idx),
+    .o_park_fwd_sectors (park_fwd_sectors),
+    .o_park_fwd_part    (park_fwd_part),
     .i_pin_valid        (wb_pin_valid),
     .i_pin_idx          (wb_pin_idx),
     .o_wr_done_valid    (wr_done_b_valid),
@@ -545,9 +554,12 @@ module bzm_top
     .i_wr_fail_line   (wr_fail_line),
     .o_park_check_line(park_check_line),
     .o_park_check_sectors(park_check_sectors),
+    .o_park_check_split(park_check_split),
     .i_park_block     (park_block),
     .i_park_fwd       (park_fwd),
     .i_park_fwd_idx   (park_fwd_idx),
+    .i_park_fwd_sectors(park_fwd_sectors),
+    .i_park_fwd_part  (park_fwd_part),
     .o_pin_valid      (wb_pin_valid),
     .o_pin_idx        (wb_pin_idx),
     .o_fill_valid     (fill_valid),
@@ -652,7 +664,9 @@ module bzm_top
     acquire_covered = u_scope.all_entries ? unfilled[SCOPE_DIE] : unfilled[t2_fence.scope];
     read_line_live  = 1'b0;
     for (int k = 0; k < WB_ENTRIES; k++) begin
-      if (u_wb.live[k] && u_wb.line_r[k] == u_axi.u_read.ar_next.line) begin
+      if (u_wb.live[k] && u_wb.sectors_r[k] != '0 && u_wb.line_r[k] == u_axi.u_read.ar_next.line
+          && (!u_axi.u_read.ar_next_split
+              || (u_wb.sectors_r[k] & u_axi.u_read.ar_next.fetch) != '0)) begin
         read_line_live = 1'b1;
       end
     end
@@ -686,19 +700,29 @@ module bzm_top
   else $error("bzm_top: AXI read of line %h issued while a write of the line awaits its B",
               u_axi.u_read.ar_next.line);
 
-  // A forward takes a captured eviction of the read's line that holds every fetched sector,
-  // with no newer entry of the line live when it starts.
-  logic [WB_W-1:0] forward_idx;
-  logic            forward_newer;
+  // A forward takes a captured eviction of the read's line that holds a fetched sector,
+  // with no newer entry of the line live when it starts, and no other live entry of the
+  // line may hold a fetched sector that the eviction does not. A drop entry without
+  // sectors writes nothing, so it is no newer write here.
+  logic [WB_W-1:0]    forward_idx;
+  logic               forward_newer;
+  logic [SECTORS-1:0] forward_rest;
+  logic               forward_rest_held;
 
-  assign forward_idx = park_fwd_idx;
+  assign forward_idx  = park_fwd_idx;
+  assign forward_rest = u_axi.u_read.park_head.fetch & ~u_wb.sectors_r[forward_idx];
 
   always_comb begin
-    forward_newer = 1'b0;
+    forward_newer     = 1'b0;
+    forward_rest_held = 1'b0;
     for (int k = 0; k < WB_ENTRIES; k++) begin
-      if (u_wb.live[k] && u_wb.line_r[k] == u_axi.u_read.park_head.line
-          && u_wb.check_older_r[k][forward_idx]) begin
-        forward_newer = 1'b1;
+      if (u_wb.live[k] && u_wb.line_r[k] == u_axi.u_read.park_head.line) begin
+        if (u_wb.check_older_r[k][forward_idx] && u_wb.sectors_r[k] != '0) begin
+          forward_newer = 1'b1;
+        end
+        if ((u_wb.sectors_r[k] & forward_rest) != '0) begin
+          forward_rest_held = 1'b1;
+        end
       end
     end
   end
@@ -708,8 +732,11 @@ module bzm_top
       u_axi.u_read.park_to_fwd && !u_axi.u_read.park_head_fail |->
       u_wb.valid_r[forward_idx] && u_wb.evict_r[forward_idx] && u_wb.captured_r[forward_idx]
       && u_wb.line_r[forward_idx] == u_axi.u_read.park_head.line
-      && (u_axi.u_read.park_head.fetch & ~u_wb.sectors_r[forward_idx]) == '0 && !forward_newer)
-  else $error("bzm_top: read of entry %0d forwarded from write buffer entry %0d, which is not the newest held eviction of its line",
+      && (u_axi.u_read.park_head.fetch & u_wb.sectors_r[forward_idx]) != '0
+      && u_axi.fwd_fetch == (u_axi.u_read.park_head.fetch & u_wb.sectors_r[forward_idx])
+      && u_axi.fwd_split == (forward_rest != '0)
+      && !forward_newer && !forward_rest_held)
+  else $error("bzm_top: read of entry %0d forwarded from write buffer entry %0d, which is not the newest held eviction of its line or leaves a sector to a write",
               u_axi.u_read.park_head.entry, forward_idx);
 `endif
 

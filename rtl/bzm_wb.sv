@@ -37,9 +37,12 @@ module bzm_wb
   output logic           [      LINE_W-1:0] o_fresh_line,
   input  logic           [      LINE_W-1:0] i_park_line,
   input  logic           [     SECTORS-1:0] i_park_sectors,
+  input  logic                              i_park_split,
   output logic                              o_park_block,
   output logic                              o_park_fwd,
   output logic           [        WB_W-1:0] o_park_fwd_idx,
+  output logic           [     SECTORS-1:0] o_park_fwd_sectors,
+  output logic                              o_park_fwd_part,
   input  logic                              i_pin_valid,
   input  logic           [        WB_W-1:0] i_pin_idx,
   output logic                              o_wr_done_valid,
@@ -88,6 +91,7 @@ module bzm_wb
   logic [SECTORS-1:0] sectors_r[WB_ENTRIES];
 
   logic [WB_ENTRIES-1:0] live;  // allocated and still waiting for its B
+  logic [WB_ENTRIES-1:0] live_write;  // live and holding sectors to write
   logic [WB_ENTRIES-1:0] fresh_line_hit;
   logic park_fwd_r;
   logic [WB_W-1:0] park_fwd_idx_r;
@@ -112,6 +116,7 @@ module bzm_wb
   assign o_free_idx   = alloc_idx;
   assign o_free_count = WB_CNT_W'($countones(~valid_r));
   assign live         = valid_r & ~b_done_r;
+  assign live_write   = live & ~empty;
 
   // An entry is freed the cycle after its B, so that a forward that starts in
   // the cycle of the B has pinned it by then. The entry that the registered
@@ -317,28 +322,38 @@ module bzm_wb
   // READ CHECKS
   // A new read is checked for its line alone, and the read side stores the result.
   // The entry allocated in the previous cycle is given apart, so the read side
-  // compares it with the reads it holds.
+  // compares it with the reads it holds. A drop with nothing to write only waits
+  // for the writes ahead of it and sends nothing, so reads never wait for it.
   logic [WB_ENTRIES-1:0] ar_line_hit;
 
   always_comb begin
     for (int j = 0; j < WB_ENTRIES; j++) begin
-      ar_line_hit[j] = live[j] && line_r[j] == i_ar_line;
+      ar_line_hit[j] = live_write[j] && line_r[j] == i_ar_line;
     end
   end
 
   assign o_ar_hit      = |ar_line_hit;
-  assign o_fresh_valid = fresh_valid_r;
+  assign o_fresh_valid = fresh_valid_r && !(|(fresh_r & empty));
   assign o_fresh_line  = fresh_line_r;
 
   // The parked head is checked with its sectors, and the result is registered.
-  // The newest live entry of the line decides. Only a captured eviction that
-  // holds every sector asked for can serve the read, anything else blocks it.
+  // The newest live entry of the line with sectors to write decides. A captured
+  // eviction that holds a sector asked for serves those sectors, and the others may
+  // be read from memory at once when no live entry of the line holds one of them.
+  // The eviction's AW strobes only its own sectors, so that read never meets its
+  // bytes. A head whose forward has started (i_park_split) asks only for the other
+  // sectors and waits while a live entry holds one of them. Anything else blocks
+  // the head.
   logic [WB_ENTRIES-1:0] park_hit;
   logic [WB_ENTRIES-1:0] park_fwd;
   logic [WB_ENTRIES-1:0] younger[WB_ENTRIES];  // [j][i]: i is a younger entry of the same line
   logic                  park_fresh;
+  logic [   SECTORS-1:0] park_line_sectors;  // sectors held by live entries of the line
+  logic [   SECTORS-1:0] park_fwd_held;  // sectors held by the entry named
   logic                  park_block_r;
   logic [      WB_W-1:0] park_fwd_idx;
+  logic [   SECTORS-1:0] park_fwd_sectors_r;
+  logic                  park_fwd_part_r;
 
   always_comb begin
     for (int j = 0; j < WB_ENTRIES; j++) begin
@@ -349,16 +364,24 @@ module bzm_wb
   end
 
   always_comb begin
-    park_fwd_idx = '0;
+    park_fwd_idx      = '0;
+    park_fwd_held     = '0;
+    park_line_sectors = '0;
     for (int j = 0; j < WB_ENTRIES; j++) begin
-      park_hit[j] = live[j] && line_r[j] == i_park_line;
+      park_hit[j] = live_write[j] && line_r[j] == i_park_line;
+      if (park_hit[j]) begin
+        park_line_sectors = park_line_sectors | sectors_r[j];
+      end
     end
     park_fresh = |(park_hit & fresh_r);
     for (int j = 0; j < WB_ENTRIES; j++) begin
       park_fwd[j] = park_hit[j] && !(|(park_hit & younger[j])) && evict_r[j] && captured_r[j]
-                    && (i_park_sectors & ~sectors_r[j]) == '0 && !park_fresh;
+                    && (i_park_sectors & sectors_r[j]) != '0
+                    && (i_park_sectors & ~sectors_r[j] & park_line_sectors) == '0
+                    && !park_fresh && !i_park_split;
       if (park_fwd[j]) begin
-        park_fwd_idx = WB_W'(j);
+        park_fwd_idx  = WB_W'(j);
+        park_fwd_held = park_fwd_held | sectors_r[j];
       end
     end
   end
@@ -369,15 +392,23 @@ module bzm_wb
       park_fwd_r     <= 1'b0;
       park_fwd_idx_r <= '0;
     end else begin
-      park_block_r   <= |park_hit && !(|park_fwd);
+      park_block_r   <= i_park_split ? (i_park_sectors & park_line_sectors) != '0
+                                     : |park_hit && !(|park_fwd);
       park_fwd_r     <= |park_fwd;
       park_fwd_idx_r <= park_fwd_idx;
     end
   end
 
-  assign o_park_block   = park_block_r;
-  assign o_park_fwd     = park_fwd_r;
-  assign o_park_fwd_idx = park_fwd_idx_r;
+  always_ff @(posedge i_clk) begin
+    park_fwd_sectors_r <= i_park_sectors & park_fwd_held;
+    park_fwd_part_r    <= (i_park_sectors & ~park_fwd_held) != '0;
+  end
+
+  assign o_park_block       = park_block_r;
+  assign o_park_fwd         = park_fwd_r;
+  assign o_park_fwd_idx     = park_fwd_idx_r;
+  assign o_park_fwd_sectors = park_fwd_sectors_r;
+  assign o_park_fwd_part    = park_fwd_part_r;
 
   // DATA STORAGE
   logic [RAM_ADDR_W-1:0] ram_waddr;
@@ -615,6 +646,13 @@ module bzm_wb
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     park_fwd_r |-> valid_r[park_fwd_idx_r] && evict_r[park_fwd_idx_r] && captured_r[park_fwd_idx_r])
   else $error("bzm_wb: forward named from entry %0d, which is not a held eviction", park_fwd_idx_r);
+  a_park_fwd_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(park_fwd))
+  else $error("bzm_wb: parked head forwarded from two entries");
+  a_park_fwd_sectors :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    park_fwd_r |-> park_fwd_sectors_r != '0 && (park_fwd_sectors_r & ~sectors_r[park_fwd_idx_r]) == '0)
+  else $error("bzm_wb: forward from entry %0d of sectors it does not hold", park_fwd_idx_r);
   a_fwt_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fwt_insert |-> !fwt_kept[fwt_slot])
   else $error("bzm_wb: failed-write table overflow");

@@ -19,6 +19,7 @@ module wb_issue_harness
   input logic                 i_ar_valid,
   input ar_req_t              i_ar,
   input logic                 i_fwd_free,
+  input logic                 i_split_free,
   input logic                 i_arready
 `ifdef WB_ISSUE
   ,
@@ -63,9 +64,12 @@ module wb_issue_harness
   logic [      LINE_W-1:0] fresh_line;
   logic [      LINE_W-1:0] park_check_line;
   logic [     SECTORS-1:0] park_check_sectors;
+  logic                    park_check_split;
   logic                    park_block;
   logic                    park_fwd;
   logic [        WB_W-1:0] park_fwd_idx;
+  logic [     SECTORS-1:0] park_fwd_sectors;
+  logic                    park_fwd_part;
   logic                    wr_done_valid;
   write_done_t             wr_done;
   logic                    wr_fail_valid;
@@ -110,9 +114,12 @@ module wb_issue_harness
     .o_fresh_line   (fresh_line),
     .i_park_line    (park_check_line),
     .i_park_sectors (park_check_sectors),
+    .i_park_split   (park_check_split),
     .o_park_block   (park_block),
     .o_park_fwd     (park_fwd),
     .o_park_fwd_idx (park_fwd_idx),
+    .o_park_fwd_sectors(park_fwd_sectors),
+    .o_park_fwd_part(park_fwd_part),
     .i_pin_valid    (i_pin_valid),
     .i_pin_idx      (i_pin_idx),
     .o_wr_done_valid(wr_done_valid),
@@ -133,6 +140,7 @@ module wb_issue_harness
   logic                  fwd_start;
   logic [   ENTRY_W-1:0] fwd_entry;
   logic [   SECTORS-1:0] fwd_fetch;
+  logic                  fwd_split;
   logic                  fwd_fail;
   logic                  beat_valid;
   fill_beat_t            beat;
@@ -159,15 +167,23 @@ module wb_issue_harness
     .i_wr_fail_line      (wr_fail_line),
     .o_park_check_line   (park_check_line),
     .o_park_check_sectors(park_check_sectors),
+    .o_park_check_split  (park_check_split),
     .i_park_block        (park_block),
     .i_park_fwd          (park_fwd),
+    .i_park_fwd_sectors  (park_fwd_sectors),
+    .i_park_fwd_part     (park_fwd_part),
     .i_fwd_free          (i_fwd_free),
+    .i_split_free        (i_split_free),
     .o_fwd_start         (fwd_start),
     .o_fwd_entry         (fwd_entry),
     .o_fwd_fetch         (fwd_fetch),
+    .o_fwd_split         (fwd_split),
     .o_fwd_fail          (fwd_fail),
+    .i_split_open        (1'b0),
+    .i_split_entry       ('0),
     .o_beat_valid        (beat_valid),
     .o_beat              (beat),
+    .o_beat_split        (),
     .i_beat_pop          (1'b0),
     .o_arvalid           (arvalid),
     .i_arready           (i_arready),
@@ -192,6 +208,7 @@ module wb_issue_harness
   logic [WB_ENTRIES-1:0] captured_r;
   logic [WB_ENTRIES-1:0] sent_r;  // AW taken, B not yet
   logic [    LINE_W-1:0] line_r[WB_ENTRIES];
+  logic [   SECTORS-1:0] sectors_r[WB_ENTRIES];
 
   always_ff @(posedge i_clk) begin
     if (!rst_n_r) begin
@@ -227,6 +244,9 @@ module wb_issue_harness
         line_r[free_idx]     <= i_alloc.line;
       end
     end
+    if (i_alloc_valid) begin
+      sectors_r[free_idx] <= i_alloc.sectors;
+    end
   end
 
   // ENVIRONMENT
@@ -245,13 +265,75 @@ module wb_issue_harness
     end
   end
 
+  // PART FORWARDS
+  // A read whose forward took part of its sectors reads the others by AR. Its
+  // sectors at the push and the sectors left for AR are kept by MSHR entry.
+  logic               ar_loaded;
+  logic [ENTRY_W-1:0] ar_entry;
+  logic [ENTRIES-1:0] split_r;
+  logic [SECTORS-1:0] push_fetch_r[ENTRIES];
+  logic [SECTORS-1:0] rest_r[ENTRIES];
+  logic               split_start;
+
+  assign split_start = fwd_start && !fwd_fail && fwd_split;
+
+  // The MSHR file has one read of an entry in the read side at a time, so a read
+  // of an entry is not pushed again before it has left for AR or the forward engine.
+  // The read issue proof assumes the same from its own record of the reads.
+`ifndef WB_ISSUE
+  logic [ENTRIES-1:0] inflight_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n_r) begin
+      inflight_r <= '0;
+    end else begin
+      if (ar_loaded) begin
+        inflight_r[ar_entry] <= 1'b0;
+      end
+      if (fwd_start && !split_start) begin
+        inflight_r[fwd_entry] <= 1'b0;
+      end
+      if (i_ar_valid && ar_ready) begin
+        inflight_r[i_ar.entry] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n_r) begin
+      assume (!(i_ar_valid && ar_ready) || !inflight_r[i_ar.entry]);
+    end
+  end
+`endif
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n_r) begin
+      split_r <= '0;
+    end else begin
+      if (split_start) begin
+        split_r[fwd_entry] <= 1'b1;
+      end
+      if (i_ar_valid && ar_ready) begin
+        split_r[i_ar.entry] <= 1'b0;
+      end
+    end
+    if (split_start) begin
+      rest_r[fwd_entry] <= push_fetch_r[fwd_entry] & ~fwd_fetch;
+    end
+    if (i_ar_valid && ar_ready) begin
+      push_fetch_r[i_ar.entry] <= i_ar.fetch;
+    end
+  end
+
   // AR LOADS
   // A read loaded into the AR register in cycle t shows in o_arvalid at t+1, and
-  // no write of its line that was live at t may remain unacknowledged then.
+  // no write of its line that was live at t may remain unacknowledged then. After
+  // a part forward only writes that hold a sector left for AR count. An entry live
+  // at the load is not allocated again before the next cycle, so its sectors are
+  // still in place.
   logic                  ar_free_r;
   logic [WB_ENTRIES-1:0] live_at_load_r;
   logic [    LINE_W-1:0] line_at_load_r[WB_ENTRIES];
-  logic                  ar_loaded;
   logic [    LINE_W-1:0] ar_line;
   logic                  overtaken;
 
@@ -263,16 +345,18 @@ module wb_issue_harness
       ar_free_r      <= !arvalid || i_arready;
       live_at_load_r <= live_r;
     end
-    line_at_load_r <= line_r;
+    line_at_load_r    <= line_r;
   end
 
   assign ar_loaded = ar_free_r && arvalid;
   assign ar_line   = araddr[ADDR_W-1:OFFSET_W];
+  assign ar_entry  = ENTRY_W'(arid);
 
   always_comb begin
     overtaken = 1'b0;
     for (int k = 0; k < WB_ENTRIES; k++) begin
-      if (ar_loaded && live_at_load_r[k] && line_at_load_r[k] == ar_line) begin
+      if (ar_loaded && live_at_load_r[k] && line_at_load_r[k] == ar_line
+          && (!split_r[ar_entry] || (sectors_r[k] & rest_r[ar_entry]) != '0)) begin
         overtaken = 1'b1;
       end
     end
@@ -281,7 +365,6 @@ module wb_issue_harness
 `ifdef WB_ISSUE
   // ORDER AND CONTENTS OF THE ENTRIES
   logic [WB_ENTRIES-1:0] older_r[WB_ENTRIES];  // [k][j] when j was allocated before k
-  logic [   SECTORS-1:0] sectors_r[WB_ENTRIES];
 
   always_ff @(posedge i_clk) begin
     if (!rst_n_r) begin
@@ -293,7 +376,6 @@ module wb_issue_harness
         older_r[k][free_idx] <= 1'b0;
       end
       older_r[free_idx]   <= held_r & ~(WB_ENTRIES'(1) << free_idx);
-      sectors_r[free_idx] <= i_alloc.sectors;
     end
   end
 
@@ -350,12 +432,10 @@ module wb_issue_harness
   logic                forward_d_r;
   logic [ ENTRY_W-1:0] forward_entry_d_r;
   logic                forward_fail_d_r;
-  logic [ ENTRY_W-1:0] ar_entry;
   logic [ ENTRIES-1:0] leaving;
   logic [ ENTRIES-1:0] pending_r;
   logic [ ENTRIES-1:0] failed_r;  // line in the table at the push, or an error B since
   logic [  LINE_W-1:0] read_line_r[ENTRIES];
-  logic [ SECTORS-1:0] read_fetch_r[ENTRIES];
   logic [ ENTRIES-1:0] ahead_r[ENTRIES];  // [e][f] when f has e's line and was pushed first
   logic [ ENTRIES-1:0] followed_r;  // pushed behind a read of its line
 
@@ -368,7 +448,6 @@ module wb_issue_harness
       same_line_push[f] = read_line_r[f] == i_ar.line;
     end
   end
-  assign ar_entry = ENTRY_W'(arid);
 
   always_comb begin
     leaving = '0;
@@ -396,11 +475,12 @@ module wb_issue_harness
         ahead_r[e] <= '0;
       end
     end else begin
-      forward_d_r       <= fwd_start;
+      forward_d_r       <= fwd_start && !split_start;
       forward_entry_d_r <= fwd_entry;
       forward_fail_d_r  <= fwd_fail;
       for (int e = 0; e < ENTRIES; e++) begin
-        if (pending_r[e] && b_failed && b_line == read_line_r[e]) begin
+        if (pending_r[e] && b_failed && b_line == read_line_r[e] && !split_r[e]
+            && !(split_start && fwd_entry == ENTRY_W'(e))) begin
           failed_r[e] <= 1'b1;
         end
         if (leaving[e]) begin
@@ -415,7 +495,6 @@ module wb_issue_harness
       if (push) begin
         pending_r[i_ar.entry]    <= 1'b1;
         read_line_r[i_ar.entry]  <= i_ar.line;
-        read_fetch_r[i_ar.entry] <= i_ar.fetch;
         failed_r[i_ar.entry]     <= table_hit_push || (b_failed && b_line == i_ar.line);
         followed_r[i_ar.entry]   <= (pending_r & ~leaving & same_line_push) != '0;
         for (int f = 0; f < ENTRIES; f++) begin
@@ -442,23 +521,53 @@ module wb_issue_harness
     error_without_cause = forward_d_r && forward_fail_d_r && !failed_r[forward_entry_d_r];
   end
 
-  // A forward names a captured eviction of the line, newest of its line, with every fetched sector
-  logic bad_source;
+  // A forward names a captured eviction of the line, newest of its line, that holds a
+  // fetched sector. It takes exactly the fetched sectors the eviction holds, and no
+  // live entry of the line holds one of the others. A read forwards once.
+  logic               bad_source;
+  logic [SECTORS-1:0] source_rest;
+
+  assign source_rest = push_fetch_r[fwd_entry] & ~sectors_r[park_fwd_idx];
 
   always_comb begin
     bad_source = 1'b0;
     if (fwd_start && !fwd_fail) begin
       if (!pending_r[fwd_entry] || !held_r[park_fwd_idx] || !evict_r[park_fwd_idx]
           || !captured_r[park_fwd_idx] || line_r[park_fwd_idx] != read_line_r[fwd_entry]
-          || (read_fetch_r[fwd_entry] & ~sectors_r[park_fwd_idx]) != '0) begin
+          || (push_fetch_r[fwd_entry] & sectors_r[park_fwd_idx]) == '0
+          || fwd_fetch != (push_fetch_r[fwd_entry] & sectors_r[park_fwd_idx])
+          || fwd_split != (source_rest != '0) || split_r[fwd_entry]) begin
         bad_source = 1'b1;
       end
       for (int k = 0; k < WB_ENTRIES; k++) begin
-        if (live_r[k] && line_r[k] == read_line_r[fwd_entry] && older_r[k][park_fwd_idx]) begin
+        if (live_r[k] && line_r[k] == read_line_r[fwd_entry]
+            && (older_r[k][park_fwd_idx] || (sectors_r[k] & source_rest) != '0)) begin
           bad_source = 1'b1;
         end
       end
     end
+  end
+
+  // The AR after a part forward reads from the first to the last sector left
+  logic bad_rest_burst;
+
+  always_comb begin
+    logic [SECTOR_W-1:0] first;
+    logic [SECTOR_W-1:0] last;
+    first = '0;
+    last  = '0;
+    for (int s = SECTORS - 1; s >= 0; s--) begin
+      if (rest_r[ar_entry][s]) begin
+        first = SECTOR_W'(s);
+      end
+    end
+    for (int s = 0; s < SECTORS; s++) begin
+      if (rest_r[ar_entry][s]) begin
+        last = SECTOR_W'(s);
+      end
+    end
+    bad_rest_burst = ar_loaded && split_r[ar_entry]
+                     && (araddr[OFFSET_W-1:5] != first || arlen != AXI_LEN_W'(last - first));
   end
 
   // The named entry stays allocated until the forward engine pins it
@@ -487,7 +596,7 @@ module wb_issue_harness
     if (!rst_n_r) begin
       quiet_r <= '0;
     end else if (pending_r != '0 && live_r == '0 && !i_alloc_valid && !i_b_valid
-                 && i_arready && i_fwd_free && leaving == '0) begin
+                 && i_arready && i_fwd_free && i_split_free && leaving == '0) begin
       quiet_r <= quiet_r + 1'b1;
     end else begin
       quiet_r <= '0;
@@ -524,6 +633,7 @@ module wb_issue_harness
       p_fail_why : assert (!error_without_cause);
       p_line_order : assert (!out_of_order);
       p_forward_source : assert (!bad_source);
+      p_rest_burst : assert (!bad_rest_burst);
       p_forward_kept : assert (!named_valid_r || u_wb.valid_r[named_idx_r]);
       p_no_loss : assert (!lost);
       p_progress : assert (quiet_r < 4'd8);
@@ -571,6 +681,8 @@ module wb_issue_harness
     if (rst_n_r) begin
       c_parked_then_sent : cover (parked_r && ar_loaded && held_r == '0);
       c_forwarded_full : cover (fwd_start && !fwd_fail && held_r == '1);
+      c_forwarded_part : cover (split_start);
+      c_rest_before_b : cover (ar_loaded && split_r[ar_entry] && (live_at_load_r & held_r) != '0);
 `ifdef WB_ISSUE
       c_failed_read : cover (forward_d_r && forward_fail_d_r && table_valid_r == '0);
       c_line_order : cover (leaving != '0 && (followed_r & leaving) != '0);

@@ -9,8 +9,11 @@
 --   * Sets, ways and replacement. Any line without an allocating entry may be
 --     evicted at any step, which covers every victim choice.
 --   * Epoch wrap and the scrubber. G counts to GMAX and never wraps.
---   * Conservative and no-merge modes, errors and poison, read forwarding from
---     evicted data, the failed-write table, fairness, table sizes.
+--   * Conservative and no-merge modes, fill errors and poison, fairness, table
+--     sizes. Of the errors only a BRESP error on an eviction or a walk
+--     write-back is modelled. It enters the line in the failed-write table,
+--     which is never cleared here, and a failed fill leaves its fetched
+--     sectors invalid where the slice poisons them.
 --   * Write scope on AWUSER. Memory is one store that every write reaches, and
 --     a memory write and its B are one step.
 --   * Each requester has one request outstanding, so a read against its own
@@ -52,6 +55,10 @@ const
   READ_AT_ACQ: 1;      -- 0: an acquire at S covers reads at any scope >= the release's
   DROPS: 1;            -- 0: no drops are issued
   DROP_WAIT_LINE: 1;   -- 0: a drop waits only for entries that fetch, read or hold its sectors
+  FORWARD: 1;          -- 0: a read waits for every write of its line
+  FWD_OTHERS: 1;       -- 0: the read of the sectors not forwarded passes older writes of the line
+  WB_ERRORS: 1;        -- write-back B errors per run
+  FAIL_ZEROES: 0;      -- 1: a failed fill writes zero bytes into the sectors it poisons
 
 type
   scope_t: 0..2;
@@ -106,6 +113,7 @@ type
     wcnt: wcnt_t;      -- counted writes and drops not yet complete
     dfl: vals_t;       -- ghost, drop: oldest version memory may hold at its answer
     rdata: vals_t;     -- read response
+    err: boolean;      -- the response carries an error
   end;
 
   est_t: enum { E_NEW, E_AR, E_R, E_WALK };
@@ -122,6 +130,9 @@ type
     have: mask_t;      -- no-allocate: sectors copied at T2
     st: est_t;
     fb: boolean;       -- fill went to the fill buffer
+    part: boolean;     -- sectors taken from an eviction, the others still to read
+    fwd: mask_t;       -- sectors taken from an eviction
+    err: boolean;      -- failed fill
     data: vals_t;      -- fill buffer, or R data in flight
     nt: tcnt_t;
     tgt: array [tidx_t] of req_t;
@@ -137,6 +148,7 @@ type
     ep: epoch_t;
     vld: mask_t;
     dty: mask_t;
+    psn: mask_t;       -- poisoned by a failed fill
     val: vals_t;
   end;
 
@@ -148,6 +160,7 @@ type
     counted: boolean;
     req: req_t;
     behind: boolean;   -- an older write of the line is still live
+    prior: array [wb_t] of boolean;  -- older live writes of the line
     drop: boolean;     -- the entry answers a drop
   end;
 
@@ -161,6 +174,8 @@ var
   fcnt: array [req_t] of fcnt_t;
   cache: array [line_t] of line_rec;
   wb: array [wb_t] of wb_rec;
+  fwt: array [line_t] of boolean;     -- failed-write table
+  errs: 0..WB_ERRORS;                 -- write-back errors still allowed
   mem: array [line_t] of vals_t;
   nextv: array [line_t] of ver_t;
   acked: array [line_t] of vals_t;   -- ghost: newest acknowledged write
@@ -186,6 +201,12 @@ begin
   if !cache[l].pres | !cache[l].vld[s] then return false; endif;
   if cache[l].dty[s] | sc = DIE then return true; endif;
   return cache[l].sc >= sc & cache[l].ep = G;
+end;
+
+-- a dirty sector that an eviction writes back; a poisoned one is dropped
+function dirty(l: line_t; s: sect_t): boolean;
+begin
+  return cache[l].pres & cache[l].vld[s] & cache[l].dty[s] & !cache[l].psn[s];
 end;
 
 function allocating(p: pol_t): boolean;
@@ -221,6 +242,36 @@ begin
   return rq[r].ph != R_IDLE;
 end;
 
+procedure finish(r: req_t);
+begin
+  rq[r].ph := R_IDLE;
+  undefine rq[r].op;
+  undefine rq[r].sc;
+  undefine rq[r].ln;
+  undefine rq[r].m;
+  undefine rq[r].pol;
+  undefine rq[r].wake;
+  undefine rq[r].went;
+  undefine rq[r].wreq;
+  undefine rq[r].ver;
+  undefine rq[r].lb;
+  undefine rq[r].after_rel;
+  undefine rq[r].after;
+  undefine rq[r].ovt;
+  undefine rq[r].rdata;
+  undefine rq[r].dfl;
+  undefine rq[r].err;
+end;
+
+-- an error response: a write takes no effect, a read returns nothing
+procedure respond_error(r: req_t; o: op_t);
+begin
+  assert busy(r) "response to a requester that expects none";
+  assert rq[r].op = o "response of the wrong kind";
+  assert o = RD | o = WR "error response of the wrong kind";
+  finish(r);
+end;
+
 procedure respond(r: req_t; o: op_t);
 begin
   assert busy(r) "response to a requester that expects none";
@@ -245,27 +296,14 @@ begin
   if o = DRP then
     for s: sect_t do
       if rq[r].m[s] then
-        assert mem[rq[r].ln][s] >= rq[r].dfl[s] "drop answered before memory holds the line's writes";
+        -- a failed earlier write of the line is reported through the table alone
+        assert fwt[rq[r].ln] | mem[rq[r].ln][s] >= rq[r].dfl[s]
+          "drop answered before memory holds the line's writes";
         if dlb[rq[r].ln][s] < rq[r].dfl[s] then dlb[rq[r].ln][s] := rq[r].dfl[s]; endif;
       endif;
     endfor;
   endif;
-  rq[r].ph := R_IDLE;
-  undefine rq[r].op;
-  undefine rq[r].sc;
-  undefine rq[r].ln;
-  undefine rq[r].m;
-  undefine rq[r].pol;
-  undefine rq[r].wake;
-  undefine rq[r].went;
-  undefine rq[r].wreq;
-  undefine rq[r].ver;
-  undefine rq[r].lb;
-  undefine rq[r].after_rel;
-  undefine rq[r].after;
-  undefine rq[r].ovt;
-  undefine rq[r].rdata;
-  undefine rq[r].dfl;
+  finish(r);
 end;
 
 procedure queue(r: req_t; w: wake_t);
@@ -302,6 +340,63 @@ procedure clear_wb(w: wb_t);
 begin
   undefine wb[w];
   wb[w].v := false;
+  for x: wb_t do
+    if wb[x].v then wb[x].prior[w] := false; endif;
+  endfor;
+end;
+
+-- order a new write buffer entry of line l behind the live ones
+procedure link_wb(w: wb_t; l: line_t);
+begin
+  wb[w].behind := exists x: wb_t do x != w & wb[x].v & wb[x].ln = l endexists;
+  for x: wb_t do
+    wb[w].prior[x] := x != w & wb[x].v & wb[x].ln = l;
+  endfor;
+end;
+
+-- the entry has sectors to write; a drop's entry may have none, and then it
+-- only waits for the older writes of its line and is no write of its own
+function wb_writes(w: wb_t): boolean;
+begin
+  return exists s: sect_t do wb[w].m[s] endexists;
+end;
+
+-- a write of line l still waits for its B
+function wb_live(l: line_t): boolean;
+begin
+  return exists w: wb_t do wb[w].v & wb[w].ln = l & wb_writes(w) endexists;
+end;
+
+-- a write of line l that waits for its B holds one of the sectors
+function wb_holds(l: line_t; m: mask_t): boolean;
+begin
+  return exists x: wb_t do wb[x].v & wb[x].ln = l & overlap(wb[x].m, m) endexists;
+end;
+
+-- no newer write of its line waits for its B
+function wb_newest(w: wb_t): boolean;
+begin
+  return !exists x: wb_t do wb[x].v & wb[x].ln = wb[w].ln & wb[x].prior[w] & wb_writes(x) endexists;
+end;
+
+-- the sectors of entry e that write w does not hold
+function rest_of(e: ent_t; w: wb_t): mask_t;
+var m: mask_t;
+begin
+  for s: sect_t do
+    m[s] := ent[e].fetch[s] & !wb[w].m[s];
+  endfor;
+  return m;
+end;
+
+-- the sectors of entry e still to be read from memory
+function unread(e: ent_t): mask_t;
+var m: mask_t;
+begin
+  for s: sect_t do
+    m[s] := ent[e].fetch[s] & !ent[e].fwd[s];
+  endfor;
+  return m;
 end;
 
 -- close every open entry of the line and scope
@@ -327,8 +422,11 @@ begin
   ent[e].sup := false;
   ent[e].st := E_NEW;
   ent[e].fb := !al;
+  ent[e].part := false;
+  ent[e].err := false;
   ent[e].nt := 0;
   for s: sect_t do
+    ent[e].fwd[s] := false;
     ent[e].fetch[s] := false;
     ent[e].have[s] := false;
     ent[e].wt[s] := false;
@@ -367,6 +465,12 @@ begin
   l := rq[r].ln;
   sc := rq[r].sc;
 
+  -- a poisoned sector
+  if cache[l].pres & exists s: sect_t do rq[r].m[s] & cache[l].vld[s] & cache[l].psn[s] endexists then
+    respond_error(r, RD);
+    return;
+  endif;
+
   -- hit
   hit := true;
   for s: sect_t do
@@ -399,6 +503,12 @@ begin
     return;
   endif;
 
+  -- a miss on a line in the failed-write table
+  if fwt[l] then
+    respond_error(r, RD);
+    return;
+  endif;
+
   -- merge
   found := false;
   for x: ent_t do
@@ -409,7 +519,7 @@ begin
         if rq[r].m[s] then
           if ent[x].alloc then
             if !ent[x].fetch[s] & !fresh(l, s, sc) then ok := false; endif;
-          elsif !ent[x].fetch[s] & !ent[x].have[s] & ent[x].st != E_NEW then
+          elsif !ent[x].fetch[s] & !ent[x].have[s] & (ent[x].st != E_NEW | ent[x].part) then
             ok := false;
           endif;
         endif;
@@ -460,6 +570,7 @@ begin
       for s: sect_t do
         cache[l].vld[s] := false;
         cache[l].dty[s] := false;
+        cache[l].psn[s] := false;
         undefine cache[l].val[s];
       endfor;
     endif;
@@ -603,6 +714,7 @@ begin
         else
           cache[l].vld[s] := true;
           cache[l].dty[s] := true;
+          cache[l].psn[s] := false;
         endif;
         cache[l].val[s] := rq[r].ver;
       endif;
@@ -627,6 +739,7 @@ begin
       for s: sect_t do
         cache[l].vld[s] := false;
         cache[l].dty[s] := false;
+        cache[l].psn[s] := false;
         undefine cache[l].val[s];
       endfor;
     endif;
@@ -634,6 +747,7 @@ begin
       if rq[r].m[s] then
         cache[l].vld[s] := true;
         cache[l].dty[s] := true;
+        cache[l].psn[s] := false;
         cache[l].val[s] := rq[r].ver;
       endif;
     endfor;
@@ -642,6 +756,7 @@ begin
       for s: sect_t do
         if rq[r].m[s] & cache[l].vld[s] then
           cache[l].val[s] := rq[r].ver;
+          cache[l].psn[s] := false;
         endif;
       endfor;
     endif;
@@ -657,7 +772,7 @@ begin
     wb[w].counted := true;
     wb[w].req := r;
     wb[w].drop := false;
-    wb[w].behind := exists x: wb_t do x != w & wb[x].v & wb[x].ln = l endexists;
+    link_wb(w, l);
     rq[r].wcnt := rq[r].wcnt + 1;
     if NA_CLOSE = 1 then
       for x: ent_t do
@@ -712,19 +827,20 @@ begin
   wb[w].v := true;
   wb[w].ln := l;
   for s: sect_t do
-    wb[w].m[s] := rq[r].m[s] & cache[l].pres & cache[l].vld[s] & cache[l].dty[s];
+    wb[w].m[s] := rq[r].m[s] & dirty(l, s);
     if wb[w].m[s] then wb[w].val[s] := cache[l].val[s]; else undefine wb[w].val[s]; endif;
   endfor;
   wb[w].counted := true;
   wb[w].req := r;
   wb[w].drop := true;
-  wb[w].behind := exists x: wb_t do x != w & wb[x].v & wb[x].ln = l endexists;
+  link_wb(w, l);
   rq[r].wcnt := rq[r].wcnt + 1;
   if cache[l].pres then
     for s: sect_t do
       if rq[r].m[s] then
         cache[l].vld[s] := false;
         cache[l].dty[s] := false;
+        cache[l].psn[s] := false;
         undefine cache[l].val[s];
       endif;
     endfor;
@@ -808,8 +924,11 @@ begin
   endfor;
   for e: ent_t do clear_entry(e); endfor;
   for r: req_t do fcnt[r] := 0; endfor;
-  for w: wb_t do clear_wb(w); endfor;
+  undefine wb;
+  for w: wb_t do wb[w].v := false; endfor;
+  errs := WB_ERRORS;
   for l: line_t do
+    fwt[l] := false;
     undefine cache[l];
     cache[l].pres := false;
     for s: sect_t do
@@ -944,23 +1063,74 @@ endruleset;
 -- MSHR ENTRIES AND MEMORY
 
 ruleset e: ent_t do
+  -- A read with no write of its line outstanding.
   rule "AR issue"
-    ent[e].v & ent[e].st = E_NEW & exists s: sect_t do ent[e].fetch[s] endexists &
-    !exists w: wb_t do wb[w].v & wb[w].ln = ent[e].ln endexists
+    ent[e].v & ent[e].st = E_NEW & !ent[e].part & exists s: sect_t do ent[e].fetch[s] endexists &
+    !wb_live(ent[e].ln) & !fwt[ent[e].ln]
   ==>
   begin
     for w: wb_t do
-      ent[e].wbseen[w] := wb[w].v & wb[w].ln = ent[e].ln;
+      ent[e].wbseen[w] := false;
     endfor;
     ent[e].st := E_AR;
   end;
+
+  -- A read that reaches issue while its line is in the failed-write table, or
+  -- that waited for the write that failed, completes as a failed fill.
+  rule "AR refused"
+    ent[e].v & ent[e].st = E_NEW & !ent[e].part & exists s: sect_t do ent[e].fetch[s] endexists &
+    fwt[ent[e].ln]
+  ==>
+  begin
+    ent[e].err := true;
+    ent[e].st := E_R;
+  end;
+
+  -- The sectors not taken from the eviction are read once no write of the
+  -- line that is still outstanding holds one of them.
+  rule "AR of the other sectors"
+    ent[e].v & ent[e].st = E_NEW & ent[e].part &
+    (FWD_OTHERS = 0 | !wb_holds(ent[e].ln, unread(e)))
+  ==>
+  begin
+    for w: wb_t do
+      ent[e].wbseen[w] := wb[w].v & wb[w].ln = ent[e].ln & overlap(wb[w].m, unread(e));
+    endfor;
+    ent[e].st := E_AR;
+  end;
+
+  -- The newest outstanding write of the line is an eviction or a walk
+  -- write-back that holds a fetched sector: those sectors are taken from it,
+  -- and the others are read from memory without waiting for its B when no
+  -- other outstanding write of the line holds one of them.
+  ruleset w: wb_t do
+    rule "forward from an eviction"
+      FORWARD = 1 & ent[e].v & ent[e].st = E_NEW & !ent[e].part & !fwt[ent[e].ln] &
+      wb[w].v & wb[w].ln = ent[e].ln & !wb[w].counted & !wb[w].drop & wb_newest(w) &
+      overlap(ent[e].fetch, wb[w].m) &
+      (FWD_OTHERS = 0 | !wb_holds(ent[e].ln, rest_of(e, w)))
+    ==>
+    begin
+      for s: sect_t do
+        if ent[e].fetch[s] & wb[w].m[s] then
+          ent[e].data[s] := wb[w].val[s];
+          ent[e].fwd[s] := true;
+        endif;
+      endfor;
+      if exists s: sect_t do ent[e].fetch[s] & !ent[e].fwd[s] endexists then
+        ent[e].part := true;
+      else
+        ent[e].st := E_R;
+      endif;
+    end;
+  endruleset;
 
   rule "memory read"
     ent[e].v & ent[e].st = E_AR
   ==>
   begin
     for s: sect_t do
-      if ent[e].fetch[s] then ent[e].data[s] := mem[ent[e].ln][s]; endif;
+      if ent[e].fetch[s] & !ent[e].fwd[s] then ent[e].data[s] := mem[ent[e].ln][s]; endif;
     endfor;
     ent[e].st := E_R;
   end;
@@ -971,16 +1141,34 @@ ruleset e: ent_t do
   var l: line_t;
   begin
     l := ent[e].ln;
-    if ent[e].alloc & !ent[e].fb then
+    if ent[e].err then
+      -- A failed fill poisons its sectors and writes no data, so the targets
+      -- of other entries that read them from the array still find their bytes.
+      if ent[e].alloc & !ent[e].fb then
+        assert cache[l].pres "fill of an allocating entry without its way";
+        for s: sect_t do
+          if ent[e].fetch[s] then
+            cache[l].vld[s] := true;
+            cache[l].dty[s] := ent[e].wt[s];
+            cache[l].psn[s] := true;
+            if FAIL_ZEROES = 1 then cache[l].val[s] := 0; endif;
+          endif;
+        endfor;
+        cache[l].sc := ent[e].sc;
+        cache[l].ep := ent[e].ep;
+      endif;
+    elsif ent[e].alloc & !ent[e].fb then
       assert cache[l].pres "fill of an allocating entry without its way";
       for s: sect_t do
         if ent[e].fetch[s] then
           if ent[e].wt[s] then
             cache[l].vld[s] := true;
             cache[l].dty[s] := true;
+            cache[l].psn[s] := false;
           elsif !(cache[l].vld[s] & cache[l].dty[s]) then
             cache[l].vld[s] := true;
             cache[l].dty[s] := false;
+            cache[l].psn[s] := false;
             cache[l].val[s] := ent[e].data[s];
           endif;
         endif;
@@ -1014,7 +1202,9 @@ ruleset e: ent_t do
     t := ent[e].tgt[0];
     l := ent[e].ln;
     assert rq[t].ph = R_TARGET "walk answers a requester that is not a target";
-    if rq[t].op = RD then
+    if ent[e].err then
+      respond_error(t, rq[t].op);
+    elsif rq[t].op = RD then
       for s: sect_t do
         if rq[t].m[s] then
           if !ent[e].fb then
@@ -1072,6 +1262,23 @@ ruleset w: wb_t do
       if wb[x].v & wb[x].ln = l then wb[x].behind := false; endif;
     endfor;
   end;
+
+  -- A BRESP error on an eviction or a walk write-back: memory keeps its old
+  -- bytes and the line enters the failed-write table. Reads that wait for the
+  -- write then fail at issue, and reads that took sectors from it keep them.
+  rule "failed write-back"
+    wb[w].v & !wb[w].behind & errs > 0 & !wb[w].counted & !wb[w].drop
+  ==>
+  var l: line_t;
+  begin
+    l := wb[w].ln;
+    errs := errs - 1;
+    fwt[l] := true;
+    clear_wb(w);
+    for x: wb_t do
+      if wb[x].v & wb[x].ln = l then wb[x].behind := false; endif;
+    endfor;
+  end;
 endruleset;
 
 -- EVICTION
@@ -1080,24 +1287,24 @@ ruleset l: line_t do
   rule "evict"
     cache[l].pres &
     !exists e: ent_t do ent[e].v & ent[e].ln = l & ent[e].alloc endexists &
-    (!exists s: sect_t do cache[l].vld[s] & cache[l].dty[s] endexists | free_wb())
+    (!exists s: sect_t do dirty(l, s) endexists | free_wb())
   ==>
   var w: wb_t;
   begin
-    if exists s: sect_t do cache[l].vld[s] & cache[l].dty[s] endexists then
+    if exists s: sect_t do dirty(l, s) endexists then
       for x: wb_t do
         if !wb[x].v then w := x; endif;
       endfor;
       wb[w].v := true;
       wb[w].ln := l;
       for s: sect_t do
-        wb[w].m[s] := cache[l].vld[s] & cache[l].dty[s];
+        wb[w].m[s] := dirty(l, s);
         if wb[w].m[s] then wb[w].val[s] := cache[l].val[s]; else undefine wb[w].val[s]; endif;
       endfor;
       wb[w].counted := false;
       wb[w].drop := false;
       undefine wb[w].req;
-      wb[w].behind := exists x: wb_t do x != w & wb[x].v & wb[x].ln = l endexists;
+      link_wb(w, l);
       endif;
     undefine cache[l];
     cache[l].pres := false;
@@ -1131,13 +1338,13 @@ end;
 -- one dirty sector group per step, each to the write buffer
 rule "policy walk"
   pch = P_WALK &
-  (free_wb() | !(cache[pch_ln].pres & exists s: sect_t do cache[pch_ln].vld[s] & cache[pch_ln].dty[s] endexists))
+  (free_wb() | !exists s: sect_t do dirty(pch_ln, s) endexists)
 ==>
 var l: line_t;
     w: wb_t;
 begin
   l := pch_ln;
-  if cache[l].pres & exists s: sect_t do cache[l].vld[s] & cache[l].dty[s] endexists then
+  if exists s: sect_t do dirty(l, s) endexists then
     if free_wb() then
       for x: wb_t do
         if !wb[x].v then w := x; endif;
@@ -1145,16 +1352,19 @@ begin
       wb[w].v := true;
       wb[w].ln := l;
       for s: sect_t do
-        wb[w].m[s] := cache[l].vld[s] & cache[l].dty[s];
+        wb[w].m[s] := dirty(l, s);
         if wb[w].m[s] then wb[w].val[s] := cache[l].val[s]; else undefine wb[w].val[s]; endif;
         cache[l].dty[s] := false;
       endfor;
       wb[w].counted := false;
       wb[w].drop := false;
       undefine wb[w].req;
-      wb[w].behind := exists x: wb_t do x != w & wb[x].v & wb[x].ln = l endexists;
+      link_wb(w, l);
       endif;
   else
+    if cache[l].pres then
+      for s: sect_t do cache[l].dty[s] := false; endfor;
+    endif;
     pch := P_WAITB;
   endif;
 end;
