@@ -224,6 +224,8 @@ module bzm_csr
   // Events are registered on entry, so a counter takes an event one cycle after it
   // happens. The clear is applied behind the adder and drops the registered events with
   // the count, so an event in the clear's access phase is still counted.
+  // A B error is the exception. It comes from the write buffer one cycle after its B,
+  // already from a register, so it is counted as it arrives.
   events_t                                 events_r;
   logic    [    ERR_BITS-1:0]              err_set;
   logic    [    ERR_BITS-1:0]              err_clear;
@@ -250,7 +252,7 @@ module bzm_csr
     acq_stall_count_r, count_clear_r, COUNT_W'(acq_open_r)
   );
   assign rd_err_count_nxt = count_next(rd_err_count_r, count_clear_r, COUNT_W'(events_r.rd_error));
-  assign wr_err_count_nxt = count_next(wr_err_count_r, count_clear_r, COUNT_W'(events_r.wr_error));
+  assign wr_err_count_nxt = count_next(wr_err_count_r, count_clear_r, COUNT_W'(i_events.wr_error));
   assign poison_count_nxt = count_next(
     poison_count_r, count_clear_r, COUNT_W'(events_r.poison_drop)
   );
@@ -261,9 +263,10 @@ module bzm_csr
     wr_beat_count_r, wr_beat_carry_r, count_clear_r, events_r.wr_beat
   );
 
-  // FWT_FULL only sets its error bit, which takes the event unregistered.
+  // FWT_FULL only sets its error bit, which takes the event unregistered, and the B error
+  // is counted unregistered.
   logic unused_event;
-  assign unused_event = events_r.fwt_full;
+  assign unused_event = events_r.fwt_full ^ events_r.wr_error;
 
   // OPEN ACQUIRES
   // Acquires are counted from acceptance until their acknowledgment is taken. The count is

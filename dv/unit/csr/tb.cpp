@@ -151,7 +151,9 @@ struct Model {
     return 0;
   }
 
-  // one clock edge: an optional APB write in its access phase, and the cycle's events
+  // One clock edge: an optional APB write in its access phase, and the cycle's events.
+  // The B error reaches the register file one cycle after its B, so it is counted at the
+  // edge of the cycle it arrives in, and a clear drops it there like the events counted.
   void edge(bool write, uint32_t a, uint32_t d, const Events& ev) {
     uint32_t err_clear = 0;
     bool count_clear = false;
@@ -205,7 +207,7 @@ struct Model {
       rd_bytes += c.rd_beat ? BZM_CNT_BYTES_PER_BEAT : 0;
       wr_bytes += c.wr_beat ? BZM_CNT_BYTES_PER_BEAT : 0;
       rd_err += c.rd_error;
-      wr_err += c.wr_error;
+      wr_err += ev.wr_error;
       poison += c.poison_drop;
       if (c.alloc) alloc[c.alloc_group]++;
     }
@@ -405,6 +407,7 @@ class Bench {
   }
 
   Model& model() { return model_; }
+  uint32_t last_prdata() const { return last_prdata_; }
   Vcsr_harness* top() { return top_.get(); }
   std::mt19937_64& rng() { return rng_; }
   uint64_t failures() const { return failures_; }
@@ -644,6 +647,24 @@ void test_counters(Bench& b, const std::vector<uint32_t>& mapped) {
   b.expect(b.read(BZM_CNT_RD_BYTES_LO_OFFSET) == BZM_CNT_BYTES_PER_BEAT, "clear then count: read bytes");
   b.expect(b.read(BZM_CNT_ALLOC_OFFSET(5)) == 1, "clear then count: group 5");
   b.expect(b.read(BZM_CNT_ALLOC_OFFSET(4)) == 0, "clear: group 4");
+  b.expect(b.read(BZM_CNT_WR_ERR_OFFSET) == 0, "clear drops a B error arriving in its access phase");
+
+  // A B error arriving in cycle u had its B in u-1, so a read with its setup in u+1 counts it
+  // and one with its setup in u does not.
+  Events wr;
+  wr.wr_error = true;
+  uint32_t errors = b.read(BZM_CNT_WR_ERR_OFFSET);
+  b.fixed_events(wr);
+  b.cycle(true, false, false, BZM_CNT_WR_ERR_OFFSET, 0);
+  b.quiet();
+  b.cycle(true, true, false, BZM_CNT_WR_ERR_OFFSET, 0);
+  uint32_t got = b.last_prdata();
+  b.expect(got == errors, "B error not yet counted by a read set up one cycle after its B", got, errors);
+  b.fixed_events(wr);
+  b.idle();
+  b.quiet();
+  got = b.read(BZM_CNT_WR_ERR_OFFSET);
+  b.expect(got == errors + 2, "B error counted by a read set up two cycles after its B", got, errors + 2);
 
   b.close_acquires();
   b.write(BZM_CNT_CTRL_OFFSET, 1);
