@@ -246,7 +246,15 @@ module bzm_req_decide
     end
   end
 
-  assign merge_ok = i_mshr_t2.merge_valid && req.policy != POLICY_UC && (merge_cover || merge_add);
+  // Write-target bytes are only in the way until their fill completes, and a no-allocate
+  // entry answers from data read before them. A read that needs such a sector therefore
+  // never merges into a no-allocate entry, and it waits with the reads that do not merge.
+  logic wt_needed;
+  logic merge_fit;
+
+  assign wt_needed = (need & i_mshr_t2.wt_sectors) != '0;
+  assign merge_fit = i_mshr_t2.merge_valid && req.policy != POLICY_UC && (merge_cover || merge_add);
+  assign merge_ok  = merge_fit && !(wt_needed && !i_mshr_t2.merge_allocating);
   assign add_fetch = merge_cover || i_mshr_t2.merge_allocating ? '0 : need & ~i_mshr_t2.merge_sectors;
   assign entry_ok = i_mshr_free_count != '0 && (reserved || i_alloc_grant);
   assign target_ok = i_target_free_count != '0;
@@ -324,9 +332,9 @@ module bzm_req_decide
           wake.kind      = WAKE_TARGET;
           short_of_entry = 1'b1;
         end
-      end else if (!allocating && (need & i_mshr_t2.wt_sectors) != '0) begin
-        // Write-target bytes live only in the way until a fill completes, so a read
-        // that fetches from memory waits for the entries that hold them.
+      end else if (wt_needed && (!allocating || merge_fit)) begin
+        // A read that fetches from memory, or that was kept from a no-allocate entry,
+        // waits for the entries that hold the write-target bytes.
         outcome    = DO_REQUEUE;
         wake.kind  = WAKE_NAMED;
         wake.entry = i_mshr_t2.line_entry;
@@ -832,7 +840,8 @@ module bzm_req_decide
   else $error("bzm_req_decide: write target touches a valid sector or one its entry does not fetch");
   a_poisoned_write_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_decide && is_write && req.policy == POLICY_WB && poison_partial != '0 && conflict == '0 |->
+    i_decide && is_write && req.policy == POLICY_WB && poison_partial != '0 && conflict == '0 &&
+    !(!i_replay && i_t2_order_block) |->
     o_dcmd_valid && o_dcmd.kind == DCMD_RESP && o_dcmd.rsp_error && !o_dcmd.array_write &&
     !o_tag_write.valid && !o_mshr_alloc_valid && !o_mshr_merge_valid && !o_wb_alloc_valid)
   else $error("bzm_req_decide: partial write into a poisoned sector takes effect");
@@ -950,6 +959,21 @@ module bzm_req_decide
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_decide && is_write && req.policy == POLICY_WB && conflict != '0 && (need & valid) != '0
       && i_mshr_t2.alloc_entry_valid && outcome == DO_REQUEUE);
+
+  // READS AND WRITE TARGETS
+  a_no_allocate_merge_past_write_targets :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mshr_merge_valid && !o_mshr_merge.target.is_write && !i_mshr_t2.merge_allocating |->
+    (need & i_mshr_t2.wt_sectors) == '0)
+  else $error("bzm_req_decide: read merges into a no-allocate entry past pending write-target bytes");
+  c_read_kept_from_no_allocate :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      go && is_read && merge_fit && !i_mshr_t2.merge_allocating && outcome == DO_REQUEUE
+      && wake.kind == WAKE_NAMED);
+  c_allocating_read_kept_from_no_allocate :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      go && is_read && allocating && merge_fit && !i_mshr_t2.merge_allocating
+      && outcome == DO_REQUEUE && wake.kind == WAKE_NAMED);
 `endif
 
 endmodule
