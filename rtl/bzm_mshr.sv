@@ -499,12 +499,16 @@ module bzm_mshr
                         || (i_alloc_valid && i_alloc.supersede && writer_now[fill_entry]);
   assign fill_error      = error_r[fill_entry] || i_fill.error;
 
+  // An error beat of an allocating entry writes nothing into the way. The sector
+  // is poisoned at the last beat, and targets of earlier entries of the line that
+  // have still to read it from the array keep finding the bytes they were filled with.
   always_comb begin
     o_fill_info            = '0;
     o_fill_info.set        = line_set(line_r[fill_entry]);
     o_fill_info.way        = way_r[fill_entry];
     o_fill_info.allocating = allocating_r[fill_entry];
-    o_fill_info.in_fetch   = fetch_now[fill_entry][i_fill.sector];
+    o_fill_info.in_fetch   = fetch_now[fill_entry][i_fill.sector]
+                          && !(i_fill.error && allocating_r[fill_entry]);
     o_fill_info.superseded = fill_superseded;
   end
 

@@ -689,7 +689,7 @@ module tb;
       if (fill_info.set != line_set(
               m_line[e]
           ) || fill_info.way != m_way[e] || fill_info.allocating != m_allocating[e] ||
-              fill_info.in_fetch != m_fetch[e][fill.sector] ||
+              fill_info.in_fetch != (m_fetch[e][fill.sector] && !(fill.error && m_allocating[e])) ||
               fill_info.superseded != superseded_now)
         fail($sformatf("fill_info for entry %0d sector %0d", e, fill.sector));
       if (cur_beat_fire && m_allocating[e] && superseded_now) superseded_beats++;
