@@ -82,7 +82,7 @@ module bzm_data_rsp
       out_data_r <= '0;
     end else if (pop) begin
       out_head_r <= head_r[rd_ptr_r];
-      out_data_r <= data_r[rd_ptr_r];
+      out_data_r <= head_r[rd_ptr_r].error ? '0 : data_r[rd_ptr_r];
     end
   end
 
@@ -112,6 +112,9 @@ module bzm_data_rsp
     out_data_r
   ))
   else $error("bzm_data_rsp: response changed before it was taken");
+  a_error_data_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid && o_rsp_error |-> o_rsp_data == '0)
+  else $error("bzm_data_rsp: error response with data");
   a_fence_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fence_valid && o_fence_ready |-> !$isunknown(
