@@ -103,14 +103,19 @@ void AxiMem::observe(const Vbzm_top& top, uint64_t cycle) {
     for (auto& r : reads_)
       if (r.id == ar.id) TB_ERROR("AXI ARID %d issued while its earlier burst is in flight", ar.id);
     // A read queued before a write was issued may pass it, on sectors the write does not touch.
+    // A read served in part from an eviction passes earlier writes of its line: the first and
+    // last sectors of its burst, which it keeps, must then carry none of their bytes. Beats in
+    // between may be dropped, so their data is left to the scoreboard.
     for (auto& w : writes_) {
       if (line_of(w.addr) != line_of(ar.addr)) continue;
       int ar_sector = int((ar.addr >> 5) & 3), w_sector = int((w.addr >> 5) & 3);
       bool overlap = ar_sector < w_sector + w.beats && w_sector < ar_sector + beats;
-      if (overlap || !listener_.read_waiting(line_of(ar.addr), w.aw_cycle))
-        TB_ERROR("AXI AR of line %llx sectors %d-%d while write id %d to sectors %d-%d, issued @%llu, awaits B",
-                 (unsigned long long)line_of(ar.addr), ar_sector, ar_sector + beats - 1, w.id, w_sector,
-                 w_sector + w.beats - 1, (unsigned long long)w.aw_cycle);
+      if (!overlap && listener_.read_waiting(line_of(ar.addr), w.aw_cycle)) continue;
+      ReadPass pass{ar_sector, ar_sector + beats - 1, cycle};
+      if (w.data_done)
+        check_pass(w, pass);
+      else
+        w.passed.push_back(pass);
     }
     ReadBurst burst{ar.id, ar.addr & ~31ull, beats};
     burst.ar_cycle = cycle;
@@ -118,7 +123,15 @@ void AxiMem::observe(const Vbzm_top& top, uint64_t cycle) {
     burst.serial = ++read_serial_;
     uint64_t line = line_of(ar.addr);
     auto forced = forced_read_error_.find(line);
-    if (forced != forced_read_error_.end()) {
+    auto forced_sector = forced_read_sector_.find(line);
+    if (forced_sector != forced_read_sector_.end()) {
+      int beat = forced_sector->second.first - int((ar.addr >> 5) & 3);
+      if (beat >= 0 && beat < beats) {
+        burst.error_beat = beat;
+        burst.error_resp = forced_sector->second.second;
+      }
+      forced_read_sector_.erase(forced_sector);
+    } else if (forced != forced_read_error_.end()) {
       burst.error_beat = rng_.range(0, beats - 1);
       burst.error_resp = forced->second;
       forced_read_error_.erase(forced);
@@ -236,6 +249,11 @@ void AxiMem::observe(const Vbzm_top& top, uint64_t cycle) {
         for (int b = 0; b < kLineBytes; ++b)
           if (burst.written[b]) data[b] = burst.data[b];
       }
+      ++b_count;
+      if (burst.resp >= kRespSlvErr) ++b_errors;
+      last_b_line = line;
+      last_b_cycle = cycle;
+      last_b_resp = burst.resp;
       listener_.on_b(cycle, burst.id, line, burst.aw_cycle, burst.written, burst.resp);
       writes_.erase(writes_.begin() + long(i));
       break;
@@ -243,6 +261,17 @@ void AxiMem::observe(const Vbzm_top& top, uint64_t cycle) {
     b_valid_ = false;
     b_current_ = -1;
   }
+}
+
+void AxiMem::check_pass(const WriteBurst& write, const ReadPass& pass) {
+  for (int sector : {pass.first, pass.last})
+    for (int b = 0; b < kSectorBytes; ++b)
+      if (write.written[sector * kSectorBytes + b]) {
+        TB_ERROR("AXI AR of line %llx sectors %d-%d @%llu passed write id %d (AW @%llu), which writes sector %d",
+                 (unsigned long long)line_of(write.addr), pass.first, pass.last,
+                 (unsigned long long)pass.cycle, write.id, (unsigned long long)write.aw_cycle, sector);
+        return;
+      }
 }
 
 void AxiMem::attach_w_beats(uint64_t cycle) {
@@ -265,7 +294,9 @@ void AxiMem::attach_w_beats(uint64_t cycle) {
     }
     if (burst.received == burst.beats) {
       burst.data_done = true;
-      burst.ready = cycle + uint64_t(latency());
+      burst.ready = cycle + uint64_t(config.b_latency >= 0 ? config.b_latency : latency());
+      for (const ReadPass& pass : burst.passed) check_pass(burst, pass);
+      burst.passed.clear();
       continue;
     }
     break;  // W data follows AW order

@@ -35,6 +35,7 @@ struct AxiConfig {
   int fixed_cycles = 128;  // AR handshake to first R beat, and last W to B
   int latency_min = 40;
   int latency_max = 400;
+  int b_latency = -1;  // last W beat to B when not negative, else drawn as for R
   double ar_ready = 0.8;
   double aw_ready = 0.8;
   double w_ready = 0.8;
@@ -67,6 +68,8 @@ class AxiMem {
 
   // directed controls
   void force_read_error(uint64_t line, int resp) { forced_read_error_[line] = resp; }
+  // the next burst of the line fails on the beat of the given sector, or on no beat if it has none
+  void force_read_error_sector(uint64_t line, int sector, int resp) { forced_read_sector_[line] = {sector, resp}; }
   void force_write_error(uint64_t line, int resp) { forced_write_error_[line] = resp; }
   void hold_line(uint64_t line) { held_lines_.insert(line); }
   void release_line(uint64_t line) { held_lines_.erase(line); }
@@ -98,6 +101,11 @@ class AxiMem {
   uint64_t aw_count = 0;
   uint64_t last_aw_addr = 0;
   uint64_t last_r_beat_cycle = 0;
+  uint64_t b_count = 0;  // B handshakes
+  uint64_t b_errors = 0;  // B handshakes with SLVERR or DECERR
+  uint64_t last_b_line = 0;
+  uint64_t last_b_cycle = 0;
+  int last_b_resp = 0;
   uint64_t read_errors_injected = 0;  // bursts
   uint64_t write_errors_injected = 0;
   std::map<uint64_t, int> ar_per_line;
@@ -121,6 +129,10 @@ class AxiMem {
     bool snapshot = false;
     std::array<uint8_t, kLineBytes> data{};
   };
+  struct ReadPass {
+    int first, last;  // sectors of the AR
+    uint64_t cycle;
+  };
   struct WriteBurst {
     int id;
     uint64_t addr;
@@ -133,6 +145,7 @@ class AxiMem {
     int resp = kRespOkay;
     bool written[kLineBytes] = {};
     uint8_t data[kLineBytes] = {};
+    std::vector<ReadPass> passed;  // reads that passed it before its strobes were known
   };
   struct WBeat {
     uint8_t data[kSectorBytes];
@@ -153,6 +166,7 @@ class AxiMem {
   int latency();
   bool check_burst(const char* channel, int id, uint64_t addr, int len, int size, int burst);
   void attach_w_beats(uint64_t cycle);
+  void check_pass(const WriteBurst& write, const ReadPass& pass);
 
   Rng& rng_;
   AxiListener& listener_;
@@ -177,6 +191,7 @@ class AxiMem {
   bool w_last_last_ = false;
 
   std::map<uint64_t, int> forced_read_error_;
+  std::map<uint64_t, std::pair<int, int>> forced_read_sector_;
   std::map<uint64_t, int> forced_write_error_;
   std::set<uint64_t> held_lines_;
   std::set<int> held_ids_;

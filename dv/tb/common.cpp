@@ -1,5 +1,15 @@
 #include "common.h"
 
+bool plusarg(int argc, char** argv, const char* name, std::string& value) {
+  std::string prefix = std::string("+") + name + "=";
+  for (int i = 1; i < argc; ++i)
+    if (std::strncmp(argv[i], prefix.c_str(), prefix.size()) == 0) {
+      value = argv[i] + prefix.size();
+      return true;
+    }
+  return false;
+}
+
 const char* op_name(int op) {
   static const char* names[] = {"READ", "WRITE", "ACQUIRE", "RELEASE", "DROP"};
   return (op >= 0 && op <= kOpDrop) ? names[op] : "UNKNOWN";

@@ -43,6 +43,9 @@ inline uint64_t line_of(uint64_t addr) { return addr >> 7; }
 inline uint64_t line_addr(uint64_t line) { return line << 7; }
 inline int set_of(uint64_t addr) { return int((addr >> 7) & (kSets - 1)); }
 
+// Value of +name=value on the command line
+bool plusarg(int argc, char** argv, const char* name, std::string& value);
+
 const char* op_name(int op);
 const char* scope_name(int scope);
 const char* policy_name(int policy);

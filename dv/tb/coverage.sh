@@ -21,7 +21,7 @@ verilator_coverage --annotate "$report/annotated" --annotate-min 1 "$merged" > "
 }
 
 # Every point must come from the slice's own RTL, because the excluded files are built without points.
-outside=$(grep '^SF:' "$report/merged.info" | grep -v -E '^SF:(.*/)?rtl/' ; grep '^SF:.*rtl/macros/' "$report/merged.info")
+outside=$(grep '^SF:' "$report/merged.info" | grep -v -E '^SF:(.*/)?rtl/' ; grep '^SF:.*/macros/' "$report/merged.info")
 if [ -n "$outside" ]; then
   echo "coverage: points from files outside rtl/ or in rtl/macros/:"
   echo "$outside"

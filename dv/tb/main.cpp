@@ -4,20 +4,6 @@
 #include "tests.h"
 #include "verilated.h"
 
-namespace {
-
-bool plusarg(int argc, char** argv, const char* name, std::string& value) {
-  std::string prefix = std::string("+") + name + "=";
-  for (int i = 1; i < argc; ++i)
-    if (std::strncmp(argv[i], prefix.c_str(), prefix.size()) == 0) {
-      value = argv[i] + prefix.size();
-      return true;
-    }
-  return false;
-}
-
-}  // namespace
-
 int main(int argc, char** argv) {
   Options options;
   std::string value;

@@ -176,10 +176,11 @@ void RefModel::on_response(const Response& rsp, uint64_t cycle) {
   const Request& req = p.req;
 
   int expected_op = req.op == kOpDrop ? kRspWriteAck : req.op > kOpRelease ? kRspReadData : req.op;
-  if (rsp.op != kRspReadData)
+  if (rsp.op != kRspReadData || rsp.error)
     for (int i = 0; i < kChunkBytes; ++i)
       if (rsp.data[i]) {
-        TB_ERROR("id %d tag %d: %s answer carries nonzero data", rsp.id, rsp.tag, op_name(req.op));
+        TB_ERROR("id %d tag %d: %s%s answer carries nonzero data", rsp.id, rsp.tag,
+                 rsp.error ? "error " : "", op_name(req.op));
         break;
       }
   if (rsp.op != expected_op)

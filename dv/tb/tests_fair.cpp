@@ -842,7 +842,7 @@ BZM_TEST(fair_blocked_credit) {
 }
 
 // REPLAY QUEUE FULL
-// Fifty-six reads of four groups wait for entries, more than the 32-entry replay queue holds, so
+// Fifty-six reads of four groups wait for entries, more than the replay queue's 32 port places hold, so
 // the rest wait at the request port in group order, followed by a write, a release and two
 // acquires. Each run of four allocations still takes each group once, and every request is
 // answered.

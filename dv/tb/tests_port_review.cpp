@@ -138,14 +138,7 @@ BZM_TEST(port_acquire_in_visit_hold) {
           (unsigned long long)worst);
   Response read = result(h, 9, read_tag);
   expect_bytes(read, ~0ull, hit_data, "read held behind the write buffer wait");
-  uint64_t start = h.cycle;
-  while (clean_busy(h) && !h.stop()) {
-    if (h.cycle - start > 40000) {
-      TB_ERROR("CLEAN_BUSY still set 40000 cycles after the Bs were released");
-      break;
-    }
-    h.run(20);
-  }
+  if (!wait_walk_end(h, 40000)) TB_ERROR("CLEAN_BUSY still set 40000 cycles after the Bs were released");
   h.drain();
 }
 

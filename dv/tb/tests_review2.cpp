@@ -134,12 +134,7 @@ BZM_TEST(acquire_during_walk) {
   standard_setup(h);
   h.response_stall = 0.0;
   h.program_region(6, kLeaveBase, kLeaveBase + kRegionSpan - 1, kPolicyWb);
-  for (int i = 0; i < 512 && !h.stop(); ++i) {
-    uint64_t line = line_of(kLeaveBase) + uint64_t(i);
-    h.model.track_line(line, false);
-    post(h, kOpWrite, kScopeDie, line_addr(line) + uint64_t(i & 1) * kChunkBytes, ~0ull, 4 * (i % 16));
-  }
-  h.drain();
+  write_dirty_lines(h, kLeaveBase, 512, 16);
 
   for (int walk = 0; walk < 2 && !h.stop(); ++walk) {
     const char* phase = walk ? "during the walk" : "before the walk";

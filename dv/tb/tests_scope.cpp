@@ -56,11 +56,12 @@ class AcquireStream {
 }  // namespace
 
 // FAILED WRITE-BACK AND A PARKED READ
-// A write-back line with one acknowledged dirty sector is evicted and its write held at B. Reads
-// of the line park behind it, then the B returns SLVERR. Every parked target gets an error, no AR
-// is issued for the line, and later reads keep an error until software clears the table and
-// writes the line whole. The last round does the same behind a write-through write of one
-// sector.
+// A write-back line with one acknowledged dirty sector is evicted and its write held at B. The
+// line is then written in another sector and evicted again, so reads of the line cannot be served
+// from the newer eviction alone. They park behind the held write, then its B returns SLVERR.
+// Every parked target gets an error, no AR is issued for the line, and later reads keep an error
+// until software clears the table and writes the line whole. The last round does the same behind
+// a write-through write of one sector.
 BZM_TEST(read_waits_on_failed_write) {
   standard_setup(h);
   h.response_stall = 0.0;
@@ -110,6 +111,19 @@ BZM_TEST(read_waits_on_failed_write) {
       TB_ERROR("no write of the line reached AW");
       h.mem->release_b(line);
       break;
+    }
+
+    // A write-back line is written again in sector 0 alone and evicted once more, by misses of
+    // sixteen new lines of its set. The newer eviction lacks sector 1, which the older one holds,
+    // so the reads below cannot be served from evicted data and wait for the failing B.
+    if (round.policy == kPolicyWb) {
+      random_chunk(h, data);
+      expect_error(transact(h, kOpWrite, kScopeDie, addr, kLowSector, 1, data), false, "write of sector 0");
+      for (int k = 25; k <= 40 && !h.stop(); ++k) {
+        uint64_t other = line + uint64_t(k) * kSets;
+        h.model.track_line(other, false);
+        transact(h, kOpRead, kScopeDie, line_addr(other), ~0ull, 2);
+      }
     }
 
     // reads parked behind the write

@@ -682,6 +682,28 @@ int expect_ar_before_last(Harness& h, ReadTrace& trace, int older, size_t from, 
   return index;
 }
 
+// A fresh chunk `data` for the partial write W of bytes 0 to 7 of the tracked write-back line,
+// and the line as W leaves it in `expected`.
+void partial_write_line(Harness& h, uint64_t line, uint8_t* expected, uint8_t* data) {
+  h.model.track_line(line, false);
+  memory_line(h, line, expected);
+  random_chunk(h, data);
+  for (int i = 0; i < 8; ++i) expected[i] = data[i];
+}
+
+// Once the line is idle, reads of it at every scope return `expected`, and so does memory once
+// its set is evicted.
+void expect_line_end(Harness& h, uint64_t line, const uint8_t* expected, int checker, const char* what) {
+  h.drain();
+  for (int scope = kScopeDie; scope <= kScopeSystem; ++scope) {
+    Response rsp = transact(h, kOpRead, scope, line_addr(line), ~0ull, checker);
+    expect_bytes(rsp, ~0ull, expected, what);
+  }
+  h.drain();
+  evict_set(h, line, checker);
+  expect_memory(h, line, expected, what);
+}
+
 }  // namespace
 
 // P4: R1 reads sector 0 at DIE and E0 fetches the whole line. After E0's first beat, a remote
@@ -768,13 +790,9 @@ BZM_TEST(supersede_case_p5) {
     for (bool older_first : {true, false}) {
       if (h.stop()) return;
       uint64_t line = line_of(kWbBase) + 240 + uint64_t(index++);
-      h.model.track_line(line, false);
       uint64_t addr = line_addr(line);
-      uint8_t expected[kLineBytes];
-      memory_line(h, line, expected);
-      uint8_t data[kChunkBytes];
-      random_chunk(h, data);
-      for (int i = 0; i < 8; ++i) expected[i] = data[i];
+      uint8_t expected[kLineBytes], data[kChunkBytes];
+      partial_write_line(h, line, expected, data);
       char what[96];
       std::snprintf(what, sizeof what, "P5, R1 %s E0's first beat, %s fill first", after_beat ? "after" : "before",
                     older_first ? "E0's" : "the newer");
@@ -831,14 +849,7 @@ BZM_TEST(supersede_case_p5) {
       rsp = result(h, device_reader, r1);
       expect_error(rsp, false, what);
       expect_bytes(rsp, kLowSector, expected, what);
-      h.drain();
-      for (int scope = kScopeDie; scope <= kScopeSystem; ++scope) {
-        rsp = transact(h, kOpRead, scope, addr, ~0ull, checker);
-        expect_bytes(rsp, ~0ull, expected, what);
-      }
-      h.drain();
-      evict_set(h, line, checker);
-      expect_memory(h, line, expected, what);
+      expect_line_end(h, line, expected, checker, what);
     }
 }
 
@@ -855,13 +866,9 @@ BZM_TEST(supersede_case_p6) {
   for (bool first_newer_first : {false, true}) {
     if (h.stop()) return;
     uint64_t line = line_of(kWbBase) + 250 + uint64_t(index++);
-    h.model.track_line(line, false);
     uint64_t addr = line_addr(line);
-    uint8_t expected[kLineBytes];
-    memory_line(h, line, expected);
-    uint8_t data[kChunkBytes];
-    random_chunk(h, data);
-    for (int i = 0; i < 8; ++i) expected[i] = data[i];
+    uint8_t expected[kLineBytes], data[kChunkBytes];
+    partial_write_line(h, line, expected, data);
     char what[96];
     std::snprintf(what, sizeof what, "P6, %s fill ends first", first_newer_first ? "the SYSTEM" : "the DEVICE");
     HeldLine held(h, trace, line);
@@ -903,14 +910,7 @@ BZM_TEST(supersede_case_p6) {
     rsp = result(h, writer, system);
     expect_error(rsp, false, what);
     expect_bytes(rsp, kLowSector, expected, what);
-    h.drain();
-    for (int scope = kScopeDie; scope <= kScopeSystem; ++scope) {
-      rsp = transact(h, kOpRead, scope, addr, ~0ull, checker);
-      expect_bytes(rsp, ~0ull, expected, what);
-    }
-    h.drain();
-    evict_set(h, line, checker);
-    expect_memory(h, line, expected, what);
+    expect_line_end(h, line, expected, checker, what);
   }
 }
 

@@ -48,6 +48,16 @@ bool evict_line(Harness& h, uint64_t line) {
   return wait_aw(h, aws + 1);
 }
 
+// Misses of sixteen new lines of the set, which under tree-PLRU take every way once, so the line
+// is evicted even when its write-back cannot send its AW yet.
+void evict_line_again(Harness& h, uint64_t line) {
+  for (int k = kWays + 1; k <= 2 * kWays && !h.stop(); ++k) {
+    uint64_t other = line + uint64_t(k) * kSets;
+    h.model.track_line(other, false);
+    transact(h, kOpRead, kScopeDie, line_addr(other), ~0ull, 32 + 4 * (k % 8));
+  }
+}
+
 void check_error_status(Harness& h) {
   uint32_t status = h.apb_read(kRegErrStatus);
   if (!(status & kErrWr)) TB_ERROR("ERR_STATUS %08x lacks WR_ERR after a BRESP error", status);
@@ -57,15 +67,17 @@ void check_error_status(Harness& h) {
 }  // namespace
 
 // FAILED WRITES AND WAITING READS
-// A write-back line with one dirty sector is evicted and its B returns SLVERR late. Two reads of
-// the line are accepted while the B is outstanding; the first needs a sector the eviction lacks,
-// so the fill cannot be forwarded. Both reads get an error, the line is never read downstream, and
-// it answers later reads with error.
+// A write-back line with sector 0 dirty is evicted and its B, held, returns SLVERR. The line is
+// written again in sector 1 alone and evicted a second time, and that write-back waits behind the
+// first. Two reads of the line are accepted while the B is held. The newest eviction holds sector
+// 1, but the older one holds sector 0, which the reads' entry must fetch, so the fill cannot be
+// forwarded and waits for the failing B. Both reads get an error, the line is never read
+// downstream, and it answers later reads with error.
 BZM_TEST(evicted_line_reads_fail) {
   standard_setup(h);
   uint64_t r_base = h.mem->r_beats, w_base = h.mem->w_beats;
-  h.mem->config.latency_min = 300;
-  h.mem->config.latency_max = 300;
+  h.mem->config.latency_min = 40;
+  h.mem->config.latency_max = 40;
   for (int round = 0; round < 2 && !h.stop(); ++round) {
     uint64_t line = line_of(kWbBase) + 60 + uint64_t(round);
     h.model.track_line(line, false);
@@ -74,17 +86,22 @@ BZM_TEST(evicted_line_reads_fail) {
     expect_error(transact(h, kOpWrite, kScopeDie, line_addr(line), kLowSector, 0, data), false,
                  "full-sector write");
     h.mem->force_write_error(line, kRespSlvErr);
+    h.mem->hold_write_line(line);
     if (!evict_line(h, line)) return;
+    random_chunk(h, data);
+    expect_error(transact(h, kOpWrite, kScopeDie, line_addr(line), ~kLowSector, 0, data), false,
+                 "full-sector write of sector 1");
+    evict_line_again(h, line);
 
-    // in the second round the reads arrive a while after the AW, closer to the B
+    // in the second round the reads arrive a while after the second eviction
     if (round == 1) h.run(200);
     int low = post(h, kOpRead, kScopeDie, line_addr(line), ~0ull, 8);
     int high = post(h, kOpRead, kScopeDie, line_addr(line) + 64, ~0ull, 12);
     if (!wait_accept(h, 8, low) || !wait_accept(h, 12, high)) return;
-    if (h.mem->writes_in_flight() == 0) {
-      TB_ERROR("round %d: the eviction's B came before the reads were accepted", round);
-      return;
-    }
+    h.run(300);
+    if (answered(h, 8, low) || answered(h, 12, high))
+      TB_ERROR("round %d: a read was answered while the older eviction's B was held", round);
+    h.mem->release_write_line(line);
     Response first, second;
     if (!h.wait_response(8, low, &first) || !h.wait_response(12, high, &second)) return;
     expect_error(first, true, "read that waited on a failed eviction");

@@ -1,5 +1,7 @@
 #include "traffic.h"
 
+#include "regs.h"
+
 uint64_t policy_base(int policy) {
   switch (policy) {
     case kPolicyWt: return kWtBase;
@@ -275,4 +277,99 @@ int wait_line_ar(Harness& h, uint64_t line, uint64_t limit) {
     }
   }
   return -1;
+}
+
+bool wait_for(Harness& h, const std::function<bool()>& done, uint64_t limit, const char* what) {
+  for (uint64_t start = h.cycle; !done(); h.tick()) {
+    if (h.stop()) return false;
+    if (h.cycle - start > limit) {
+      TB_ERROR("%s: not seen within %llu cycles", what, (unsigned long long)limit);
+      return false;
+    }
+  }
+  return true;
+}
+
+int post_held_write(Harness& h, uint64_t line, int scope, int id) {
+  h.model.track_line(line, false);
+  h.mem->hold_write_line(line);
+  return post(h, kOpWrite, scope, line_addr(line), ~0ull, id);
+}
+
+void write_dirty_lines(Harness& h, uint64_t base, int lines, int groups) {
+  for (int i = 0; i < lines && !h.stop(); ++i) {
+    uint64_t line = line_of(base) + uint64_t(i);
+    h.model.track_line(line, false);
+    post(h, kOpWrite, kScopeDie, line_addr(line) + uint64_t(i & 1) * kChunkBytes, ~0ull, 4 * (i % groups));
+  }
+  h.drain();
+}
+
+bool wait_walk_end(Harness& h, uint64_t limit, uint64_t step) {
+  for (uint64_t start = h.cycle; (h.apb_read(kRegCtrl) & kCtrlCleanBusy) && !h.stop(); h.run(step))
+    if (h.cycle - start > limit) return false;
+  return true;
+}
+
+bool wait_accepted(Harness& h, int id, int tag, uint64_t limit) {
+  for (uint64_t start = h.cycle; !h.accept_cycle.count(Harness::key(id, tag)); h.tick())
+    if (h.stop() || h.cycle - start > limit) return false;
+  return true;
+}
+
+bool wait_answered(Harness& h, int id, int tag, uint64_t limit) {
+  for (uint64_t start = h.cycle; !answered(h, id, tag); h.tick())
+    if (h.stop() || h.cycle - start > limit) return false;
+  return true;
+}
+
+void fast_slave(Harness& h) {
+  h.mem->config.ar_ready = 1.0;
+  h.mem->config.aw_ready = 1.0;
+  h.mem->config.w_ready = 1.0;
+  h.mem->config.exokay = 0.0;
+}
+
+std::vector<uint64_t> fill_write_buffer(Harness& h, uint64_t first_line) {
+  std::vector<uint64_t> held;
+  for (int k = 0; k < kWriteBuffers; ++k) {
+    uint64_t line = first_line + uint64_t(k);
+    h.model.track_line(line, false);
+    h.mem->hold_write_line(line);
+    held.push_back(line);
+    expect_error(transact(h, kOpWrite, kScopeDie, line_addr(line), ~0ull, 16 + k), false, "write-through write");
+  }
+  h.run(50);
+  if (h.mem->writes_in_flight() != kWriteBuffers)
+    TB_ERROR("%d AXI writes awaiting B, expected %d", h.mem->writes_in_flight(), kWriteBuffers);
+  return held;
+}
+
+bool acquire_behind_held_fill(Harness& h, uint64_t line, int& read, int& acquire) {
+  h.model.track_line(line, false);
+  h.mem->hold_line(line);
+  read = post(h, kOpRead, kScopeDevice, line_addr(line), ~0ull, 9);
+  wait_line_ar(h, line, 500);
+  acquire = post(h, kOpAcquire, kScopeDevice, 0, 0, 13);
+  if (!wait_accepted(h, 13, acquire, 500)) {
+    TB_ERROR("acquire not accepted");
+    return false;
+  }
+  return true;
+}
+
+std::vector<uint64_t> fence_answers;
+
+void watch_fence_answers(Harness& h) {
+  fence_answers.clear();
+  h.response_hook = [](const Response& rsp, uint64_t cycle) {
+    if (rsp.op == kRspAcquireAck || rsp.op == kRspReleaseAck) fence_answers.push_back(cycle);
+  };
+}
+
+uint64_t counted_delay(Harness& h, int key) {
+  uint64_t accepted = h.accept_cycle[key], answer = h.answer_cycle[key];
+  uint64_t others = 0;
+  for (uint64_t cycle : fence_answers) others += cycle > accepted && cycle < answer;
+  return answer - accepted - others;
 }

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <functional>
 #include <vector>
 
 #include "harness.h"
@@ -11,6 +12,9 @@ constexpr uint64_t kWtBase = 0x000000200000ull;
 constexpr uint64_t kStreamBase = 0x000000300000ull;
 constexpr uint64_t kUcBase = 0x000000400000ull;
 constexpr uint64_t kHighBase = 0x7A5500000000ull;  // write-through, exercises BASE_HI
+// Held write-through writes that take the 16 write buffer entries and the 32 replay queue
+// places open to port requests, so that only the places kept for acquires stay free.
+constexpr int kQueueFillWrites = 16 + 32;
 
 uint64_t policy_base(int policy);
 void standard_setup(Harness& h, int mode = kModeScoped, int default_policy = kPolicyWb);
@@ -91,3 +95,30 @@ void memory_line(Harness& h, uint64_t line, uint8_t* out);  // the line in memor
 void remote_line(Harness& h, uint64_t line, int scope, uint8_t* written);
 // Ticks until the next AR of `line` and returns its id, or -1 after `limit` cycles.
 int wait_line_ar(Harness& h, uint64_t line, uint64_t limit = 2000);
+// Ticks until `done` holds. False when the run stops, or with an error after `limit` cycles.
+bool wait_for(Harness& h, const std::function<bool()>& done, uint64_t limit, const char* what);
+// Posts a full-mask write of `line` whose B memory holds, and returns its tag.
+int post_held_write(Harness& h, uint64_t line, int scope, int id);
+// Writes a whole chunk of each of `lines` lines from `base`, chunk 0 and 1 in turn, through the
+// first requester of each of the first `groups` groups in turn, then drains.
+void write_dirty_lines(Harness& h, uint64_t base, int lines, int groups);
+// Reads CTRL.CLEAN_BUSY every `step` cycles. False when it is still set `limit` cycles on.
+bool wait_walk_end(Harness& h, uint64_t limit, uint64_t step = 20);
+// Tick until (id, tag) is accepted or answered. False when the run stops or `limit` passes.
+bool wait_accepted(Harness& h, int id, int tag, uint64_t limit);
+bool wait_answered(Harness& h, int id, int tag, uint64_t limit);
+// Memory takes every address and write beat at once and answers OKAY to exclusives
+void fast_slave(Harness& h);
+// Sixteen write-through writes with their Bs held, so every write buffer entry is busy.
+std::vector<uint64_t> fill_write_buffer(Harness& h, uint64_t first_line);
+
+// FENCE ANSWER TIMING
+// A DEVICE read of `line` (id 9) whose fill memory holds, then a DEVICE acquire (id 13) taken
+// behind it. False with an error when the port does not take the acquire.
+bool acquire_behind_held_fill(Harness& h, uint64_t line, int& read, int& acquire);
+// Cycles of the fence answers taken since watch_fence_answers
+extern std::vector<uint64_t> fence_answers;
+void watch_fence_answers(Harness& h);
+// Cycles from acceptance to answer, leaving out those in which another fence answer is taken.
+// The fence tests keep i_rsp_ready high, so those are the only cycles left out.
+uint64_t counted_delay(Harness& h, int key);
