@@ -114,6 +114,8 @@ AmoHarness::~AmoHarness() {
 
 bool AmoHarness::failed() const { return hung || Log::get().errors() > 0; }
 
+int AmoHarness::rtl_errors() const { return context_->errorCount(); }
+
 // REQUEST PORT
 void AmoHarness::drive_request(const AmoRequest& req, bool valid) {
   top_->i_req_valid = valid;
@@ -313,7 +315,7 @@ void AmoHarness::drive() {
 
 // Reset of the unit together with the slice and the interconnect. Requests in flight are lost,
 // and the scoreboard starts again from memory.
-bool AmoHarness::reset_unit(int reset_cycles, bool apb_at_start) {
+bool AmoHarness::reset_unit(int reset_cycles, bool apb_at_start, ResetAccess* access) {
   in_reset_ = true;
   top_->i_rst_n = 0;
   drive_request(current_, false);
@@ -331,7 +333,12 @@ bool AmoHarness::reset_unit(int reset_cycles, bool apb_at_start) {
   top_->eval();
   context_->timeInc(1);
   ++cycle;
-  for (int i = 0; i < reset_cycles; ++i) tick();
+  for (int i = 0; i < reset_cycles; ++i) {
+    int first_select = reset_cycles - std::max(1, std::min(access ? access->select_cycles : 1, reset_cycles));
+    if (access && i >= first_select)
+      drive_apb(false, true, access->enable_in_reset && i > first_select, access->write, access->addr, access->data);
+    tick();
+  }
   board.on_reset(cycle);
   far.reset();
   slice.reset();
@@ -353,7 +360,9 @@ bool AmoHarness::reset_unit(int reset_cycles, bool apb_at_start) {
   top_->i_clk = 0;
   top_->i_rst_n = 1;
   if (apb_at_start) drive_apb(false, true, false, false, BZM_AMO_ID_OFFSET, 0);
+  if (access) drive_apb(false, true, true, access->write, access->addr, access->data);
   top_->eval();
+  if (access) access->ready[0] = top_->o_pready;
   in_reset_ = false;
   uint64_t released = cycle;
   far.rready_from = released + 1;
@@ -370,6 +379,23 @@ bool AmoHarness::reset_unit(int reset_cycles, bool apb_at_start) {
     if (!top_->o_pready || top_->o_prdata != BZM_AMO_ID_VALUE || top_->o_pslverr)
       TB_ERROR("APB read of ID with its setup in cycle 0: pready %d prdata %08x pslverr %d", int(top_->o_pready),
                uint32_t(top_->o_prdata), int(top_->o_pslverr));
+    tick();
+    drive_apb(false, false, false, false, 0, 0);
+  }
+
+  // access phase held until PREADY, as an APB master does
+  if (access) {
+    access->ready[1] = top_->o_pready;
+    int after = 1;
+    while (!top_->o_pready && after < 16) {
+      tick();
+      top_->i_clk = 0;
+      top_->eval();
+      ++after;
+    }
+    access->ended = top_->o_pready ? after : -1;
+    access->rdata = top_->o_prdata;
+    access->slverr = top_->o_pslverr;
     tick();
     drive_apb(false, false, false, false, 0, 0);
   }

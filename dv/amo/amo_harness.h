@@ -40,6 +40,20 @@ struct AmoRegion {
   uint64_t limit = 0;  // first byte of the last page
 };
 
+// An APB access set up in the last cycle of reset, whose access phase starts in cycle 0. PSEL can
+// rise earlier in reset, and PENABLE then rises in reset as well when `enable_in_reset` is set.
+struct ResetAccess {
+  bool write = false;
+  uint32_t addr = 0;
+  uint32_t data = 0;
+  int select_cycles = 1;  // last cycles of reset with PSEL high
+  bool enable_in_reset = false;
+  bool ready[2] = {};  // o_pready in cycles 0 and 1
+  int ended = -1;  // cycle after reset with PENABLE and PREADY high, or -1
+  uint32_t rdata = 0;  // o_prdata and o_pslverr in that cycle
+  bool slverr = false;
+};
+
 class AmoHarness {
  public:
   AmoHarness(const AmoOptions& options, int argc, char** argv);
@@ -60,8 +74,9 @@ class AmoHarness {
   // clock and reset
   void tick();
   void run(uint64_t cycles);
-  bool reset_unit(int reset_cycles = 4, bool apb_at_start = false);
+  bool reset_unit(int reset_cycles = 4, bool apb_at_start = false, ResetAccess* access = nullptr);
   bool failed() const;
+  int rtl_errors() const;  // failed assertions and $error of the RTL
 
   // registers and the region mirror shared by the unit and the slice model
   uint32_t apb_read(uint32_t addr, bool* slverr = nullptr) { return apb_access(false, false, addr, 0, slverr); }

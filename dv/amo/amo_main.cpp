@@ -10,20 +10,6 @@ std::map<std::string, AmoTestFunction>& amo_test_registry() {
   return registry;
 }
 
-namespace {
-
-bool plusarg(int argc, char** argv, const char* name, std::string& value) {
-  std::string prefix = std::string("+") + name + "=";
-  for (int i = 1; i < argc; ++i)
-    if (std::strncmp(argv[i], prefix.c_str(), prefix.size()) == 0) {
-      value = argv[i] + prefix.size();
-      return true;
-    }
-  return false;
-}
-
-}  // namespace
-
 int main(int argc, char** argv) {
   AmoOptions options;
   std::string value;
@@ -62,6 +48,8 @@ int main(int argc, char** argv) {
       harness.far.trace_addr = harness.board.trace_word;
     }
     it->second(harness);
+    // A failed assertion stops the run unless the simulator was told to go on; it fails it either way.
+    if (harness.rtl_errors() > 0) TB_ERROR("%d failed assertions or errors of the RTL", harness.rtl_errors());
     if (!harness.hung) harness.board.end_of_test_checks();
     auto& board = harness.board;
     std::printf("checked: %" PRIu64 " responses, %" PRIu64 " atomics, %" PRIu64 " reductions, %" PRIu64

@@ -1,5 +1,7 @@
 #include "amo_steps.h"
 
+#include <cinttypes>
+
 bool far_placed(int policy, int scope) {
   if (policy == kPolicyUncached) return true;
   return policy != kPolicyWriteBack && scope != 0;
@@ -8,6 +10,12 @@ bool far_placed(int policy, int scope) {
 void setup(AmoHarness& h) {
   h.reset_unit();
   program_regions(h);
+}
+
+void ready_setup(AmoHarness& h) {
+  setup(h);
+  h.response_stall = 0;
+  h.slice.config.req_ready = 1.0;
 }
 
 void program_regions(AmoHarness& h) {
@@ -30,17 +38,22 @@ int free_id(AmoHarness& h) {
 
 uint64_t lane_mask(int type, int lane) { return (type_bytes(type) == 4 ? 0xFull : 0xFFull) << (lane * type_bytes(type)); }
 
-AmoRequest atomic(int op, int amo_op, int type, uint64_t addr, uint64_t mask, int scope, int sem, int id, int tag) {
+AmoRequest plain(int op, uint64_t addr, uint64_t mask, int scope, int id, int tag) {
   AmoRequest req;
   req.op = op;
-  req.amo_op = amo_op;
-  req.amo_type = type;
   req.addr = addr & ~63ull;
   req.mask = mask;
   req.scope = scope;
-  req.sem = sem;
   req.id = id;
   req.tag = tag;
+  return req;
+}
+
+AmoRequest atomic(int op, int amo_op, int type, uint64_t addr, uint64_t mask, int scope, int sem, int id, int tag) {
+  AmoRequest req = plain(op, addr, mask, scope, id, tag);
+  req.amo_op = amo_op;
+  req.amo_type = type;
+  req.sem = sem;
   return req;
 }
 
@@ -133,3 +146,18 @@ void random_run(AmoHarness& h, const Mix& mix, uint64_t cycles) {
   h.check_words_final(0);
 }
 
+
+int64_t accepted(AmoHarness& h, const AmoRequest& req) {
+  auto it = h.accept_cycle.find(AmoHarness::key(req.id, req.tag));
+  return it == h.accept_cycle.end() ? kNotSeen : int64_t(it->second);
+}
+
+bool run_until(AmoHarness& h, const std::function<bool()>& done, uint64_t limit, const char* what) {
+  for (uint64_t k = 0; k < limit && !h.hung; ++k) {
+    if (done()) return true;
+    h.tick();
+  }
+  if (done()) return true;
+  TB_ERROR("%s not seen within %" PRIu64 " cycles", what, limit);
+  return false;
+}

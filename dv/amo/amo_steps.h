@@ -1,5 +1,7 @@
 #pragma once
 
+#include <functional>
+
 #include "amo_harness.h"
 
 // ADDRESS MAP OF THE TESTS
@@ -11,15 +13,23 @@ constexpr int kRequesterIds = 63;  // 0 to 62, since 63 is the unit's own id
 
 bool far_placed(int policy, int scope);
 void setup(AmoHarness& h);  // reset, then program_regions
+void ready_setup(AmoHarness& h);  // setup, with answers taken at once and the slice port always ready
 void program_regions(AmoHarness& h);
 void figure(const char* name, double value, const char* relation, double target, bool met);
 int free_id(AmoHarness& h);
 uint64_t lane_mask(int type, int lane);
 AmoRequest atomic(int op, int amo_op, int type, uint64_t addr, uint64_t mask, int scope, int sem, int id, int tag);
+AmoRequest plain(int op, uint64_t addr, uint64_t mask, int scope, int id, int tag);  // read, write or fence
 AmoResponse one(AmoHarness& h, AmoRequest req);
 AmoResponse add_one(AmoHarness& h, int id, uint64_t addr, uint64_t operand, int scope, int sem = kSemRelaxed,
                     int op = kReqAtomic);
 uint32_t old_value(const AmoResponse& rsp, uint64_t addr);
+
+// PORT EVENTS
+constexpr int64_t kNotSeen = -1;
+int64_t accepted(AmoHarness& h, const AmoRequest& req);  // cycle of acceptance, or kNotSeen
+// Ticks until `done` holds. False when the unit hangs, or with an error after `limit` cycles.
+bool run_until(AmoHarness& h, const std::function<bool()>& done, uint64_t limit, const char* what);
 
 // RANDOM ATOMIC TRAFFIC
 struct Mix {

@@ -298,9 +298,7 @@ AMO_TEST(amo_reset_traffic) {
 // TARGETS
 // 63 requesters (every id but the unit's own) send 32-bit ADD reductions at DIE scope to 8 words.
 AMO_TEST(amo_target_hot_reduce) {
-  setup(h);
-  h.response_stall = 0;
-  h.slice.config.req_ready = 1.0;
+  ready_setup(h);
   uint64_t words[8];
   for (int k = 0; k < 8; ++k) words[k] = kRegionBase[0] + 0x1000 + uint64_t(k) * 64 + uint64_t(k % 16) * 4;
   int next_id = 0;
@@ -329,10 +327,8 @@ AMO_TEST(amo_target_hot_reduce) {
 }
 
 void hot_atomic(AmoHarness& h, int type, uint64_t operand, int chunks, const char* name, double target) {
-  setup(h);
+  ready_setup(h);
   h.board.acceptance_order = true;
-  h.response_stall = 0;
-  h.slice.config.req_ready = 1.0;
   int next_id = 0, next_chunk = 0;
   uint64_t word = kRegionBase[0] + 0x2000 + 0x24;
   h.generator = [&](AmoRequest& req) {
@@ -467,9 +463,7 @@ AMO_TEST(amo_target_local_latency) {
 
 // All-hit plain traffic through the unit, 25% partial writes, as the slice's use case 5.
 AMO_TEST(amo_target_pass_through) {
-  setup(h);
-  h.response_stall = 0;
-  h.slice.config.req_ready = 1.0;
+  ready_setup(h);
   h.slice.config.fixed = true;
   h.slice.config.latency_min = 3;
   h.generator = [&](AmoRequest& req) {

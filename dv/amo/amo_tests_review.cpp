@@ -6,17 +6,6 @@
 
 namespace {
 
-AmoRequest plain(int op, uint64_t addr, uint64_t mask, int scope, int id, int tag) {
-  AmoRequest req;
-  req.op = op;
-  req.addr = addr & ~63ull;
-  req.mask = mask;
-  req.scope = scope;
-  req.id = id;
-  req.tag = tag;
-  return req;
-}
-
 uint32_t memory_word(AmoHarness& h, uint64_t addr) { return uint32_t(h.store.read(addr, 4)); }
 
 }  // namespace

@@ -100,6 +100,10 @@ class FarMem {
   int max_outstanding = 0;
   uint64_t outstanding_sum = 0;  // summed per cycle, for the sustained figure
   uint64_t busy_cycles = 0;  // cycles with at least one outstanding
+  uint64_t aw_stalls = 0;  // cycles with AWVALID high and AWREADY low
+  uint64_t w_stalls = 0;  // cycles with WVALID high and WREADY low
+  uint64_t completed = 0;  // transactions with every response taken
+  uint64_t latency_sum = 0;  // over those, cycles from the AW handshake to the last response
   uint64_t full_cycles = 0;  // cycles with kFarMaxOutstanding outstanding
   std::vector<FarRecord> log;
 

@@ -54,12 +54,17 @@ void FarMem::observe(const Top& top, uint64_t cycle) {
   txns_.erase(std::remove_if(txns_.begin(), txns_.end(),
                              [&](const Txn& t) {
                                bool done = t.performed && t.b_sent && (t.r_sent || !t.needs_r);
-                               if (done) --outstanding;
+                               if (done) {
+                                 --outstanding;
+                                 ++completed;
+                                 latency_sum += cycle - t.aw_cycle;
+                               }
                                return done;
                              }),
               txns_.end());
 
   // ADDRESS
+  if (top.o_awvalid && !aw_ready_) ++aw_stalls;
   if (top.o_awvalid && aw_ready_) {
     Txn txn;
     txn.id = int(top.o_awid);
@@ -87,6 +92,7 @@ void FarMem::observe(const Top& top, uint64_t cycle) {
   }
 
   // DATA
+  if (top.o_wvalid && !w_ready_) ++w_stalls;
   if (top.o_wvalid && w_ready_) {
     Beat beat;
     bus_bytes(top.o_wdata, beat.data, 32);

@@ -55,7 +55,7 @@ struct Bench {
 
 // One AXI atomic through the channels; returns the R data of the lane (or ~0 without R) and the B response.
 uint64_t far_atomic(Bench& b, int id, uint64_t addr, int size, int atop, int user, const uint8_t* window_bytes,
-                    uint32_t strobe, int* bresp) {
+                    uint32_t strobe, int* bresp, uint64_t* latency = nullptr) {
   FakeTop& t = b.top;
   t.o_awvalid = 1;
   t.o_awid = uint8_t(id);
@@ -67,11 +67,13 @@ uint64_t far_atomic(Bench& b, int id, uint64_t addr, int size, int atop, int use
   bus_set(t.o_wdata, window_bytes, 32);
   t.o_wstrb = strobe;
   bool aw = false, w = false, got_b = false, got_r = (atop & 0x30) == kAtopStore;
-  uint64_t old = ~0ull;
+  uint64_t old = ~0ull, aw_cycle = 0, last_cycle = 0;
   int lane = (atop == kAtopCompare) ? (1 << size) / 2 : (1 << size);
   for (int n = 0; n < 2000 && !(aw && w && got_b && got_r); ++n) {
     bool aw_taken = t.o_awvalid && t.i_awready, w_taken = t.o_wvalid && t.i_wready;
     bool b_taken = t.i_bvalid && t.o_bready, r_taken = t.i_rvalid && t.o_rready;
+    if (aw_taken) aw_cycle = b.cycle;
+    if (b_taken || r_taken) last_cycle = b.cycle;
     if (b_taken) {
       got_b = true;
       *bresp = t.i_bresp;
@@ -94,6 +96,7 @@ uint64_t far_atomic(Bench& b, int id, uint64_t addr, int size, int atop, int use
     }
   }
   expect(aw && w && got_b && got_r, "far transaction completes");
+  if (latency) *latency = last_cycle - aw_cycle;
   return old;
 }
 
@@ -113,8 +116,11 @@ void far_checks() {
   uint32_t before = uint32_t(b.store.read(addr, 4));
   lane_bytes(window, addr, 4, before);
   lane_bytes(window, addr - 4, 4, 0x12345678);
-  uint64_t old = far_atomic(b, 1, addr, 3, kAtopCompare, 1, window, lane_strobe(addr - 4, 8), &bresp);
+  uint64_t latency = 0;
+  uint64_t old = far_atomic(b, 1, addr, 3, kAtopCompare, 1, window, lane_strobe(addr - 4, 8), &bresp, &latency);
   expect(old == before, "AtomicCompare returns the old value");
+  expect(b.far.completed == 1 && b.far.latency_sum == latency && b.far.outstanding_sum == latency,
+         "a transaction's latency runs from its AW handshake to its last response");
   expect(b.store.read(addr, 4) == 0x12345678, "AtomicCompare swaps on a match");
   old = far_atomic(b, 1, addr, 3, kAtopCompare, 1, window, lane_strobe(addr - 4, 8), &bresp);
   expect(old == 0x12345678 && b.store.read(addr, 4) == 0x12345678, "AtomicCompare keeps the value on a mismatch");
@@ -224,6 +230,20 @@ void slice_checks() {
     expect(rsp.data[0] == value, "a read after a write of its group and line sees it");
     for (int n = 0; n < 200; ++n) b.tick();
   }
+
+  // the unit's first fetch of an error line fails and the next succeeds; passed reads are not fetches
+  uint64_t failing = chunk + 256;
+  b.slice.config.error_lines.insert(failing >> 7);
+  b.slice.config.fetch_errors = 1;
+  rsp = AmoResponse();
+  slice_request(b, kReqRead, failing, ~0ull, 0, 7, 30, &rsp);
+  expect(!rsp.error, "a passed read does not take a fetch error");
+  rsp = AmoResponse();
+  slice_request(b, kReqRead, failing, ~0ull, 0, 63, 0x01, &rsp);
+  expect(rsp.error, "the first fetch of an error line fails");
+  rsp = AmoResponse();
+  slice_request(b, kReqRead, failing, ~0ull, 0, 63, 0x01, &rsp);
+  expect(!rsp.error, "the next fetch of the line succeeds");
 
   // the slice refuses a fourth release of one id
   int errors = Log::get().errors();

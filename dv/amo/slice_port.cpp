@@ -203,9 +203,16 @@ void SlicePort::take_effect(Entry& entry, uint64_t cycle) {
   entry.done = true;
   switch (req.op) {
     case kReqRead: {
-      if (config.error_lines.count(line) && rng_.chance(config.read_error)) {
-        entry.error = true;
-        break;
+      if (config.error_lines.count(line)) {
+        bool fail = rng_.chance(config.read_error);
+        if (req.id == config.own_id && config.fetch_errors > 0) {
+          --config.fetch_errors;
+          fail = true;
+        }
+        if (fail) {
+          entry.error = true;
+          break;
+        }
       }
       // an uncached read takes only dirty bytes from the cache
       for (int b = 0; b < 64; ++b) {
@@ -314,6 +321,7 @@ void SlicePort::step(uint64_t cycle) {
     rsp.tag = it->req.tag;
     rsp.error = it->error;
     if (it->req.op == kReqRead && !it->error) std::memcpy(rsp.data, it->req.data, 64);
+    if (it->req.op == kReqRead && it->error) std::memset(rsp.data, config.read_error_data, 64);
     answers_.push_back({it->req, rsp});
     if (keep_events) events.push_back({it->req, true, rsp.error, cycle});
     accept_cycle.erase((uint64_t(rsp.id) << 8) | uint64_t(rsp.tag));

@@ -19,6 +19,8 @@ struct SliceConfig {
   int memory_max = 400;
   bool fixed = false;  // every request takes latency_min, answered at once, in order
   double read_error = 0.0;  // per read of a line in error_lines
+  uint8_t read_error_data = 0;  // every data byte of a read answered with error
+  int fetch_errors = 0;  // the unit's next fetches of lines in error_lines that fail, besides read_error
   double write_error = 0.0;  // per memory write of a line in error_lines
   double drop_error = 0.0;  // per DROP of a line in error_lines
   std::set<uint64_t> error_lines;
