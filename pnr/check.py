@@ -6,6 +6,7 @@ from pathlib import Path
 
 root = Path(sys.argv[1])
 reports = root / "flow" / "reports" / "asap7" / "bzm_top" / "base"
+results = root / "flow" / "results" / "asap7" / "bzm_top" / "base"
 misses = []
 
 
@@ -20,6 +21,7 @@ def read(path):
 # SIGN-OFF REPORT
 figures = {}
 slacks = {}
+ports = {}
 sections = set()
 text = read(reports / "signoff.rpt")
 if text is not None:
@@ -31,11 +33,15 @@ if text is not None:
             sections.add(words[1])
         elif words[0] == "slack" and len(words) == 4:
             slacks[(words[1], words[2])] = float(words[3])
+        elif words[0] == "insertion" and len(words) == 4:
+            ports[(words[0], words[1])] = (float(words[2]), float(words[3]))
+        elif words[0] in ("input_hold", "output_earliest") and len(words) == 3:
+            ports[(words[0], words[1])] = (float(words[2]),)
         elif len(words) >= 2:
             figures[words[0]] = words[1:]
         else:
             misses.append(f"signoff.rpt: unread line '{line}'")
-    for section in ("parasitics", "cells", "slack", "routing", "end"):
+    for section in ("parasitics", "cells", "slack", "ports", "routing", "end"):
         if section not in sections:
             misses.append(f"signoff.rpt: section {section} is missing")
     if figures.get("parasitics") != ["extracted"]:
@@ -52,6 +58,28 @@ for corner in ("WC", "BC"):
             misses.append(f"{check} slack at {corner} is missing")
         elif slack < 0:
             misses.append(f"{check} slack at {corner} is {slack} ps")
+
+# PORT TIMING
+# The inputs' minimum delay counts on a neighbour whose insertion is no smaller than
+# the figure of the constraints, which the slice's own tree must then bear out at
+# every corner.
+for corner in ("WC", "BC"):
+    for name in ("insertion", "input_hold", "output_earliest"):
+        if (name, corner) not in ports:
+            misses.append(f"{name} at {corner} is missing")
+text = read(results / "1_2_yosys.sdc")
+neighbour = None
+if text is not None:
+    match = re.search(r"^set neighbour_insertion\s+([\d.]+)\s*$", text, re.MULTILINE)
+    if not match:
+        misses.append("the constraints give no neighbour_insertion")
+    else:
+        neighbour = float(match.group(1))
+        for corner in ("WC", "BC"):
+            insertion = ports.get(("insertion", corner))
+            if insertion is not None and insertion[0] < neighbour:
+                misses.append(f"smallest insertion at {corner} is {insertion[0]} ps, "
+                              f"below the neighbour's {neighbour} ps of the constraints")
 
 unrouted = figures.get("unrouted_nets", [None])[0]
 if unrouted is not None and int(unrouted) != 0:
@@ -110,14 +138,23 @@ for corner in ("WC", "BC"):
     for check in ("setup", "hold"):
         slack = slacks.get((corner, check))
         rows.append((f"worst {check} slack at {corner} (ps)", "missing" if slack is None else f"{slack:.1f}"))
+for corner in ("WC", "BC"):
+    insertion = ports.get(("insertion", corner))
+    rows.append((f"clock insertion at {corner} (ps)",
+                 "missing" if insertion is None else f"{insertion[0]:.1f} to {insertion[1]:.1f}"))
+    for name, label in (("input_hold", "worst input hold slack"),
+                        ("output_earliest", "earliest output change")):
+        value = ports.get((name, corner))
+        rows.append((f"{label} at {corner} (ps)", "missing" if value is None else f"{value[0]:.1f}"))
 rows += [
+    ("neighbour insertion (ps)", "missing" if neighbour is None else f"{neighbour:.1f}"),
     ("DRC violations", "missing" if drc is None else str(drc)),
     ("unrouted nets", f"{figure('unrouted_nets')} of {figure('signal_nets')}"),
     ("equivalence", "missing" if equivalence is None else
      ("proved" if equivalence == 0 else f"not proved (exit {equivalence})")),
 ]
 for name, value in rows:
-    print(f"{name:32s} {value}")
+    print(f"{name:34s} {value}")
 
 if misses:
     for miss in misses:

@@ -32,6 +32,13 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# CLOCK TREE
+# Skew is bounded at 60 ps, so that the smallest insertion of the tree, on which the
+# inputs' minimum delay counts, stays near the largest. The tree builder and timing
+# repair otherwise spend up to a tenth of the period on skew, and one layout put a
+# tag slice's clock 187 ps ahead of the latest register at the fast corner.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 60
+
 # FLOORPLAN AND PLACEMENT
 export DIE_AREA         = 0 0 500 500
 export CORE_AREA        = 10 10 490 490

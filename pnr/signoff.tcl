@@ -80,6 +80,35 @@ foreach corner [sta::corners] {
   }
 }
 
+# PORT TIMING PER CORNER
+# The smallest and largest insertion at register and macro clock pins (rising edge),
+# the worst hold slack of the paths from inputs, and the earliest output change after
+# the clock edge, which is the hold slack of the outputs against their minimum of 0.
+puts $report "section ports"
+foreach corner [sta::corners] {
+  set name [$corner name]
+  with_output_to_variable text {
+    report_clock_latency -corner $name -digits 1
+  }
+  foreach line [split $text "\n"] {
+    if {[regexp {^\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency$} $line -> early late]} {
+      puts $report "insertion $name $early $late"
+      break
+    }
+  }
+  foreach {figure objects} [list input_hold [list -from [all_inputs -no_clocks]] \
+                                 output_earliest [list -to [all_outputs]]] {
+    with_output_to_variable text {
+      report_checks -path_delay min {*}$objects -corner $name -group_path_count 1 -format slack_only
+    }
+    foreach line [split $text "\n"] {
+      if {[regexp {^\S+\s+(-?[0-9.]+)$} [string trim $line] -> slack]} {
+        puts $report "$figure $name $slack"
+      }
+    }
+  }
+}
+
 # ROUTING
 # A signal net with two or more pins and no wire is counted as unrouted.
 puts $report "section routing"

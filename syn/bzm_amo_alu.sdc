@@ -9,7 +9,13 @@ create_clock -name i_clk -period $clock_period [get_ports i_clk]
 # the response arbiter and keeps the unit's port budget of 40%, as do the outputs.
 set port_max  [expr {0.4 * $clock_period}]
 set from_buf  300
-set input_min [expr {0.3 * $clock_period}]
+
+# The buffer's register and RAM are on the unit's own tree, so an input moves no
+# earlier than the smallest insertion plus a flop's clock-to-output, with the figures
+# of the slice's layout at the fast corner. The RAM's read is slower than the flop.
+set neighbour_insertion 200
+set clock_to_output     30
+set input_min [expr {$neighbour_insertion + $clock_to_output}]
 
 set data_inputs [all_inputs -no_clocks]
 set_input_delay  -clock i_clk -max $from_buf $data_inputs

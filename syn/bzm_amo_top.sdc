@@ -7,9 +7,12 @@ create_clock -name i_clk -period $clock_period [get_ports i_clk]
 # and each gets 40% of the period outside the unit, as at the slice.
 set port_max [expr {0.4 * $clock_period}]
 
-# Inputs move no earlier than the largest clock insertion delay of the neighbours,
-# taken as 30% of the period as at the slice.
-set input_min  [expr {0.3 * $clock_period}]
+# A neighbour on the same tree launches no earlier than its own insertion delay plus a
+# clock-to-output delay. The unit has not been laid out, so both figures are taken
+# from the slice's layout at the fast corner, as in the slice's constraints.
+set neighbour_insertion 200
+set clock_to_output     30
+set input_min  [expr {$neighbour_insertion + $clock_to_output}]
 set output_min 0
 
 set data_inputs [all_inputs -no_clocks]

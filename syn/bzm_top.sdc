@@ -6,12 +6,22 @@ create_clock -name i_clk -period $clock_period [get_ports i_clk]
 # Every port gets 40% of the period outside the slice at most.
 set port_max [expr {0.4 * $clock_period}]
 
-# The neighbours are clocked from the same tree, so no input moves before their clock
-# insertion delay. Ports are timed against the ideal clock and the registers behind
-# them against the propagated one, so an input's minimum delay is 30% of the period,
-# above the largest insertion delay of the layout (669 ps at the slow corner). An
-# output needs nothing at least.
-set input_min  [expr {0.3 * $clock_period}]
+# The ports are timed against the ideal clock edge and the registers behind them
+# against the propagated tree. A neighbour on the same tree launches no earlier than
+# its own insertion delay plus a clock-to-output delay, so an input's minimum delay
+# may be no larger than the smallest insertion a neighbour can have. The layout reads
+# these constraints once for both corners, so the value is taken at the fast corner,
+# where the tree is fastest, and is pessimistic at the slow one. The layout bounds
+# the tree's skew, and its smallest insertion is 266 ps there (462 ps at the slow
+# corner), so the neighbour's figure keeps a margin below it. The fastest flop of the
+# library gives 32 ps at the fast corner. pnr/check.py fails a layout whose smallest
+# insertion lies below the neighbour's figure here.
+set neighbour_insertion 200
+set clock_to_output     30
+set input_min  [expr {$neighbour_insertion + $clock_to_output}]
+
+# An output is held at least until the slice's own insertion and clock-to-output have
+# passed, which the layout reports per corner.
 set output_min 0
 
 set data_inputs [all_inputs -no_clocks]
