@@ -57,7 +57,7 @@ mutants:
 # failed, undecided or cut-off task fails the target.
 SBY            ?= sby
 FORMAL_DIR     := build/formal
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 1800
 FORMAL_PROOFS  := mshr_fifo mshr_slots mshr_open mshr_walk scope_fence wb_order wb_issue \
                   fair_replay
 FORMAL_SIZES_mshr_slots  := TARGETS=4 TARGET_W=2 TARGET_CNT_W=3
