@@ -28,7 +28,9 @@ H      entry and chunk of the result written before W's                    befor
   and the F32 lanes align their addends. Results go into S.
 * L3 (t+1). The F32 lanes add, normalize and round. The chunk of S, with the
   F32 lanes or the integer result, is registered into W together with the
-  response.
+  response. For an F32 operation the integer result chunk in S holds the old
+  bytes outside the mask, and a byte select in S, loaded with the operation's
+  mask, picks the F32 lanes. Each select bit drives only its own byte.
 * Write and response (t+2). ``o_wr_valid`` is high for exactly the first cycle
   of a result in W, so the buffer writes it once. ``o_rsp_valid`` stays high
   until ``i_rsp_ready``. A response that is not taken holds W and S behind it,
@@ -95,11 +97,15 @@ The F32 adder follows the unit's F32 ADD rules.
   matching incremented one, so no increment follows the add. The sum's
   leading bits choose the placement, and a carry out at the top exponent
   overflows to an infinity of the sum's sign. A cancellation of two places or
-  more happens only for exponents at most one apart, so it is exact. Its
-  leading zeros are guessed from the two significands beside the adder (exact
-  or one short, which the top bit after the shift corrects), and it is flushed
-  to a zero of the sum's sign when it falls below the normal range. An exact zero sum is +0, and -0 + -0
-  is -0.
+  more happens only for exponents at most one apart, so it is exact. The place
+  of its leading one is guessed, as a one-hot vector, from the two significands
+  beside the adder. The guess is exact or one short, and the sum bit at the
+  guessed place tells which, so the correction does not wait for the
+  normalization shift. The result is flushed to a zero of the sum's sign when it
+  falls below the normal range.
+* A sum of zero comes only from operands of equal magnitude and opposite signs,
+  and L3 sees that in its registered operands without the adder. It gives +0,
+  and -0 + -0 is -0.
 
 Verification
 ------------
@@ -110,9 +116,9 @@ final chunk against a C++ reference written from the operation table (host F32
 addition with the flush and NaN rules applied around it). The model offers each
 operation with the RAM contents of the cycle before, holds it until taken,
 stalls the response port at random and fills idle entries with new data, so
-results of a freed entry must not be forwarded. Each seed runs 50 F32 edge pairs
+results of a freed entry must not be forwarded. Each seed runs 56 F32 edge pairs
 in both orders (subnormals, overflow to infinity, inf + -inf, NaN inputs, ties
-to even, exact cancellation, signed zeros), then the rates below, then 80,000
+to even, exact and deep cancellation, signed zeros), then the rates below, then 80,000
 cycles of random operations of every type on hot and spread entries.
 
 =====================================  ======  ============  ========================
@@ -161,9 +167,10 @@ the exponent difference, the alignment shift and the sticky bit) and the
 second stage into W (+64.7 ps, the sum, the choice of placement and the result
 select). With the unit's budgets every input arrives 700 ps later, and the F32
 first stage misses by 35.5 ps. That case is a bound only, because inside the
-unit the operation comes from the buffer's L2 register, and ``make amo-synth``
-meets the clock in the ALU with 25.9 ps to spare (Atomic unit synthesis and
-timing, section "Latest run").
+unit the operation comes from the buffer's L2 register. These ALU-alone figures
+were measured before the one-hot correction of the leading-zero guess and the
+byte select of the F32 sum, and have not been repeated since. The latest
+``make amo-synth`` is in Atomic unit synthesis and timing, section "Latest run".
 
 The second stage forms the sum and the three incremented sums side by side,
 so rounding is a select. The earlier versions rounded after the add, by an

@@ -14,7 +14,12 @@ unit's region table, enable and age limit and reads its counters through APB.
 The unit runs on the slice's clock (``i_clk``, 400 MHz) with one synchronous
 active-low reset (``i_rst_n``). Every request that is not an atomic passes
 through in order, with at most two cycles added on the way in and one on the way
-out, unless it meets an atomic in progress.
+out, unless it meets an atomic in progress or a RELEASE that waits at the head of
+the request stage. A RELEASE waits there for its release part (see Release part):
+one at DIE scope only while an earlier request of its requester is in the hold
+queue, a far atomic of it is outstanding or it has three releases outstanding,
+and one wider than DIE also for step 3 (the unit's own writes and its own
+RELEASE). The requests behind it wait with it.
 
 Ports
 -----
@@ -69,7 +74,7 @@ signal                 width  meaning
 Every request receives exactly one response, at most one per cycle, in any order.
 The requester matches them by id and tag and must accept responses without
 waiting for its own requests to be accepted. Data of a passed request is what the
-slice returned.
+slice returned, except that an error response carries zero data.
 
 Downstream slice port
 ~~~~~~~~~~~~~~~~~~~~~
@@ -150,6 +155,31 @@ Parameter
 
 ``AMO_OWN_ID`` (default 63) is the requester id of the unit's own requests to
 the slice. Upstream requests with this id are refused (see Errors).
+
+Port timing
+-----------
+
+Every port is synchronous to the rising edge of ``i_clk``, and the times below
+count from that edge at the unit's clock port. The neighbours (the requesters,
+the slice, APB and the AXI interconnect) are expected on the same clock tree as
+the unit, and each side of a port has 40% of the period.
+
+==========  ========================================  =========================================
+ports       latest change (setup)                     earliest change (hold)
+==========  ========================================  =========================================
+inputs      1000 ps after the edge, for the           230 ps after the edge, at both corners
+            neighbour's launch, logic and wire
+outputs     1500 ps after the edge, so 1000 ps        not measured
+            remain for the neighbour's wire, logic
+            and setup
+==========  ========================================  =========================================
+
+An input, ``i_rst_n`` included, must not change before 230 ps after the edge. A
+neighbour that drives it from a flop meets this when its own clock insertion is at
+least 200 ps and its clock-to-output delay at least 30 ps at each corner, as the
+slice's tree gives. The unit has not been laid out, so these are the budgets of
+its constraints. Synthesis meets the setup figures at the slow corner, and the
+hold requirement and the earliest change of the outputs are not yet signed off.
 
 Operations
 ----------
@@ -395,9 +425,11 @@ When either release is answered with error, the atomic is answered with error an
 has no effect. Otherwise it is performed as placed.
 
 A plain RELEASE from r at S takes steps 1 and 3 (step 3 for S wider than DIE),
-waits until r has fewer than three releases outstanding, and is then passed. When
-the own release of step 3 failed, the slice's answer to the passed RELEASE is
-sent upstream with error. A WRITE_ACK of a write-through write only says the write
+waits until r has fewer than three releases outstanding, and is then passed. A
+plain RELEASE at DIE scope that waits for nothing reaches the slice in the second
+cycle after its acceptance, as any passed request does. When the own release of
+step 3 failed, the slice's answer to the passed RELEASE is sent upstream with
+error. A WRITE_ACK of a write-through write only says the write
 is in the slice's write buffer, so the own release is what waits for memory.
 
 Acquire part
@@ -518,9 +550,11 @@ reserved scope, empty mask, a lane with
 some but not all bytes selected
 ATOMIC or REDUCE while CTRL.ENABLE is 0      the op's own response with error; no effect;
                                              ERR_STATUS.REFUSED, CNT_REFUSED
-fetch answered with error                    every atomic waiting on the chunk is answered
-                                             with error and has no effect; the entry is
-                                             freed; ERR_STATUS.FETCH_ERR, CNT_FETCH_ERR
+fetch answered with error                    every local atomic waiting on the chunk is
+                                             answered with error and has no effect; the
+                                             entry is freed, and a far atomic held for it
+                                             then goes to memory as usual;
+                                             ERR_STATUS.FETCH_ERR, CNT_FETCH_ERR
 SLVERR or DECERR on a lane of a far atomic   the request is answered with error and zero
                                              data (REDUCE included), no retry; other lanes
                                              keep their effect; ERR_STATUS.FAR_ERR,
@@ -557,14 +591,15 @@ slice response, AXI R and B    cycle 1
 =============================  =============================================
 
 An APB access whose setup phase falls in reset completes after reset and has no
-effect.
+effect (a read returns zero).
 
 Registers
 ---------
 
 APB, 32-bit registers at byte offsets. An access to an unmapped offset, or a
 write to a read-only register, sets PSLVERR; such a read returns zero and such a
-write has no effect.
+write has no effect. Bits outside the listed fields read as 0, and writes to them
+are ignored.
 
 =================  ======================  ======  =============================================
 offset             name                    access  fields (reset value)
@@ -587,16 +622,20 @@ offset             name                    access  fields (reset value)
                                                    when they first left the request stage
 0x030              CNT_BUF_MISS            RO      local atomics that allocated an entry
 0x034              CNT_HOLD                RO      cycles with the hold queue not empty
-0x038              CNT_FAR_PENDING         RO      AXI atomics outstanding, summed per cycle
+0x038              CNT_FAR_PENDING         RO      AXI atomics outstanding, summed per cycle;
+                                                   an atomic counts in each cycle after its AW
+                                                   handshake up to and including the cycle of
+                                                   its last response (B, and R where it has one)
 0x03C              CNT_FAR_ERR             RO      AXI atomics with SLVERR or DECERR
 0x040              CNT_REL_ERR             RO      own releases answered with error
 0x044              CNT_FETCH_ERR           RO      fetches answered with error
 0x048              CNT_REFUSED             RO      requests refused at decode
-0x100 + 0x20r      REGION_BASE_LO(r)       RW      as the slice's registers of the same name
-0x104 + 0x20r      REGION_BASE_HI(r)       RW      (staged, committed by REGION_CTRL)
-0x108 + 0x20r      REGION_LIMIT_LO(r)      RW
-0x10C + 0x20r      REGION_LIMIT_HI(r)      RW
-0x110 + 0x20r      REGION_CTRL(r)          RW      [0] ENABLE, [5:4] POLICY (reset 0)
+0x100 + 0x20r      REGION_BASE_LO(r)       RW      [31:12] as at the slice (staged, reset 0)
+0x104 + 0x20r      REGION_BASE_HI(r)       RW      [15:0] as at the slice (staged, reset 0)
+0x108 + 0x20r      REGION_LIMIT_LO(r)      RW      [31:12] as at the slice (staged, reset 0)
+0x10C + 0x20r      REGION_LIMIT_HI(r)      RW      [15:0] as at the slice (staged, reset 0)
+0x110 + 0x20r      REGION_CTRL(r)          RW      [0] ENABLE, [5:4] POLICY; a write commits
+                                                   the staged base and limit (reset 0)
 =================  ======================  ======  =============================================
 
 The region registers have the slice's fields, reset values and timing: a

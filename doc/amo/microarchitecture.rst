@@ -127,6 +127,10 @@ class. The head is always place 0, and the younger request moves up when the hea
 leaves, so ``o_dec`` comes straight from flops. Requests that need a release part (a RELEASE, or an atomic with RELEASE
 or ACQ_REL semantics) run its steps at the head of the stage, so ``o_dec_valid``
 stays low until they are done. The step machine issues one fence at a time.
+A plain RELEASE at DIE scope has only the drain step, so it is offered in any
+cycle at the head in which its requester is drained and below the release limit,
+and reaches the slice port in a+2 like a READ when nothing is in its way. Once
+offered it waits in ``STEP_DONE`` and stays offered until I2 takes it.
 Refused requests leave as error responses without reaching I2.
 
 ======================  =========  =====  =====================================================
@@ -170,8 +174,10 @@ a line can be picked while the one ahead of it is retried, so a line with a
 backlog drains one request per cycle; when the one ahead stays, the one behind is
 held again without effect. A local atomic that
 misses asks the buffer for ``i_alloc_entry`` in I2 and waits for its fetch in the
-queue. When a fetch fails, the atomics waiting on it are answered with error
-from here.
+queue. When a fetch fails, the atomic waiting on it is answered with error from
+here, and so is every local atomic of the same chunk queued behind it in line
+order, so the chunk is fetched once. Each entry keeps its chunk half and a local
+flag in flops for this. Other requests of the line behind it are retried as usual.
 
 ======================  =========  =====  =====================================================
 port                    dir        width  meaning
@@ -338,6 +344,14 @@ The far engine holds 32 slots (chunk, state, outstanding count), 40 request
 entries that gather lane results, per-requester counts of far atomics queued or
 outstanding, and the AW/W issue and B/R return of up to 32 AXI atomics. A new
 chunk's slot runs the eviction and the drop before its first lane is issued.
+The limit of 32 comes from the transaction table, which holds a transaction from
+its choice for issue to its retirement. ``o_evt_pending`` is a separate count from
+each AW handshake to the transaction's last response (B, and R for an ATOMIC).
+In each cycle it gives the transactions whose AW handshake came before that
+cycle and whose last response did not, so CNT_FAR_PENDING sums exactly the AXI
+interval of each transaction. Both ends are seen one cycle late, the AW
+handshake from a register and the response at its match, so the port carries
+the next value of the count register ``pending_r``.
 
 ======================  =========  =====  =====================================================
 port                    dir        width  meaning
@@ -366,7 +380,7 @@ port                    dir        width  meaning
 ``i_b*``, ``o_bready``  --         --     AXI B
 ``i_r*``, ``o_rready``  --         --     AXI R
 ``o_evt_far``           out        1      an AXI atomic issued (one per lane)
-``o_evt_pending``       out        6      AXI atomics outstanding this cycle
+``o_evt_pending``       out        6      AXI atomics from AW handshake to last response
 ``o_evt_far_error``     out        1      an AXI atomic ended with SLVERR or DECERR
 ``o_evt_drop_error``    out        1      a drop answered with error
 ======================  =========  =====  =====================================================
@@ -479,15 +493,18 @@ target                      what it checks
                             every refusal of the errors table, whole lanes, every cell of
                             the placement table, release parts at DIE and DEVICE scope with
                             their waits, a failed release part, plain releases and the
-                            release limit
-``amo-unit-in_random``      3,000 random requests (seed 1 in Verilator: 797 refused, 518 with
+                            release limit, a plain DIE release offered in the cycle after
+                            its acceptance and held stable
+``amo-unit-in_random``      3,000 random requests (seed 1 in Verilator: 834 refused, 490 with
                             release parts) against a reference decode and random answers:
                             order, classes, refusals and the steps of each release part
 ``amo-unit-hold``           routing of each class, allocation and wake-up on a fetch, dirty
                             bytes written before a plain write that then frees the entry,
                             atomics on an entry with a unit write in flight, a far atomic
-                            after local operations, far slots, a failed fetch, bucket
-                            holds, per-line order, a full queue and fences past it
+                            after local operations, far slots, a failed fetch, four
+                            atomics of one chunk failed by one fetch while an atomic of
+                            the other chunk still fetches, bucket holds, per-line order, a
+                            full queue and fences past it
 ``amo-unit-hold_random``    4,000 random requests against a random buffer and far engine:
                             every request leaves once, in line order, within 400 cycles
 ``amo-unit-down``           tags restored, 2 cycles in and 1 out, a fetch after a passed
@@ -499,8 +516,19 @@ target                      what it checks
                             unique, no fourth release, no unit request before the passed
                             requests of its line are answered
 ``amo-unit-front``          the request stage, hold stage and slice side together: pass-through
-                            rate and delay, and a far atomic's release part
+                            rate and delay, a far atomic's release part, and a plain DIE
+                            release at the slice port 2 cycles after acceptance
 ==========================  ================================================================
+
+The far engine and the register file have their own testbenches, run by
+``make unit-amo-far`` and ``make unit-amo-csr``. At every quiet point of its
+traffic the far engine's bench compares CNT_FAR_PENDING's event, summed over
+every cycle, with the cycles from each AXI atomic's AW handshake to its last
+response, with and without AW backpressure. In every cycle it also compares the
+event with the AXI atomics outstanding in that cycle. The register file's bench
+resets it with an APB read of ID and a write of AGE_LIMIT set up in the last
+cycle of reset. Each access phase must last 2 cycles without PSLVERR, the read
+must return 0, the write must have no effect and no assertion may fire.
 
 Known limits
 ------------

@@ -17,44 +17,51 @@ targets therefore set a derate of 0.08 on the estimate (``AMO_SYNTH_DERATE``),
 which makes synthesis build for paths 8% longer than it estimates. The clock
 stays 2.5 ns and every slack below is timed against it.
 
-The last ``make amo-synth SYNTH_THREADS=2`` on the unit as merged with the slice's
-current package (all seven blocks, 40 far request entries, the F32 adder with its
-compound sum) gives 492,000 cells (103,762 registers) and an area of
-71,315 um2. The layout estimate meets the clock with 25 ps to spare, on a path
-from ``u_hold.retry_r`` into ``u_buf.clean_req_r``. The netlist view meets the
-clock in every block:
+The last ``make amo-synth`` was run on the unit with the F32 adder's
+leading-zero guess corrected from its one-hot place, the zero sum told from the
+registered operands, the F32 sum placed by a byte select of its own, and the far
+engine's pending count given to the registers in the cycle it describes (all
+seven blocks, 40 far request entries). It gives 498,512 cells (103,853
+registers) and an area of 71,830 um2. The layout estimate meets the clock with
+33 ps to spare, on the path from ``u_hold.retry_r`` into ``u_buf.clean_req_r``.
+The netlist view meets the clock in every block:
 
 =========  ===========  =================  ======================================
 block      worst (ps)   failing endpoints  worst endpoint
 =========  ===========  =================  ======================================
-u_in       +239.7       0                  ``staged_r``
-u_hold     +394.7       0                  ``index_r``
-u_buf      +251.0       0                  ``u_pick.write_entry_r``
-u_alu      +48.2        0                  ``w_wr`` (result register)
-u_far      +184.3       0                  ``queue_lane_r``
-u_down     +207.6       0                  ``out_r`` (output queue)
-u_csr      +474.8       0                  ``regions_r``
-ports      +552.5       0                  ``o_dn_req_tag``
+u_in       +323.0       0                  ``staged_r``
+u_hold     +410.7       0                  ``failed_r``
+u_buf      +349.1       0                  ``u_pick.older_r``
+u_alu      +85.4        0                  ``w_wr`` (result register)
+u_far      +297.5       0                  ``ready_r``
+u_down     +272.8       0                  ``out_r`` (output queue)
+u_csr      +224.2       0                  ``events_r``
+ports      +538.3       0                  ``o_dn_req_tag``
 =========  ===========  =================  ======================================
 
 The five worst paths of the run:
 
-=  ==========================================  ========================  ==========  =====
-#  start                                       end                       slack (ps)  cells
-=  ==========================================  ========================  ==========  =====
-1  ``u_alu.g_fadd[7].u_fadd.stage_q[3]``       ``u_alu.w_wr[253]``       +48.2       38
-2  ``u_alu.g_fadd[0].u_fadd.stage_q[1]``       ``u_alu.w_wr[30]``        +77.2       36
-3  ``u_alu.g_fadd[5].u_fadd.stage_q[0]``       ``u_alu.w_wr[187]``       +81.5       41
-4  ``u_alu.g_fadd[7].u_fadd.stage_q[3]``       ``u_alu.w_wr[254]``       +83.2       37
-5  ``u_alu.g_fadd[8].u_fadd.stage_q[3]``       ``u_alu.w_wr[286]``       +95.8       39
-=  ==========================================  ========================  ==========  =====
+=  ==========================================  ========================  ==========
+#  start                                       end                       slack (ps)
+=  ==========================================  ========================  ==========
+1  ``u_alu.g_fadd[4].u_fadd.stage_q[0]``       ``u_alu.w_wr[144]``       +85.4
+2  ``u_alu.g_fadd[4].u_fadd.stage_q[0]``       ``u_alu.w_wr[129]``       +87.6
+3  ``u_alu.g_fadd[15].u_fadd.stage_q[2]``      ``u_alu.w_wr[510]``       +88.1
+4  ``u_alu.g_fadd[10].u_fadd.stage_q[3]``      ``u_alu.w_wr[349]``       +89.5
+5  ``u_alu.g_fadd[11].u_fadd.stage_q[0]``      ``u_alu.w_wr[382]``       +89.8
+=  ==========================================  ========================  ==========
 
-All five are the F32 second stage: the 28-bit sum, the choice of placement and
-the select into the result register. Synthesis still builds the sum as a chain
-of full adders, because it fits in the time left. An earlier run of the same
-ALU on its own branch, with the far engine before its last pipelining, gave
-505,117 cells, +25.9 ps worst in ``u_alu`` on the path from the buffer's L2
-register into the F32 first stage, and an estimate met by 6 ps.
+The run before it, without the change of the pending count and with the hold
+queue's marking of atomics behind a failed fetch not yet narrowed, gave 496,671
+cells, +105.1 ps in the netlist view and 9 ps by the estimate, with the same
+kind of worst paths, so the figures move by about 20 ps with any change of the
+netlist.
+
+All five are the F32 second stage, from the subtract flag or the low addend bits
+through the 28-bit sum, which synthesis builds as a chain of full adders, and the
+choice of placement into the exponent bits of the result register. The
+leading-zero guess and its normalization shift, which ended an earlier run, are
+no longer among them.
 
 The ALU alone (``make amo-alu-synth``) gave these figures in the netlist view
 for the versions we tried, with the ALU's own port budgets:
@@ -100,10 +107,57 @@ The runs on the integrated unit before the latest, oldest first:
   layout estimate met by 73 ps, netlist view ``u_alu`` at -297.6 ps (408
   endpoints, all through the F32 second stage into the result register), every
   other block passing.
+* The same with the compound sum and the derate of 0.08: 492,000 cells (103,762
+  registers), area 71,315 um2, layout estimate met by 25 ps, netlist view
+  ``u_alu`` at +48.2 ps and every block passing, ``u_far`` at +184.3 ps.
+* With the hold queue's failed-fetch marks per chunk, the plain DIE release
+  offered at once and the far engine's pending count from AW to the last
+  response: 494,826 cells (103,795 registers), area 71,453 um2, layout estimate
+  met by 18 ps, netlist view ``u_alu`` at +82.9 ps and every block passing.
+* After a later change outside the ALU: 496,895 cells (103,795 registers), area
+  71,697 um2, layout estimate met by 8 ps, netlist view ``u_alu`` at -58.7 ps
+  (3 endpoints, exponent bits of one F32 lane, from the larger significand
+  through the leading-zero guess, the normalization shift and the guess's
+  correction, over nets of 28 to 48 loads), every other block passing.
 
-The ALU did not change from the second of these runs to the fourth, so its figure moves by up to
-about 120 ps from one synthesis to the next. The far request entries cost most
+The ALU did not change from the second of these runs to the fourth, nor
+between the last two, so its figure moves by up to about 140 ps from one
+synthesis to the next. A run of the ALU on its own branch, with the far engine
+before its last pipelining, gave 505,117 cells, +25.9 ps worst in ``u_alu`` on
+the path from the buffer's L2 register into the F32 first stage, and an
+estimate met by 6 ps. The far request entries cost most
 of the growth: 16 to 32 added about 100,000 cells and 15,000 um2, and 32 to 40
 about 64,000 cells and 8,900 um2, nearly all of it in the entries' operand,
 compare and result registers. The far target of 32 outstanding atomics needs
 them for single-lane atomics.
+
+Constraints
+-----------
+
+The unit is constrained as the slice is, and its neighbours (the requesters, the
+slice, APB and the AXI interconnect) run on the same clock tree. All values are in
+picoseconds.
+
+=====================  ==========================================================
+item                   value
+=====================  ==========================================================
+clock ``i_clk``        period 2500
+input delay            max 1000, min 230, on every input but ``i_clk``
+output delay           max 1000, min 0, on every output
+input drive            ``BUFx2_ASAP7_75t_R``
+output load            4 fF
+reset ``i_rst_n``      ideal network in synthesis
+=====================  ==========================================================
+
+The minimum input delay is the earliest launch of a neighbour on the same tree:
+its insertion delay, taken as 200 ps, plus a clock-to-output delay of 30 ps. The
+unit has not been laid out, so both figures are the slice's, taken at the fast
+corner (Synthesis and timing, section "Constraints"). Synthesis times setup only,
+so the unit's minimum delays are not checked yet, and its input hold requirement
+holds only once a layout of the unit meets hold against them.
+
+The ALU alone (``make amo-alu-synth``) takes its operation inputs from the chunk
+buffer's L2 register and RAM inside the unit, with a maximum delay of 300 ps,
+and ``i_rsp_ready`` and the outputs keep the unit's 1000 ps. Its minimum input
+delay is the same 230 ps, because the earliest of those sources is a flop on the
+same tree, and the RAM's read is slower.

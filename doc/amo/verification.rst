@@ -75,14 +75,73 @@ The lists are ``dv/amo/tests.list`` (the unit alone) and
    * - Refused requests, fetch, far, drop and own release errors
      - ``amo_errors_refused``, ``amo_errors_fetch``, ``amo_errors_far``,
        ``amo_errors_drop``, ``amo_review_a4_error``
+   * - A failed fetch with four atomics waiting on the chunk: one fetch, four
+       errors, no effect, CNT_FETCH_ERR of 1, whether later fetches succeed or
+       fail
+     - ``amo_fetch_error_waiting``, ``amo_fetch_error_every``
    * - Registers, interrupt and counters
      - ``amo_registers``
+   * - CNT_FAR_PENDING against the cycles from each AW handshake to the last
+       response, measured at the AXI port, with and without AW backpressure
+     - ``amo_far_pending_count``, ``amo_far_pending_aw_stall``
+   * - A passed READ that the slice answers with error and non-zero data,
+       under every policy and scope: the answer upstream carries the error
+       and zero data, and the unit fetches nothing
+     - ``amo_probe_read_error_data``
+   * - Each plain op at DIE scope through an idle unit reaches the slice port by
+       the second cycle after its acceptance
+     - ``amo_pass_plain_latency``
+   * - A plain RELEASE at DIE and DEVICE scope behind local atomics of its
+       requester held for their fetch (also with a plain WRITE held behind
+       them), behind its far atomic with memory's responses held, and with
+       three releases outstanding: it reaches the slice port only after the
+       fetch's answer, the held WRITE, the last AXI response or the first
+       release answer, and before a second release answer. At DEVICE the
+       unit's own RELEASE comes first, and memory holds the atomics' sum when
+       the RELEASE is answered. Requests of other requesters behind a waiting
+       RELEASE follow it in order, and the port takes no third request
+       meanwhile. Beside another requester's held and far atomics, of another
+       group or of its own, a DIE RELEASE reaches the slice port two cycles
+       after its acceptance
+     - ``amo_release_local_die``, ``amo_release_local_device``,
+       ``amo_release_far_die``, ``amo_release_far_device``,
+       ``amo_release_limit_die``, ``amo_release_limit_device``,
+       ``amo_release_other_requester``
    * - Reset under traffic, a request and an APB access in the first cycles
      - ``amo_reset_traffic``
+   * - An APB read and write set up in the last cycle of reset: no assertion,
+       completed in cycle 1, no effect
+     - ``amo_apb_setup_in_reset``
    * - Hold queue full, buffer full with every entry pinned, 33 far atomics
      - ``amo_hold_full``, ``amo_buffer_pinned``, ``amo_far_limit``
    * - A plain write and a plain read meeting a buffered chunk
      - ``amo_plain_meets_buffer``
+   * - A failed fetch with waiters of every kind (ATOMIC, REDUCE, CAS, F32 ADD,
+       ACQUIRE semantics) on one lane and on others, accepted before and after
+       the fetch leaves, with a plain READ and WRITE of the chunk among them and
+       atomics of the line's other chunk and of another line in flight: every
+       atomic of the chunk fails without effect after one fetch, the others are
+       performed, and a later atomic fetches again. An atomic accepted from 8
+       cycles before to 6 cycles after the unit takes the error answer.
+       CNT_FETCH_ERR counts one per failed fetch
+     - ``amo_recheck_fetch_error_mix``, ``amo_recheck_fetch_error_edge``
+   * - A far atomic held while its chunk's entry is fetching, when the fetch
+       fails: it then goes to memory and returns the old value
+     - ``amo_recheck_fetch_error_far_waiter``
+   * - A plain RELEASE at each scope between two READs, DIE RELEASEs with earlier
+       passed requests and buffered atomics of their requester, a RELEASE right
+       behind its requester's far atomic, and back-to-back plain requests of
+       every op and scope, at a+2 and, with the slice port stalling, in order
+     - ``amo_recheck_release_scopes``, ``amo_recheck_release_outstanding``,
+       ``amo_recheck_release_behind_far``, ``amo_recheck_plain_stream``
+   * - CNT_FAR and CNT_FAR_PENDING with AW and W backpressure, short and long
+       memory latency, AXI atomics with and without R, 38 lanes at once and a
+       lane with SLVERR
+     - ``amo_recheck_far_pending``
+   * - APB accesses set up in reset (PSEL high through reset, PENABLE high in
+       reset, a reset of one cycle), each followed back to back by more
+       accesses
+     - ``amo_recheck_apb_reset``
    * - Design review findings A1 to A5
      - ``amo_review_a1_write``, ``amo_review_a1_drop``, ``amo_review_a2``,
        ``amo_review_a3``, ``amo_review_a4``, ``amo_review_a5``
@@ -108,19 +167,26 @@ far atomics outstanding                            ``amo-target-far``
 local atomic latency                               ``amo-target-latency``
 =================================================  ===========================
 
-We read three of the targets as follows. The hot reductions use 63 requesters,
+One rule of the specification gives no cycle convention, and we check it as
+follows. An atomic accepted within a few cycles of the answer to a failed fetch
+of its chunk may fail with it or fetch the chunk again. We require the error for
+one accepted 8 cycles or more before that answer, and success for one accepted
+after every atomic that waited has been answered.
+
+We read two of the targets as follows. The hot reductions use 63 requesters,
 since id 63 is the unit's own. The far target needs a peak of 32 AXI atomics
-outstanding and a mean of at least 0.95 times 32 over 40,000 cycles. CNT_FAR is
-taken to count AXI transactions, because CNT_FAR_PENDING over CNT_FAR is their
-mean latency.
+outstanding and a mean of at least 0.95 times 32 over 40,000 cycles.
 
 Status
 ------
 
-On the merged tree, ``make amo-test`` passes: 38 of 38 runs of the unit alone and
-13 of 13 in front of the slice with DROP, and ``dv/amo/known_issues.list`` is
+On the current tree, ``make amo-test`` passes: 83 of 83 runs of the unit alone
+and 13 of 13 in front of the slice with DROP, and ``dv/amo/known_issues.list`` is
 empty. ``make amo-targets`` meets all six targets, and ``make amo-coverage``
-gives 90.6% of lines and 97.3% of branches (the README gives the figures).
+gives 98.9% of lines and 98.7% of branches. The coverage figure leaves out the
+macro models and the RAM wrapper's tiling functions, as the slice's does
+(verification notes, section "Coverage"); before the exclusions matched the
+unit's file paths, the same runs gave 90.5% of lines.
 
 Before that, the testbench was brought up against a stand-in unit kept outside
 the repository, which performs every atomic far and one request at a time.
