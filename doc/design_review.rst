@@ -509,15 +509,236 @@ concern the notes and the scope of the proofs.
      - ``make formal-wb_order formal-wb_issue``, and the concurrent
        assertions listed with ``wb_issue`` in the verification notes
 
+Review of read-after-evict forwarding and the fence places
+-----------------------------------------------------------
+
+A fresh review read two planned changes against the requirements, the interface
+specification and the unit notes, before their RTL: the forward of a read from
+a partly dirty eviction, whose other sectors are read from memory at once, and
+the replay queue places kept for fences so that an acquire with an empty wait
+is never held behind writes that wait for their B. It worked each case cycle by
+cycle where it mattered. For the forward it found no case of wrong data among
+two reads of one line, superseding, drops, clean-walk write-backs, a B before,
+in or after the forward, an entry freed one cycle after its B, two forwards
+from one eviction, full queues and reset. For the fence places it found no
+fault in the scrubber visit, the clean walk's hold, the replay service bound
+or the fairness credits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - F1
+     - A kept place is taken by a fence that T2 sends back. With the AXI slave
+       holding BVALID low, a requester's second release waits on its first
+       and goes back to the replay queue, and so do more releases, until the
+       kept places are gone. A DEVICE acquire with an empty wait then waits
+       for a B, as in the case the kept places were made for.
+     - high
+     - Releases need the same room as reads and writes, so only acquires use
+       the three kept places. Not fixed: when every fence slot holds a release
+       waiting for its B and acquires that wait on a pending fill are sent
+       back into the kept places, an acquire with an empty wait still waits
+       for a place. Letting an acquire into S0 without a place needs its wait
+       known at S0, which a merge-mode change between S0 and T2 can alter.
+       Listed in the known issues.
+     - ``fence_room_sent_back``, ``fence_room_walk_releases``,
+       ``acquire_behind_queued_releases``; the case not fixed:
+       ``fence_room_acquires_sent_back``, ``acquire_fences_queue_full``
+       (known failures)
+   * - F2
+     - With one kept place only one fence can be between S0 and T2, so three
+       acquires accepted back to back behind a full queue are answered 9
+       cycles after acceptance.
+     - high
+     - Three places are kept, one for each of S0, T1 and T2.
+     - ``fence_room_write_queue``, ``acquire_replay_full`` (44 to 50 writes)
+   * - F3
+     - A miss short of a free entry holds T2 for up to eight cycles, and an
+       acquire accepted meanwhile enters S0 only after it, 12 cycles after
+       acceptance.
+     - high
+     - Not a fault of the RTL: the hold already ends while a fence waits at
+       the head of the port stage. A copy without that term gave 12 and 13
+       cycles. Acquires and releases now also enter S0 without data command
+       room, which they do not use. By reasoning, not simulated: the end of
+       such a hold followed by a due scrubber visit, or a tag write pause on
+       top of a clean and a scrubber visit, gives 9 cycles. Listed in the
+       known issues.
+     - ``fence_room_entry_hold``, ``acquire_entries_full``
+   * - F4
+     - A clean visit and a due scrubber visit ahead of an acquire put its
+       answer at exactly 8 cycles, so any further delay breaks the bound.
+     - none
+     - No fix needed; the new admission terms add no cycle while a place and
+       an acknowledgment place are free.
+     - ``port_acquire_scrub_and_clean_visit``
+   * - F5
+     - "While the response port is free" does not say how acknowledgments of
+       other fences count. Sixteen slot acknowledgments and an acquire
+       answered at T2 complete in one cycle, and the last may leave 16 cycles
+       later with ``i_rsp_ready`` high.
+     - medium
+     - The specification does not count cycles in which ``i_rsp_ready`` is
+       low or another ACQUIRE_ACK or RELEASE_ACK is taken. An acquire from the
+       port enters S0 only while the acknowledgment queue has a place for it
+       and for the fences in T1 and T2.
+     - ``fence_room_ack_order``
+   * - E1
+     - A read forwarded in part drops the R beats of the sectors taken from
+       the eviction. An SLVERR on such a beat would be lost and the fill
+       answered OKAY.
+     - medium
+     - Not a fault of the RTL: a beat with an error is passed on, so the whole
+       fill fails and the forwarded sectors are poisoned too. The
+       specification's error table and forwarding rule now say so.
+     - ``evict_forward_drop_error``, which fails on a copy that drops error
+       beats too
+   * - E2
+     - The planned rule spoke of the newest write issued before the read was
+       queued, while the check looks at the writes live when it is made and
+       every B error of the line marks the parked reads. Five cases (a second
+       split waiting for the first, an older write's B error before the
+       forward, a newer live write) end differently from the rule's wording.
+     - medium
+     - No wrong data in any case. The rule is stated by the writes that wait
+       for their B at the check: a read waiting behind writes of its line
+       fails on any B error of the line until its forward starts, and from
+       then on keeps the evicted data and issues its downstream read
+       whatever the failed-write table holds. ``a_split_not_blocked`` checks
+       that a split read is never blocked by a live write.
+     - ``evict_forward_partial``, ``evict_forward_two_splits``,
+       ``read_after_evict_partial``, ``read_after_evict_missing_sector``
+   * - E3
+     - The wording says the eviction and the downstream read never touch the
+       same bytes, but held sectors inside the burst are read and dropped. The
+       invariant that no fill overtakes the write-back of its line is no
+       longer kept per line.
+     - low
+     - The specification and the verification notes state the invariant per
+       byte: a downstream read never takes bytes that an earlier write of its
+       line still holds. The notes say what ``wb_order`` proves and that the
+       beat drop is outside it.
+     - ``make formal-wb_order``, ``evict_forward_partial``
+   * - E4
+     - The message model has lines of two sectors and no cycles, so it cannot
+       reach a held sector inside a burst or the windows of the registered
+       check (a B in the cycle the forward starts, the entry freed after its
+       B, the one-split wait, the last flag).
+     - medium
+     - No model was extended. The protocol model notes list what the models
+       leave out of the forward and what covers each window instead. No test
+       builds a B in the cycle the forward starts; only ``wb_issue`` covers
+       it.
+     - ``make formal-wb_issue``, the directed tests of E1 to E3
+   * - N1
+     - A streaming read opens a no-allocate entry behind a write of its line,
+       and its requester then writes a sector it fetches. If that write did
+       not wait for the entry, the read would return the later write.
+     - none
+     - Not a fault of the slice, which makes such a write wait for the read's
+       entry (Protocol models, rule 7). The review had read the earlier
+       wording of that rule.
+     - ``own_order_stream_b_held`` and the eight other tests of the read and
+       write order of one group
+
+Review of the replay queue size
+-------------------------------
+
+The three places kept for acquires first came out of the 32 places of the
+replay queue, which cut the writes the slice holds before its port stage fills
+from 50 to 47. Behind 47 to 49 held writes an acquire was then accepted only
+once a B returned, which at the ports was no better than before the places were
+kept. The queue now has 35 places, 32 for port requests and three kept for
+acquires, which departs from the 32 entries of the plan's budget table. The
+protocol models need no change, because neither models the queue's capacity,
+the kept places or the port stage (protocol model notes). A fresh review read
+the change against the requirements, the plan, the interface specification and
+the unit notes, and ran the regression, the queue's unit testbench, its proof,
+lint, elaboration, synthesis and the gate-level runs on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 10 30 15
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - Full-size synthesis of the change misses the clock in the netlist view
+       by 15.3 ps at one endpoint, from ``u_mshr.merge_r`` into CAM stage 2,
+       with 6 ps left in the layout estimate. No replay queue cell is on the
+       path, and the queue's own worst path keeps 97.1 ps.
+     - medium
+     - Recorded in the timing notes and the known issues with the figures of
+       the latest run.
+     - ``make synth``
+   * - R2
+     - Figures of the notes still gave 32 places and a service bound of 33.
+     - medium
+     - Brought to 35 places and 36 cycles.
+     - none
+   * - R3
+     - ``acquire_behind_queued_releases`` judged no acquire: its 48 writes and
+       the releases behind them filled the port stage, so every acquire was
+       taken after the holds were returned, and the test passed. It had been
+       as empty with 45 writes and 29 places.
+     - medium
+     - The writes leave the releases their places and the port stage a place
+       for the acquire, and a round whose acquire is not judged fails.
+     - ``acquire_behind_queued_releases``
+   * - R4
+     - Elaboration warns that ``granted_r[update_r.slot]`` can read past the
+       35 slots with a 6-bit slot code.
+     - low
+     - Not changed: the code names no slot only before reset, and an out of
+       range read gives 0.
+     - ``make elab`` (warning)
+   * - R5
+     - Behind 50 or more held writes the port stage is full, so an acquire is
+       taken only once a B frees an entry.
+     - low
+     - Cannot be mended while ready does not depend on the request. Stated in
+       the interface specification, "Replay service", and in the known issues.
+     - ``acquire_replay_full`` (50 writes)
+   * - R6
+     - Acquires sent back for a fence slot still take the kept places (F1).
+     - high
+     - Not fixed, listed in the known issues.
+     - ``fence_room_acquires_sent_back``, ``acquire_fences_queue_full``
+       (known failures)
+   * - R7
+     - The queue's proof runs at 4 places, a power of two, so it never meets
+       slot codes that name no slot. At 5 places the harness's watched slot
+       could name one.
+     - low
+     - The harness assumes the watched slot is a slot. A run at 5 places with
+       that assumption proved the service bound.
+     - ``make formal`` (``fair_replay``)
+   * - R8
+     - The layout's reduced sizes keep 8 places, a power of two, in flops, so
+       the layout never builds a queue of 35 or its two rows of RAM tiles. The
+       reset gating of the queue's RAM changes the reduced netlist.
+     - info
+     - The layout was run again on this RTL (layout notes, "Results").
+     - ``make pnr``
+
 Protocol model counterexamples
 ------------------------------
 
 Each counterexample of the protocol models (see the protocol model notes) has a
 directed test at the top level.
 
-=====  ===============================================  ==================================
+=====  ===============================================  ======================================
 case   what it shows                                    covered by
-=====  ===============================================  ==================================
+=====  ===============================================  ======================================
 M1     late fill of an older entry after an acquire     ``late_fill_after_acquire``
 M2     SYSTEM acquire and a DEVICE read                 ``system_acquire_device_read``
 M3     write past an open streaming entry               ``write_closes_stream_entry``
@@ -525,6 +746,9 @@ M4     write to a polled uncached flag                  ``polled_flag_uc``
 M5     the same starvation on a write-through line      ``polled_flag_wt``
 M6     dirty data after leaving write-back              ``wb_to_wt_remote_write``
 M7     superseded entry and a dirty sector              ``dirty_sector_other_scope``
+M8     failed fill over the data of a filled entry      ``model_case_failed_fill_over_filled``,
+                                                        ``model_case_read_error_over_filled``
+M9     other sectors read past an older write           ``model_case_read_behind_drop``
 P1     epoch advance while a lookup is in T1            no test: the freshness compare is
                                                         made in T2 with the current epoch,
                                                         so the case cannot arise
@@ -537,7 +761,7 @@ P5     write targets left behind by the new entry       ``supersede_case_p5``
 P6     write-target sector missing from the copy        ``supersede_case_p6``
 P7     handed-over write answered before its fill       ``supersede_wt_region_change``,
                                                         ``supersede_wt_uncached_read``
-=====  ===============================================  ==================================
+=====  ===============================================  ======================================
 
 In the slice as built, a write-through, streaming or uncached write waits for a
 pending no-allocate fill of its sector, so ``write_closes_stream_entry`` passes

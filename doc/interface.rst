@@ -69,7 +69,8 @@ signal             width  meaning
 ``o_rsp_op``       2      0 READ_DATA, 1 WRITE_ACK, 2 ACQUIRE_ACK, 3 RELEASE_ACK
 ``o_rsp_id``       6      requester id of the request
 ``o_rsp_tag``      8      tag of the request
-``o_rsp_data``     512    read data of the chunk; zero for other responses
+``o_rsp_data``     512    read data of the chunk; zero for other responses and
+                          for every error response
 ``o_rsp_error``    1      the request failed (see Errors)
 =================  =====  ===========================================================
 
@@ -108,6 +109,36 @@ The five channels use the AXI4 names with ``o_``/``i_`` prefixes: AW (``awid``
   the final destination) and ``AxPROT`` is 0b010 (unprivileged, non-secure, data).
 * RRESP or BRESP of SLVERR or DECERR is an error; EXOKAY is treated as OKAY.
 
+Port timing
+-----------
+
+Every port is synchronous to the rising edge of ``i_clk``, and the times below
+count from that edge at the slice's clock port. The neighbours are expected on the
+same clock tree as the slice, and each side of a port has 40% of the period.
+
+==========  ========================================  =========================================
+ports       latest change (setup)                     earliest change (hold)
+==========  ========================================  =========================================
+inputs      1000 ps after the edge, for the           230 ps after the edge, at both corners
+            neighbour's launch, logic and wire
+outputs     1500 ps after the edge, so 1000 ps        353 ps after the edge at the fast
+            remain for the neighbour's wire, logic    corner, 613 ps at the slow corner
+            and setup
+==========  ========================================  =========================================
+
+An input, ``i_rst_n`` included, must not change before 230 ps after the edge. A
+neighbour that drives it from a flop meets this when its own clock insertion is at
+least 200 ps and its clock-to-output delay at least 30 ps at each corner. The
+slice's own tree has a smallest insertion above 200 ps at both corners, so a
+neighbour on a tree like it meets the requirement without padding.
+
+A neighbour that captures an output must have its clock insertion plus its hold
+time below the earliest change of that corner. The output figures are those of
+the reduced layout (``make pnr``). At the fast corner they lie only 25 ps above
+the latest insertion of the slice's own tree (328 ps), so a neighbour on a tree
+like the slice's needs a capture flop with a hold time below 25 ps there, or
+hold padding on its side.
+
 Requests
 --------
 
@@ -144,8 +175,10 @@ merges of reads at its scope, except uncached reads, which never merge.
 Reads
 ~~~~~
 
-A read returns the 64-byte chunk. A read of a sector that holds poison (left by
-a failed fill) gets an error response. A read that misses on a line listed in the
+A read returns the 64-byte chunk. A read that a sector holding poison (left by a
+failed fill) would serve under the scope rule below gets an error response. A
+read at a scope that the sector cannot serve misses and fetches it again, and a
+fill that succeeds clears the poison. A read that misses on a line listed in the
 failed-write table gets an error response without a downstream read, until the
 table is cleared by software.
 
@@ -203,6 +236,11 @@ a BRESP error, which is also handled as any BRESP error (see Errors). Errors of
 the earlier writes it waits for are not reported to the drop; they go to the
 releases that count those writes. The data of a WRITE_ACK is zero.
 
+A drop with nothing to write still waits for the earlier writes of its line
+before it is answered, but it is not itself a write that waits for a B. A
+read of its line ordered after it does not wait for it, and it does not stop
+the read from being served from evicted data (see Where requests meet).
+
 A drop acts in the same way under every policy, because the cache is looked up
 whatever the policy. In a streaming or uncached region it removes sectors left
 behind by an earlier policy. A drop needs a free write buffer entry when it is
@@ -218,8 +256,11 @@ take later reads at S. It closes those entries to further merging, and a DEVICE
 or SYSTEM acquire advances the acquire epoch, so lines filled before it stop
 being served to reads at DEVICE or SYSTEM scope (DIE acquires close every entry
 and advance nothing). An acquire whose wait is empty when it is ordered is
-answered within 8 cycles of its acceptance while the response port is free. In
-conservative mode an acquire closes and waits for every pending fill.
+answered within 8 cycles of its acceptance. Cycles in which ``i_rsp_ready`` is
+low, and cycles in which another ACQUIRE_ACK or RELEASE_ACK is taken, are not
+counted, because fence acknowledgments that are ready together leave one per
+cycle in no fixed order. In conservative mode an acquire closes and waits for
+every pending fill.
 
 A RELEASE from requester r at any scope is answered once every write that r had
 issued before the release was accepted is performed (write-back) or acknowledged
@@ -330,8 +371,9 @@ A group's fair share in a window of cycles is its max-min fair share of the
 entries allocated in that window. A read waits for an entry while it is ready at
 its requester to be offered at the request port or accepted and unanswered, and
 no downstream read of its line at its scope or wider is in flight (from its AR
-to its last R beat). A group is backlogged in a window when it has a read
-waiting for an entry in every cycle of the window. The demand of a backlogged
+to its last R beat). A read served from the cache never waits for an entry. A
+group is backlogged in a window when it has a read waiting for an entry in every
+cycle of the window. The demand of a backlogged
 group is unbounded, and the demand of any other group is the number of entries
 it allocated in the window. The allocations of the window are divided by
 water-filling: every group receives the same level, or its demand where that is
@@ -342,20 +384,28 @@ within 10% of its share, rounded up to a whole allocation.
 Replay service
 ~~~~~~~~~~~~~~
 
-A request that cannot proceed at T2 waits in the replay queue (32 places) until
-its wake condition holds, and then replays through S0 to T2. The queue keeps
-its requests in one service order. A request joins it at the back when it is
-queued, and again each time T2 sends it back to wait, also when its wake
-condition already holds. A queued request is ready when its wake condition
+A request that cannot proceed at T2 waits in the replay queue (35 places) until
+its wake condition holds, and then replays through S0 to T2. Reads, writes,
+drops and releases from the request port use at most 32 of the places, and the
+other three are kept for acquires, which need a place only when T2 sends them
+back to wait. Reads, writes, drops and releases waiting in the queue therefore
+never keep an acquire out of S0. A release waits in the port stage while the 32
+places are taken. With the 16 write buffer entries, the slice thus holds 48
+waiting writes and one more in the port stage, and an acquire behind them is
+still accepted, and it overtakes that write in the port stage. Behind 50 or more
+such writes the port stage is full as well, and because ready does not depend on
+the request, an acquire is taken only once a B frees a write buffer entry. The
+queue keeps its requests in one service order. A request joins it at the back
+when it is queued, and again each time T2 sends it back to wait, also when its
+wake condition already holds. A queued request is ready when its wake condition
 holds and no request queued before it holds it back by the rules of Where
 requests meet (a request of its line from its group, a write to its line from
-any group, or an earlier release of its requester). These rules follow the
-order in which the requests were queued, which the service order never changes,
-so a request sent back by T2 still holds back every request it held back
-before. The ready request nearest the front of the service order is offered to
-S0.
+any group, or an earlier release of its requester). These rules follow the order
+in which the requests were queued, which the service order never changes, so a
+request sent back by T2 still holds back every request it held back before. The
+ready request nearest the front of the service order is offered to S0.
 
-A request that stays ready is taken by S0 within 33 cycles (RQ_ENTRIES + 1) in
+A request that stays ready is taken by S0 within 36 cycles (RQ_ENTRIES + 1) in
 which S0 is open to a replay, counted from the first cycle it is ready, whatever
 the other queued requests and T2 do. S0 is closed to replays, for example, in a
 cycle in which it takes a set visit, a walk visit or a fence from the port, and
@@ -419,9 +469,10 @@ Requests are accepted and served throughout the walk:
   holds another line by then, the walk passes the way all the same. The line it
   looked up has been evicted, and the eviction wrote back its dirty sectors, while
   a line allocated after the drain can be dirty only at an address that is still
-  write-back. A set therefore takes at least one visit and at most two for each
-  of its 16 ways, whatever the traffic, besides the visits repeated while a line
-  waits for a write buffer entry.
+  write-back. A visit moves on to the first way at or after its own that holds
+  dirty sectors, so a set with none takes one visit. A set takes at most two
+  visits for each of its 16 ways, whatever the traffic, besides the visits
+  repeated while a line waits for a write buffer entry.
 * When a line to be written back finds every write buffer entry busy, S0 takes
   no request other than an ACQUIRE or RELEASE until a later visit of the walk has
   taken the next entry to be freed or found the line gone, because write-through
@@ -543,23 +594,56 @@ The outcome of every meeting seen at the ports:
   over. A read that follows its own requester's write-back write, which joined
   the newer entry, therefore sees that write.
 * A read that does not allocate and cannot merge (an uncached read, or a
-  streaming read with no open entry to join) waits while an entry of its line
-  holds write targets in a sector it needs, because those bytes are only in
-  the cache until a fill completes. This happens only after a region has left
-  write-back.
+  streaming read with no open entry to join), and a read that would merge into
+  an open no-allocate entry, waits while an entry of its line holds write
+  targets in a sector it needs. Those bytes are only in the cache until a fill
+  completes, and a no-allocate entry answers with data read before them. This
+  happens only after a region's policy has changed while its lines had pending
+  entries.
 * Evictions and write-through writes to one line reach memory in the order the
-  slice issued them. A downstream read waits for the B of every write to its
-  line that the slice issued before the read's entry was queued for issue, or is
-  served from the evicted data. A later write to sectors the read does not fetch
-  can reach memory before or after the read, and a later write to a sector it
-  fetches waits for the read's entry.
-* A read whose downstream read waits for the B of a write to its line, when that
-  B is an error, completes as a failed fill and is never issued downstream. A
-  read that was allocated before the failure and reaches issue while its line is
-  in the failed-write table ends the same way, whatever its order against the
-  write. A read served from the evicted data keeps that data. When the table was
-  full and the line was not entered, a read that reaches issue after the B is
-  issued as usual.
+  slice issued them. A downstream read is not issued while a write to its line
+  waits for its B, unless it is served from evicted data as below. The read is
+  checked against the writes that wait for their B when its entry is queued for
+  issue and in every cycle while it waits. These are every write of the line
+  that the slice issued before the entry was queued, and can include a later
+  write to sectors the read does not fetch, which the read then also waits for.
+  A later write to sectors the read does not fetch can reach memory before or
+  after the read, and a later write to a sector it fetches waits for the read's
+  entry.
+* A read is served from evicted data when the newest write of its line that
+  waits for its B is an eviction or a clean-walk write-back holding at least
+  one sector that the read's entry fetches, and no other write of the line
+  that waits for its B holds one of the entry's other sectors. The sectors
+  that the eviction holds are taken from its data, and the other sectors are
+  read downstream at once, without waiting for its B. The entry's fill, and
+  with it every target, completes when both parts are in. Until these
+  conditions hold the read waits as above. A read that needs such a downstream
+  read also waits while the downstream read of an earlier one is outstanding,
+  because the slice serves one at a time.
+* The downstream read of the other sectors runs from the first to the last of
+  them, so it can cover sectors that the eviction is writing. Their R beats are
+  dropped, and the eviction's AW strobes only the sectors it holds. The rule
+  that no fill overtakes the write-back of its line is therefore kept per byte:
+  a read never takes from memory a byte that an earlier write of its line
+  still holds.
+* A read that waits for the B of writes of its line completes as a failed fill
+  and is never issued downstream when a BRESP error of its line arrives while
+  it waits, whichever write of the line the error belongs to. This includes a
+  read that could be served from evicted data but whose forward has not
+  started, for example because another read's downstream read is outstanding.
+  A read that was allocated before the failure and reaches issue while its line
+  is in the failed-write table ends the same way, whatever its order against
+  the write. When the table was full and the line was not entered, a read that
+  reaches issue after the B is issued as usual.
+* From the start of its forward, a read served from evicted data keeps that
+  data, and the downstream read of its other sectors is issued whatever BRESP
+  errors of its line arrive and whatever the failed-write table holds. No write
+  of the line that holds one of those sectors waits for its B at that point,
+  and a later write to them waits for the read's entry, so that downstream read
+  never reads bytes of a failed write. The exception is an SLVERR or DECERR on
+  that downstream read, on any beat including a dropped one: the whole fill
+  fails as in Errors, and the sectors taken from the eviction are poisoned with
+  the others.
 * A fence and an earlier request of its requester: the fence does not wait for
   reads; the release waits for writes and drops as above.
 * A drop is ordered as a write. It follows every earlier request of its line
@@ -664,7 +748,10 @@ reserved scope (3)                         the op's own response with error; no 
 read, write or drop with an empty mask     the op's own response with error; no other effect
 SLVERR or DECERR on a fill                 every target of the entry gets an error response;
                                            sectors brought by an allocating fill are poisoned;
-                                           ERR_STATUS.RD_ERR, CNT_RD_ERR
+                                           ERR_STATUS.RD_ERR, CNT_RD_ERR; this holds for an
+                                           error on a beat that is dropped because the sector
+                                           came from evicted data, and such a fill poisons the
+                                           sectors taken from the eviction too
 the same on the fill of a superseded       its read targets get an error response; its write
 entry that handed write targets over       targets do not, and take the status of the fill
                                            that carries their bytes (see Superseding)
@@ -678,7 +765,7 @@ a write answered with an error             no effect: no read answered OKAY retu
 a write answered OKAY                      every read accepted after the answer and answered
                                            OKAY returns its bytes until another write
                                            overwrites them
-read of a poisoned sector                  error response
+read that a poisoned sector would serve    error response
 full-sector write to a poisoned sector     clears the poison
 write-back write that covers part of a     error response, and no byte of the write is
 poisoned sector                            written in any sector, and the poison stays
@@ -693,8 +780,8 @@ the same on a drop's own write             the drop's WRITE_ACK carries the erro
 drop of a poisoned dirty sector            the sector is dropped without a write; ERR_STATUS.
                                            POISON_DROP, CNT_POISON_DROP; the drop is answered
                                            without error
-BRESP error with reads waiting on it       each such read entry completes as a failed fill
-                                           without a downstream read: every target gets an
+BRESP error with reads of its line         each such read entry completes as a failed fill
+waiting for a B (see Where requests meet)  without a downstream read: every target gets an
                                            error response, and an allocating entry poisons
                                            the sectors it was to fetch; counted as the write
                                            error only, not in RD_ERR or CNT_RD_ERR
@@ -736,7 +823,8 @@ Registers
 
 APB, 32-bit registers at byte offsets. An access to an unmapped offset, or a
 write to a read-only register, sets PSLVERR; such a read returns zero and such a
-write has no effect.
+write has no effect. Bits outside the listed fields read as 0, and writes to them
+are ignored.
 
 =================  ========================  ======  =============================================
 offset             name                      access  fields (reset value)
@@ -770,15 +858,31 @@ offset             name                      access  fields (reset value)
 0x040              CNT_POISON_DROP           RO      lines whose poisoned dirty sectors were
                                                      dropped
 0x080 + 4g         CNT_ALLOC(g), g 0..15     RO      MSHR entries allocated by group g
-0x100 + 0x20r      REGION_BASE_LO(r), 0..7   RW      [31:12] base address bits 31:12 (staged)
-0x104 + 0x20r      REGION_BASE_HI(r)         RW      [15:0] base address bits 47:32 (staged)
+0x100 + 0x20r      REGION_BASE_LO(r), 0..7   RW      [31:12] base address bits 31:12 (staged,
+                                                     reset 0)
+0x104 + 0x20r      REGION_BASE_HI(r)         RW      [15:0] base address bits 47:32 (staged,
+                                                     reset 0)
 0x108 + 0x20r      REGION_LIMIT_LO(r)        RW      [31:12] bits 31:12 of the last 4 KiB page
-                                                     (staged)
-0x10C + 0x20r      REGION_LIMIT_HI(r)        RW      [15:0] bits 47:32 of the last page (staged)
+                                                     (staged, reset 0)
+0x10C + 0x20r      REGION_LIMIT_HI(r)        RW      [15:0] bits 47:32 of the last page (staged,
+                                                     reset 0)
 0x110 + 0x20r      REGION_CTRL(r)            RW      [0] ENABLE, [5:4] POLICY; a write commits
                                                      the staged base and limit with these fields
                                                      in one cycle (reset 0)
 =================  ========================  ======  =============================================
+
+A write of 1 to an ERR_STATUS bit clears it at the end of the access phase, and
+an event of that bit taken in the same cycle leaves it set. WR_ERR takes a BRESP
+error in the cycle after the B, so a B with an error from the cycle before the
+access phase on leaves WR_ERR set, and one from two cycles before it or earlier
+is cleared.
+
+A FWT_CTRL clear empties the failed-write table at the end of the cycle after its
+access phase, and the line of a B with an error from the access phase on enters
+the table after the clear. Read misses accepted from the access phase on no
+longer find the cleared lines. FWT_CTRL returns the emptied table's count to a
+read whose setup phase is two cycles after the access phase or later, and the old
+count to one whose setup phase is in the cycle after it.
 
 Counters are 32 bits and wrap, except the byte counters, which have 64 bits.
 A counter takes an event one cycle after it happens, so a read returns the events

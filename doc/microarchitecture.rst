@@ -68,7 +68,11 @@ T2 outcomes:
   will hold every needed sector that is not fresh in the array
   (``merge_sectors``), or, for a no-allocate entry not yet issued, add the
   missing sectors with ``add_fetch``. Uncached reads never merge and are never
-  merged into (their entries are born closed). Needs a free target slot.
+  merged into (their entries are born closed). Needs a free target slot. A
+  no-allocate candidate is passed over when the read needs a sector in the
+  line's ``wt_sectors``, because its fill buffer holds data read before those
+  bytes. The read then goes to the replay queue on ``WAKE_NAMED`` for
+  ``line_entry`` in every region, rather than allocating an entry of its own.
 * Read miss otherwise: allocate. Write-back and write-through regions allocate a
   way: the line's own way when present, else a victim chosen by tree-PLRU among
   the unpinned ways, preferring invalid ways. A victim with dirty sectors needs
@@ -147,6 +151,14 @@ request of its group in the queue, or an earlier queued write of any group, goes
 to the queue behind it (``t2_order_block``); a replay ignores this check because
 it left the queue only when it was at the head of its order.
 
+A request that finds no free MSHR entry while no request waits in the queue for
+one may hold T2 for up to 8 cycles (``HOLD_CYCLES``) instead of joining the
+queue, when the request in T1 is a read miss of the same kind. It does not hold
+while an acquire or release waits at the head of the port stage or in the S0
+skid (``fence_waiting``, from registers), so a hold in progress ends as soon as
+the fence reaches the port stage. A hold of full length would keep an acquire
+out of S0 for 8 cycles.
+
 The port stage holds up to two accepted requests. Its ready is a flop, set when
 the tag clear walk is finished and at most one place is taken after the cycle's
 acceptance and departure, so no input reaches ``o_req_ready`` and a request per
@@ -161,11 +173,39 @@ S0 takes the offered request only while the replay queue has room for it and
 every request in S0 to T2, the data unit has room for their data commands
 (``dcmd_room``), for a write, a write data buffer slot is free, and for a
 release, its requester has room for another outstanding release (``rel_room``).
+An acquire or release issues no data command, so it needs no ``dcmd_room``
+unless it is bad. Room for the data commands runs short while fills keep the
+banks busy, and an acquire must not wait for it.
 Writes and drops are counted for releases and releases take their colour when
 S0 takes them (``wr_accept``, ``rel_accept``). The stage keeps the acceptance order of
 writes and releases, so a release still counts exactly the writes of its
 requester accepted before it. The clean walk counts writes at acceptance
 instead, with the drain generation they carry.
+
+Three places of the replay queue are kept for acquires, one for each of S0, T1
+and T2. An acquire needs a place for itself and for every request between S0 and
+T2 (``fence_room``), while any other request, releases included, also leaves the
+three places free (``port_room``). Without the reserve, writes that wait in the
+queue for their Bs fill it, and an acquire behind them waits for the Bs too.
+Releases are kept out of the reserve because T2 sends a release back while an
+earlier release of its requester is unanswered (``WAKE_RELEASE``) or every
+fence slot is taken (``WAKE_FENCE``), and enough such releases would fill any
+number of kept places. T2 sends an acquire back only while every slot is taken
+and its wait is not empty, while a scrubber visit is overdue, or, for a replay,
+while the acknowledgment queue is full, so an acquire waits for a place only
+while three acquires wait in the queue. Such an acquire can wait past its
+8-cycle answer even with an empty wait, for example while every slot holds a
+release whose Bs are held and three acquires that wait on a DIE fill have been
+sent back.
+
+An acquire also enters S0 only while the fence engine's acknowledgment queue has
+a place for it and for every fence in T1 and T2 (``ack_free``). T2 then never
+sends an acquire from the port back for a full acknowledgment queue, which would
+make it wait for a free fence slot as well. Each cycle in which the acquire waits
+for this place, the response port takes another acknowledgment or is stalled.
+The room terms compare the queue's free count and the engine's ``ack_free``
+with counts of the requests in T1 and T2, which come from registers, so they add
+little depth to the ready of the port stage.
 
 Set visits (bzm_req_visit)
 --------------------------
@@ -351,7 +391,9 @@ registered, so ``o_t2`` leaves registers.
   reaches the handshake in the cycle after its allocation. Only sectors that a
   merge adds in the handshake cycle are ORed in after the register.
 * ``o_fill_info`` is a combinational look-up of the entry named by ``i_fill``.
-  Its ``superseded`` bit includes a supersede of the same cycle. The first beat
+  Its ``superseded`` bit includes a supersede of the same cycle, and its
+  ``in_fetch`` bit is clear for an error beat of an allocating entry, so such a
+  beat leaves the way's bytes alone. The first beat
   taken sets the entry's started flag. The last beat taken fills the entry:
   ``o_tag_fill`` (allocating entries not superseded, also not in that cycle:
   fetched sectors become valid, write-target sectors dirty, those of a write
@@ -432,13 +474,15 @@ Fence engine (bzm_scope)
   DEVICE and SYSTEM. A count of zero acknowledges it at T2 without a slot.
 * Each slot counter is decremented by every ``fill_done`` whose wait mask holds
   its bit. A slot reaching zero queues its acknowledgment.
-* Acknowledgments leave on ``o_rsp`` ahead of every other response. The engine
-  refuses a fence (``WAKE_FENCE``) when its acknowledgment queue could overflow.
+* Acknowledgments leave on ``o_rsp`` ahead of every other response, those of
+  T2 and of the slots taking turns while both wait. The engine refuses a fence
+  (``WAKE_FENCE``) when its acknowledgment queue could overflow, and gives the
+  queue's free places on ``o_ack_free`` for the admission of acquires.
 
 Replay queue and admission (bzm_fair)
 -------------------------------------
 
-* 32 slots, each holding a request, its wake condition, its line-order
+* 35 slots, each holding a request, its wake condition, its line-order
   predecessors (``ahead_r``) and its age (``older_r``). A replay keeps its slot
   while it passes S0 to T2; ``rq_update`` then frees the slot or re-arms it with
   a new wake condition. New requests that must wait are pushed by ``rq_update``
@@ -455,7 +499,7 @@ Replay queue and admission (bzm_fair)
   offered on ``o_replay``, and the admission arbiter grants the oldest waiter of
   the chosen group.
 * A slot that may replay is taken within RQ_ENTRIES + 1 cycles with
-  ``i_replay_ready`` high (33 at full size). In the worst case no offer is
+  ``i_replay_ready`` high (36 at full size). In the worst case no offer is
   registered when it becomes ready, and every other slot is older and ready.
 * ``rq_update`` is registered and applied to the slots one cycle later, so no
   slot state waits on the T2 decision. ``o_free`` counts the registered update,
@@ -602,8 +646,14 @@ Drops:
   after the answer is taken. The answer handshake also reports ``wr_done_drop``
   to the fence engine. Entries wait for the response port instead of a queue,
   so answers cannot overflow.
-* A drop entry is not an eviction, so a read of its line waits for its B and is
-  never served from it.
+* A drop entry with sectors is not an eviction, so a read of its line waits for
+  its B and is never served from it, nor from an older eviction of the line.
+* A drop entry without sectors is left out of every read check: the issue
+  slot's check, the compare against the newest entry and the parked head's
+  check. It only waits for the older entries of its line and writes nothing, so
+  a read behind it waits for those entries alone and can still be served from
+  an eviction older than the drop. It keeps its place in ``ahead_r``, so later
+  writes of the line still send their AW after it completes.
 
 Reads:
 
@@ -617,13 +667,39 @@ Reads:
   parks. A read also parks behind an earlier read of its line that parks, so
   reads of one line leave in order.
 * Parked reads wait in a queue of four. The write buffer checks the head with
-  its fetch sectors and registers the result: a live entry of the line blocks
-  it, except that when the newest one is a captured eviction holding every
-  fetched sector, the forward engine serves the fill from it as ordinary fill
-  beats. The head uses the result of the cycle before, together with the same
-  compare against the entry allocated in that cycle, and a new head waits one
-  cycle for its first result. The entry that the result names for a forward is
-  not freed in that cycle, since the forward starts a cycle after the check.
+  its fetch sectors and registers the result. A live entry of the line with
+  sectors to write blocks the head, except when the newest such entry is a
+  captured eviction that holds a fetched sector and no live entry of the line
+  holds one of the other fetched sectors. The check then names the eviction, the fetched sectors it holds and
+  whether sectors are left (``o_park_fwd_sectors``, ``o_park_fwd_part``). The
+  head uses the result of the cycle before, together with the same compare
+  against the entry allocated in that cycle, and a new head waits one cycle for
+  its first result. The entry that the result names for a forward is not freed
+  in that cycle, since the forward starts a cycle after the check.
+* The forward engine serves the sectors the eviction holds as ordinary fill
+  beats. When that is every fetched sector the head leaves the queue. Otherwise
+  the head stays with its fetch reduced to the other sectors and its split bit
+  set (``o_park_check_split``), and its next check blocks it only while a live
+  entry of the line holds one of them, so it normally leaves for AR two cycles
+  later, long before the eviction's B. Its AR covers the first to the last of
+  those sectors, and R beats of sectors taken from the eviction are accepted
+  and dropped by a per-ARID keep mask loaded at the AR handshake, unless they
+  carry an error. An error beat is passed on with its sector, so the MSHR file
+  fails the whole fill and poisons every fetched sector, the forwarded ones
+  included.
+* A split head is not marked by a failed write, also when the B arrives in the
+  cycle its forward starts. The check that started the forward saw no live
+  entry of the line holding a sector left, and a later write to such a sector
+  waits in the pipeline for the read's entry, so the B of a write that holds
+  bytes the AR reads cannot arrive while the head waits. Its check in split
+  mode still blocks it on such an entry, as a guard, and an assertion
+  (``a_split_not_blocked``) checks in simulation that the guard never acts.
+* Only one entry at a time is split, so a split forward waits while an earlier
+  one has beats to come, and a whole forward does not. The fill port clears
+  the last flag of whichever part ends first, and the other part's last beat
+  completes the fill. The read side marks the R beats of the split entry as
+  they arrive, so the fill port needs no compare of entries. Its flags change
+  only when a beat is taken, so a beat held on the port keeps its last flag.
 * A registered turn bit gives AR to the parked head in the cycle after it was
   free to go and did not, and to the oldest slot otherwise. The AR word loads in
   every cycle the AR register is free, from the source that the turn bit
@@ -651,9 +727,15 @@ Reads behind a failed write:
   The MSHR file completes the entry as a failed fill: every target gets an error
   and an allocating entry poisons the fetched sectors, so reads of them get an
   error until a full-sector write or the eviction of the line. Such a fill is
-  not counted as a read error (``o_fill_failed_write``).
+  not counted as a read error (``o_fill_failed_write``). Error beats of an
+  allocating entry write nothing into the way (see the MSHR file), because
+  targets of an earlier entry of the line, filled from an eviction while the
+  failing write was outstanding, may still read those sectors.
 * A read that the forward engine serves from an eviction keeps its data, even
-  when the eviction's B fails afterwards.
+  when the eviction's B fails afterwards, and a split head still sends its AR.
+  A read that waits for a write is marked by an error B of any write of its
+  line, including a later write to sectors it does not fetch, and so is a read
+  whose forward waits for the open split.
 * When the failed-write table is full, a read allocated before the failure that
   reaches the AXI master after the B is issued as usual.
 
@@ -671,6 +753,10 @@ Registers and counters (bzm_csr)
 * ``bzm_top`` gathers the counter events into one ``events_t`` record, and the
   register file registers it before every counter, so each counter adds its
   event one cycle late and no counter adder sits behind a unit's late logic.
+  The B error is the exception. The AXI write side registers the B, so
+  ``wr_error`` arrives one cycle after the B from a register and is counted
+  without the second one. A CNT_CTRL clear drops it with the other events of
+  the cycle before the access phase.
 
 ==================  =========================================================
 field               source
@@ -682,7 +768,7 @@ field               source
 ``rd_beat``         R handshake (``bzm_axi``)
 ``wr_beat``         W handshake (``bzm_axi``)
 ``rd_error``        ``fill_done`` with error, not from a failed write (``bzm_mshr``)
-``wr_error``        B with error (``bzm_wb``)
+``wr_error``        B with error, one cycle after its handshake (``bzm_wb``)
 ``poison_drop``     T2 eviction of a line with poisoned dirty sectors (``bzm_req``)
 ``fwt_full``        failed write with the failed-write table full (``bzm_wb``)
 ==================  =========================================================

@@ -8,7 +8,8 @@ invariant or deadlock, and on a run longer than five minutes.
 
 * ``dv/model/scope_msg.m`` models the protocol at the level of messages: two
   requesters (three in one configuration), two lines of two sectors, three scopes, a remote writer, memory,
-  the MSHR entries with their targets, the fence counters and the write buffer.
+  the MSHR entries with their targets, the fence counters, the write buffer and
+  the failed-write table.
   A request is accepted and ordered in one step.
 * ``dv/model/pipeline.m`` models S0, T1 and T2 cycle by cycle, with the tag of
   one way, the MSHR table, the per-scope counts of unfilled entries, one fence
@@ -30,6 +31,53 @@ valid, then takes a write buffer entry with the named dirty sectors (possibly
 none), invalidates the named sectors, and is answered in the step in which
 that entry reaches memory, which is ordered behind the older writes of the
 line as for any write. It counts for its requester's releases until then.
+An entry without sectors still waits for the older writes of its line, but it
+is not an outstanding write for reads: they neither wait for it nor count it
+as the newest write of the line when they are served from evicted data.
+
+Reads are served from evicted data in the message model (``FORWARD``). When
+the newest outstanding write of a line is an eviction or a walk write-back
+holding a sector that an entry fetches, the entry takes those sectors from it
+in one step. It reads the other sectors from memory in a later step, once no
+outstanding write of the line holds one of them, and the eviction may still
+be outstanding then. An eviction or walk write-back may fail (``WB_ERRORS``
+per run). Memory then keeps its old bytes and the line enters the failed-write
+table, which the model never clears. A read that misses on a line in the
+table gets an error. An entry that has not taken sectors from evicted data and
+reaches issue while its line is in the table completes as a failed fill,
+which answers every target with an error and poisons the sectors it fetched.
+Poison is a flag per sector: a read of a poisoned sector gets an error, a
+write of the whole sector clears it, and evictions, walks and drops leave
+poisoned dirty sectors behind. A failed fill writes no data into the line.
+
+The forwarding rule is checked only in part by the message model, whose lines
+have two sectors and whose steps are whole messages. It leaves out:
+
+* a sector taken from the eviction that lies inside the downstream burst, its
+  dropped R beat and an R error on that beat, because the other part of a
+  two-sector line is a single sector;
+* the registered check of the parked head, with the B of a write in the cycle
+  the forward starts, the entry freed a cycle after its B, the compare against
+  the entry allocated in the cycle before, the wait of a second forward in
+  part while one is open and the choice of the fill's last flag;
+* every cycle-level view of it, because the pipeline model serves no read from
+  evicted data and has no errors. It was not extended for forwarding.
+
+These windows are covered instead by the ``wb_order`` and ``wb_issue`` proofs
+(verification notes, section "Formal proofs"), which check the forward source,
+the failure marks up to the forward's start, the entry kept in the cycle after
+the forward starts and the reduced burst against the sectors left, and by the
+assertions of ``bzm_wb`` and ``bzm_axi_read`` in every simulation. The dropped
+beats, the R error on a dropped beat, the one-split wait and the fill's last
+flag are covered only in simulation, by ``evict_forward_partial``,
+``evict_forward_drop_error``, ``evict_forward_two_splits`` and
+``read_after_evict_missing_sector``. No directed test builds a B in the cycle
+a forward starts, which only the proofs cover.
+
+Neither model has the replay queue's capacity, the places it keeps for
+acquires or the port stage. A queued request is a phase of the request itself,
+so a full queue never holds a request back in the models, and the sizes of the
+queue are checked only by the queue's proof and in simulation.
 
 Each model names, at the top of its file, what it leaves out. Rules that the
 microarchitecture leaves open are switches (constants) in the model. The
@@ -64,7 +112,13 @@ Both models check the same properties:
   sector at least the newest write acknowledged before the drop was issued,
   and the remote writer's data when it was released before then. Every read
   issued after that answer gets those versions as its lower bound, so a read
-  that is served by an old copy fails the stale-read check.
+  that is served by an old copy fails the stale-read check. A drop is not told
+  of a failed earlier write of its line, so the memory bound is not checked
+  for a line in the failed-write table.
+* Errors (message model). A read answered with an error is exempt from the
+  stale-read check, and a write answered with an error does not count as
+  acknowledged. Every other read, including one served from a failed eviction,
+  must still meet its lower bound.
 
 The remote writer writes the data line in memory and then releases at DEVICE
 or SYSTEM scope (both are start states). It writes only lines whose region is
@@ -88,10 +142,10 @@ verifier.
 ===========================================  =========  ===========  ========  =========================
 run (``run.sh`` arguments)                   states     rules fired  time (s)  result
 ===========================================  =========  ===========  ========  =========================
-``scope_msg CONFIG=1`` (routine)             430,504    1,186,927    32        no error
-``scope_msg CONFIG=2`` (routine)             982,453    2,605,629    70        no error
-``scope_msg CONFIG=3`` (routine)             1,340,655  4,291,260    126       no error
-``scope_msg CONFIG=4 NREQ=3`` (routine)      1,205,054  3,475,072    165       no error
+``scope_msg CONFIG=1`` (routine)             440,869    1,215,229    40        no error
+``scope_msg CONFIG=2`` (routine)             996,631    2,644,617    82        no error
+``scope_msg CONFIG=3`` (routine)             2,315,023  7,344,542    208       no error
+``scope_msg CONFIG=4 NREQ=3`` (routine)      1,235,068  3,564,252    155       no error
 ``pipeline`` (routine)                       1,591,833  3,879,863    154       no error
 ``pipeline SUP_CLOSE=0``                     1,730,605  4,283,563    201       no error
 ``pipeline WAIT_SUP=0 WAIT_WT=0``            1,350,000  2,840,309    300       stopped at the time limit
@@ -104,9 +158,22 @@ run (``run.sh`` arguments)                   states     rules fired  time (s)  r
 ``scope_msg CONFIG=3 OPS=4 SUP_UNION=0``     3,580,000  10,358,807   300       stopped at the time limit
 ``pipeline FWD_EPOCH=0 START_PARTIAL=0``     1,052,045  2,381,920    73        no error
 ``scope_msg CONFIG=3 DROP_WAIT_LINE=0``      1,351,997  4,319,192    118       no error
+``scope_msg CONFIG=3 WB_ERRORS=0``           1,666,665  5,253,274    149       no error
 ===========================================  =========  ===========  ========  =========================
 
-The four routine ``scope_msg`` rows and the ``DROP_WAIT_LINE=0`` row were
+The four routine ``scope_msg`` rows were measured with forwarding from evicted
+data and write-back errors in the model, two runs at a time beside other jobs.
+Only configuration 3 has dirty lines, so only its count changed: forwarding
+raised it from 1,340,655 to 1,666,665 states (``WB_ERRORS=0``), and errors to
+2,255,124. With the build that run takes about 231 seconds, so on a loaded
+machine it comes close to the time limit.
+
+The four routine ``scope_msg`` rows were measured again, one run at a time
+beside one other job, once a drop entry without sectors no longer counted as
+an outstanding write for reads. Reads may then issue or take sectors from an
+eviction while such a drop waits, which raised every count by 1 to 3 percent.
+
+The ``DROP_WAIT_LINE=0`` row was
 measured with drops in the model, with one or two other jobs of ours running on the
 machine. Drops raised the state counts by a quarter to two fifths. The
 routine ``pipeline`` row was measured with the model in its present form,
@@ -134,8 +201,9 @@ reach, so the slice keeps the wider wait on reasoning alone.
 
 The rule that a handed-over write target takes the status of the fill that
 carries its bytes (interface specification, section "Superseding") left both
-models unchanged. They leave out errors and poison, so every fill in them
-succeeds and the rule has nothing to decide there. The routine ``pipeline`` run
+models unchanged. The pipeline model leaves out errors, and in the message
+model only a failed write-back fails a fill, while an entry with write targets
+is never superseded there, so the rule has nothing to decide in either. The routine ``pipeline`` run
 was repeated on this tree and explored the same 1,591,833 states
 in 119 seconds with no error. The rule is checked in simulation instead, by
 ``supersede_wt_answer_follows_fill`` and the scoreboard.
@@ -152,7 +220,8 @@ The same holds for the rule that a write-back write which must fetch and also
 touches a valid sector lets the fill go first: a write of line 1 that must
 fetch touches only the invalid sector 0, so the model never reaches the case,
 and it was neither changed nor run again for it. A partial write into a
-poisoned sector is answered with an error, and poison is outside both models.
+poisoned sector is answered with an error. Poison is outside the pipeline
+model, and the message model writes whole sectors, so neither reaches it.
 ``write_error_on_valid_sector`` and ``write_into_poisoned_sector`` cover the
 two rules in simulation.
 
@@ -164,24 +233,30 @@ The routine runs use three requests in all (``OPS=3``). The message model has
 three MSHR entries and two write buffer entries, and the pipeline model two
 entries and one write buffer entry. The rows below the routine ones were run
 before the models' last edits, which changed only the superseding assertion,
-the lines used in configuration 4 and the pipeline's start states.
+the lines used in configuration 4 and the pipeline's start states, and before
+the message model gained forwarding and write-back errors, which change only
+configuration 3. The ``WB_ERRORS=0`` row was run with the present model.
 
 Counterexamples
 ---------------
 
 Every counterexample below was reproduced with the final model files. The
-search is breadth first, so each trace is a shortest one.
+search is breadth first, so each trace is a shortest one. The rules added for
+forwarding and write-back errors change the order of the search, so M1 to M7
+are now found after more states than before, with the same traces.
 
 =====  =====================================================  ================================  =========
 trace  run (``run.sh`` arguments)                             failed check                      states
 =====  =====================================================  ================================  =========
-M1     ``scope_msg CONFIG=1 SUPERSEDE=0``                     stale read                        254,631
-M2     ``scope_msg CONFIG=1 READ_AT_ACQ=0``                   stale read                        192,917
-M3     ``scope_msg CONFIG=2 NA_CLOSE=0``                      stale read                        370,853
-M4     ``scope_msg CONFIG=4 NREQ=3 NA_WAIT=1 WRITE_FIRST=0``  bounded overtaking                955
-M5     ``scope_msg CONFIG=1 NREQ=3 WRITE_FIRST=0``            bounded overtaking                1,448
-M6     ``scope_msg CONFIG=3 POLICY_DRAIN=0``                  stale read                        44,448
-M7     ``scope_msg CONFIG=3 OPS=4 SUP_ARRAY=0``               target without data               608,360
+M1     ``scope_msg CONFIG=1 SUPERSEDE=0``                     stale read                        364,525
+M2     ``scope_msg CONFIG=1 READ_AT_ACQ=0``                   stale read                        277,768
+M3     ``scope_msg CONFIG=2 NA_CLOSE=0``                      stale read                        509,802
+M4     ``scope_msg CONFIG=4 NREQ=3 NA_WAIT=1 WRITE_FIRST=0``  bounded overtaking                1,234
+M5     ``scope_msg CONFIG=1 NREQ=3 WRITE_FIRST=0``            bounded overtaking                1,912
+M6     ``scope_msg CONFIG=3 POLICY_DRAIN=0``                  stale read                        66,178
+M7     ``scope_msg CONFIG=3 OPS=4 SUP_ARRAY=0``               target without data               1,066,120
+M8     ``scope_msg CONFIG=3 FAIL_ZEROES=1``                   stale read                        1,061,266
+M9     ``scope_msg CONFIG=3 FWD_OTHERS=0``                    no fill overtakes a write         162,506
 P1     ``pipeline FWD_EPOCH=0``                               stale read                        1,076,774
 P2     ``pipeline FWD_S0=0``                                  victim way pinned                 80,463
 P3     ``pipeline FWD_FILL=0``                                fence counter against wait masks  79,693
@@ -220,7 +295,8 @@ M3: a write passes an open streaming entry (``NA_CLOSE=0``)
   no-allocate E0, whose AR is issued. R0 writes sector 1 (version 1), which does
   not wait for E0 and is acknowledged. R0 reads sector 1, merges into E0, and
   gets version 0 from E0's memory read, which happened before the write
-  reached memory. The write must close E0 (rule 7).
+  reached memory. The write must wait for E0 or close it. The slice makes it
+  wait (rule 7), and the message model closes it by default.
 
 M4: a write to a polled uncached flag is passed (``CONFIG=4 NREQ=3 NA_WAIT=1 WRITE_FIRST=0``)
   In an uncached region R1 reads sector 1 and allocates E0. R2 writes sector 1
@@ -249,6 +325,25 @@ M7: a superseded entry without the data of a dirty sector (``CONFIG=3 OPS=4 SUP_
   allocates E1, which supersedes E0. E0 fills into the fill buffer, and its
   walk has no data for sector 1. The superseded entry must read the sectors it
   did not fetch from the array (rule 6).
+
+M8: a failed fill over the data of a filled entry (``CONFIG=3 FAIL_ZEROES=1``)
+  In a write-back region R1 writes both sectors of line 0 (dirty), and the
+  line is evicted while its write-back waits for B. R1 reads sector 1 at DIE
+  and allocates E2, which takes both sectors from the eviction and fills, and
+  its walk has not yet answered. R0 reads sector 1 at DEVICE, which misses on
+  the line filled at DIE and allocates E0 behind the write-back. The
+  write-back's B is an error, so E0 completes as a failed fill, and if that
+  fill writes its (zero) data into the line, E2's walk answers R1 from it. A
+  failed fill must poison its sectors without writing them. The same happens
+  with an R error on E0, which the model leaves out.
+
+M9: the other sectors read past an older write (``CONFIG=3 FWD_OTHERS=0``)
+  In a write-back region R1 writes both sectors of line 0 (dirty). R0 drops
+  sector 1, whose write-back waits for B. The line is evicted with sector 0.
+  R1 reads sector 1 and allocates E0, which takes sector 0 from the eviction
+  and reads sector 1 from memory while the drop's write of it is outstanding.
+  The read of the other sectors must wait for every outstanding write of the
+  line that holds one of them.
 
 P1: epoch advance not forwarded (``pipeline FWD_EPOCH=0``)
   The way holds line 0 with sector 0 valid, fresh at DEVICE in epoch 0, and
@@ -377,11 +472,18 @@ is a rule below.
   sectors, whose beats never write those bytes (P5, P6).
 * A write-target write joins only the newest unfilled, not superseded,
   allocating entry of its line, whether or not that entry is closed.
-* A write to a write-through, streaming or uncached region does not wait for a
-  pending no-allocate entry, because such a fill never writes the array.
-  Instead it closes every open no-allocate entry that covers its sectors (M3).
-  Whether "a pending entry will fill" included no-allocate entries was the
-  ambiguity behind the first review case.
+* A write to a write-through, streaming or uncached region waits for the
+  no-allocate entries of its line that fetch or copied one of its sectors
+  (rule 7). Whether "a pending entry will fill" included no-allocate entries was
+  the ambiguity behind the first review case.
+* The message model encodes an earlier form of that rule by default
+  (``NA_WAIT=0``, ``NA_CLOSE=1``), in which such a write does not wait, because
+  a no-allocate fill never writes the array, and instead closes every open
+  no-allocate entry that covers its sectors (M3). ``NA_WAIT=1`` makes the write
+  wait for every no-allocate entry of its line that fetches or copied one of its
+  sectors, open or closed, until the entry is freed, which is longer than the
+  slice waits. The model has been run with it only as
+  ``scope_msg CONFIG=4 NREQ=3 NA_WAIT=1`` in the table above.
 * A queued write blocks later reads of its sectors whatever the region's
   policy, because the starvation also occurs on write-through lines (M5).
 * The walk's last array read is ordered ahead of any T2 access in the same
@@ -402,8 +504,9 @@ Write to a polled uncached flag (case 1)
   reads alternate scopes (M5), so the fault is not confined to uncached
   regions. The suggested fix (later reads of the sector wait behind the queued
   write, neither merging nor allocating) removes both counterexamples. We keep
-  the fix for every policy and also let uncached and streaming writes pass
-  no-allocate entries, which is enough on its own for the uncached case.
+  the fix for every policy. Uncached and streaming writes wait for no-allocate
+  entries as well (rule 7), so the fix is also what keeps the uncached flag
+  write from starving.
 
 Dirty data left by a write-back region (case 2)
   The rules as first written show it (M6): a dirty sector hits for a device read
@@ -469,10 +572,12 @@ specification.
    answers fetched sectors from the fill buffer and other sectors from the
    array as it was when the entry was superseded. A filled entry keeps
    answering from the array.
-#. A write-through, streaming or uncached write does not wait for pending
-   no-allocate entries. It closes every open no-allocate entry of its line that
-   covers one of its sectors, so no later read merges into a fetch issued
-   before the write.
+#. A write-through, streaming or uncached write waits for every unfilled
+   no-allocate entry of its line that fetches one of its sectors, whether or not
+   the entry is still open, and for every open no-allocate entry of its line
+   that took one of its sectors from the cache as a copy. This holds whatever
+   the requesters and groups of the write and of the entry's reads, so no read
+   accepted after the write's answer merges into a fetch issued before the write.
 #. A write waits for an entry that will fill one of its sectors, or for any
    entry whose read targets will read one of its sectors from the array. While a write waits for a named entry, any read
    of the same line that reaches T2 waits behind it in the replay queue,
