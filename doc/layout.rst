@@ -2,7 +2,7 @@ Layout
 ======
 
 The slice is laid out whole, at reduced sizes, for ASAP7 with the OpenROAD flow
-scripts. The full slice (347,163 cells and 64 data macros in ``make synth``) is far
+scripts. The full slice (350,006 cells and 64 data macros in ``make synth``) is far
 past the 40,000 cells up to which a block is laid out as it ships, so ``make pnr``
 lays out the same top level with a smaller package. Every unit and every
 connection between units is placed and routed, and the RTL is the shipped RTL.
@@ -29,7 +29,7 @@ parameter        full size   layout      kept or reduced because
                                          mask bit
 ``WB_ENTRIES``   16          4
 ``WDB_ENTRIES``  64          16          the write data buffer stays on tiles
-``RQ_ENTRIES``   32          8
+``RQ_ENTRIES``   35          8
 ``REQUESTERS``   64          16          one requester per group
 ``FWT_ENTRIES``  16          4
 ``AXI_ID_W``     7           6           the read id is the entry number
@@ -60,8 +60,8 @@ Why it stands for the full slice
   arrays that are tiles at full size fall under 4,096 bits and become flops: the
   target table, its list of free slots and the replay queue payload.
 
-The reduced slice is not under 40,000 cells (162,718 after synthesis on this
-release, against 347,163 at full size; 158,394 with 34,562 registers at a96a220,
+The reduced slice is not under 40,000 cells (162,674 after synthesis on this
+release, against 350,006 at full size; 158,394 with 34,562 registers at a96a220,
 against 341,178 and 68,341). The data path keeps
 its full width, and its registers alone (the way outputs of the four banks, the
 bank write stages, the response queue and the fill and write buffer staging)
@@ -104,11 +104,11 @@ Blocking the strip makes the router reach each pin along M4 from outside the
 macro, as it does for the data macros. The change removes routing room only, and
 the macro's pins and timing are those of the platform.
 
-The cells fill 13% of the free rows. The global placement density is 0.50, and
-the global route ends with 788 of its gcells over capacity, 761 of them on M6.
-All but three of the 781 places in its congestion report lie within 6 um of a
-pin edge of the data spines, where the horizontal wires that cross a spine
-gather. Detailed routing clears them.
+After the clock tree the cells fill 15% of the rows. The global placement
+density is 0.50, and the global route ends with 811 of its gcells over capacity,
+762 of them on M6. All but 8 of the 799 places in its congestion report lie within
+4 um of a pin edge of the data spines, where the horizontal wires that cross a
+spine gather. Detailed routing clears them.
 
 Flow
 ----
@@ -140,46 +140,85 @@ macros' Liberty files, which have one corner, are read at both. The reset reache
 every register of the netlist unbuffered, so it is left untimed from the
 floorplan until the clock tree step (``pnr/reset_untimed.tcl`` and
 ``pnr/reset_timed.tcl``), and is timed in full from there on. Hold is repaired by
-the flow's own timing repair after the clock tree and after global routing.
+the flow's own timing repair after the clock tree and after global routing, to a
+margin of 0 and with no limit on the buffers it adds.
 
-The inputs have a minimum delay of 30% of the period (``syn/bzm_top.sdc``). The
-ports are timed against the ideal clock and the registers behind them against
-the propagated one, so an input minimum delay of zero cannot hold once the clock
-tree puts its insertion delay in front of the registers. An early layout with
-zero missed hold at 14,990 endpoints by up to 634 ps, and the hold repair gave
-up after 38,091 buffers.
+The inputs have a minimum delay of 230 ps, the earliest launch of a neighbour on
+the same clock tree (timing notes, section "Constraints"). The layout reads one
+set of constraints for both corners, so the figure is taken at the fast corner.
+At the slow corner the registers behind the inputs see the clock 462 to 537 ps
+after the edge, so hold repair pads the input paths by up to about 310 ps there.
+That takes most of the hold buffers of the run below.
+
+The clock tree is built with a skew limit of 60 ps (``CTS_ARGS`` in
+``pnr/config.mk``), because the inputs' minimum delay counts on the smallest
+insertion of the tree. Without the limit the tree builder and timing repair
+spend up to a tenth of the period on skew, and a layout of the same RTL put a tag
+slice's clock 187 ps ahead of the latest register at the fast corner.
+``pnr/check.py`` fails a layout whose smallest insertion at either corner lies
+below the neighbour's insertion of the constraints (200 ps).
 
 Results
 -------
 
 Figures of ``make pnr`` at 2.5 ns, read by ``pnr/check.py``, for the RTL of this
-release (with the two-stage read issue, the sector drop and the write and replay
-rules), and for the RTL at commit a96a220, on which the floorplan was first made:
+release (with the read-after-evict forward, the replay queue of 35 places, reads
+not held back by drops that write nothing and the zero data of error
+responses), run on commit dd2f531:
 
-=================================  ==============  ====================  ====================
-figure                             target          this release          a96a220
-=================================  ==============  ====================  ====================
-standard cells                                     190,709 (162,718      184,098 (158,394
-                                                   after synthesis)      after synthesis)
-macros                                             62                    62
-standard cell area                                 25,322.9 um2          24,657.2 um2
-macro area                                         53,191.5 um2          53,191.5 um2
-die                                                500 x 500 um          500 x 500 um
-parasitics of the slacks           extracted       extracted             extracted
-worst setup slack, slow corner     at least 0      +160.3 ps             +324.4 ps
-worst hold slack, slow corner      at least 0      +53.2 ps              +60.8 ps
-worst setup slack, fast corner     at least 0      +584.5 ps             +756.2 ps
-worst hold slack, fast corner      at least 0      +11.7 ps              +16.0 ps
-router DRC violations              0               0                     0
-unrouted nets                      0               0 of 199,550          0 of 192,799
-routed netlist equal to the RTL    proved          proved                proved
-=================================  ==============  ====================  ====================
+=================================  ==============  ==========================
+figure                             target          dd2f531
+=================================  ==============  ==========================
+standard cells                                     203,611 (162,777 after
+                                                   synthesis)
+macros                                             62
+standard cell area                                 26,603.3 um2
+macro area                                         53,191.5 um2
+die                                                500 x 500 um
+parasitics of the slacks           extracted       extracted
+worst setup slack, slow corner     at least 0      +85.0 ps
+worst hold slack, slow corner      at least 0      +43.3 ps
+worst setup slack, fast corner     at least 0      +481.2 ps
+worst hold slack, fast corner      at least 0      +7.0 ps
+clock insertion, slow corner       at least 200    461.5 to 536.8 ps
+clock insertion, fast corner       at least 200    266.1 to 328.1 ps
+worst input hold slack, slow       at least 0      +43.3 ps
+worst input hold slack, fast       at least 0      +79.5 ps
+earliest output change, slow                       613.2 ps
+earliest output change, fast                       353.3 ps
+router DRC violations              0               0
+unrouted nets                      0               0 of 212,445
+routed netlist equal to the RTL    proved          proved
+=================================  ==============  ==========================
 
-On this release the clock tree has an insertion delay of 487 to 502 ps with
-15 ps of skew at the slow corner (467 to 484 ps and 17 ps at a96a220). At a96a220
-the hold repair found no violation after the clock tree and added 3,707 buffers
-after global routing, and an earlier run of the same steps from the same netlist
-gave the same figures.
+The same constraints and settings gave, on commit f9d5572 (the larger replay
+queue without the change for drops), +119.2 ps and +47.6 ps of setup and hold
+slack at the slow corner and +688.4 ps and +15.0 ps at the fast corner, and on
+commit f6f713c (the replay queue still at 32 places) +61.7 ps and +60.4 ps, and
++594.4 ps and +14.6 ps. Both had every net routed, no violation and the routed
+netlist proved equal, so the figures move by tens of picoseconds from one
+netlist to the next.
+
+The clock insertion is the smallest and largest latency from ``i_clk`` to a
+register or macro clock pin, and its lower end must not fall below the
+neighbour's insertion of the constraints. The input hold slack is that of the
+paths from the inputs against their minimum delay of 230 ps. The earliest output
+change counts from the clock edge at ``i_clk`` and is the hold that a neighbour
+capturing an output can rely on (interface specification, section "Port timing").
+
+On dd2f531 the tree builder reports 554.4 to 566.0 ps of insertion and 11.6 ps
+of skew at the slow corner by the placement estimate. The hold repair found
+3,025 endpoints below 0 after the clock tree and added 11,093 buffers, and found
+1,379 after global routing and added 6,299 more. The worst hold path before
+repair was -290.0 ps at the request port stage, as on d37928a (-309.3 ps), and the worst setup path
+at the slow corner ran from ``u_wb.rd_idx_r`` through the select of the write
+data into ``o_wdata``, which fans out to 256 outputs.
+
+The platform's fast-corner library of the simple cells has a third timing group
+from A to Y in XOR2 and XNOR2 (non-unate) beside the two that the slow library
+has. The timer passes that group by with a warning at every step, so these arcs
+are timed at the fast corner with the groups that both libraries share. We have
+not measured what the group left out would change.
 
 The equivalence checker proves the routed netlist equal to the reduced RTL with
 the 62 macros compared at their pins, registers matched freely and the RTL's
@@ -219,20 +258,20 @@ Run time
 --------
 
 ``make pnr`` runs outside the per-landing CI. With ``PNR_CORES=4``, on a machine
-whose eight cores other jobs were sharing, one run took 10 minutes from start to
-the check, and the flow alone 6.7 minutes in at most 3.9 GB of memory:
+whose eight cores other jobs were sharing, the run of the table above took 12
+minutes from start to the check, and the flow alone 8.2 minutes in at most 3.9 GB
+of memory:
 
 =======================================  ==========
 step                                     minutes
 =======================================  ==========
-package reduction, lint and synthesis    0.5
-floorplan and macro placement            0.1
+package reduction, lint and synthesis    0.6
+floorplan and macro placement            0.2
 global placement and resizing            1.1
 detailed placement                       0.2
-clock tree and its timing repair         0.6
-global route and its timing repair       1.2
-detailed route                           2.2
-fill and final report                    0.9
-sign-off report                          0.1
-equivalence of the routed netlist        1.1
+clock tree and its timing repair         1.1
+global route and its timing repair       2.1
+detailed route                           1.3
+fill and final report                    1.5
+sign-off report and equivalence          2.2
 =======================================  ==========

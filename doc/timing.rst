@@ -6,58 +6,61 @@ against its one clock of 2.5 ns (400 MHz). In the first run the netlist met that
 clock only by the synthesis estimate of the layout, with 2 ps to spare, and missed
 it by up to 334 ps when timed as it stands. The failing paths came from five
 structures, each of which needed an RTL change. The clock is the requirement's figure and is never relaxed to
-make a path pass. The latest run meets it in both views, with and without the
-derate described below.
+make a path pass. The latest run meets it by the layout estimate and misses it in the
+netlist view, as described below.
 
 Latest run
 ----------
 
 The slice is synthesized for paths 8% longer than its layout estimate (the make
 variable ``SYNTH_DERATE``, 0.08), and the reports time the netlist at the clock
-of the constraints. The last ``make synth`` on the current RTL gives
-347,163 cells (69,061 registers) and meets the clock in both views. The netlist
-view has no failing endpoint, with 81.2 ps to spare on the worst path, and the
-layout estimate, with the derate, meets the clock with 2 ps to spare.
+of the constraints. The last ``make synth`` on the current RTL, with the replay
+queue at 35 places and reads no longer held back by drops that write nothing,
+gives 355,449 cells (70,200 registers). The layout estimate, with the derate,
+meets the clock with 6 ps to spare. The netlist view misses it by 56.5 ps at 7
+endpoints, the bits of one entry's ``successor_r`` in ``bzm_mshr``, reached from
+the T2 tag entries through the T2 decision. This miss is listed in the known
+issues of the README.
 
 =========  ===========  =================  ==================================
 unit       worst (ps)   failing endpoints  worst endpoint
 =========  ===========  =================  ==================================
-bzm_req    +81.2        0                  T2 tag entries
-bzm_mshr   +85.9        0                  CAM stage 2 registers
-bzm_scope  +142.2       0                  fence slot state
-bzm_fair   +158.1       0                  ``offer_slot_r``
-bzm_data   +226.0       0                  ``cmdq_r``
-bzm_wb     +237.5       0                  ``captured_r``
-bzm_axi    +263.8       0                  ``awaddr_r``
-bzm_csr    +474.7       0                  ``count_clear_r``
-ports      +586.8       0                  ``o_wdata``
+bzm_req    +72.5        0                  T2 tag entries
+bzm_mshr   -56.5        7                  ``successor_r`` of entry 19
+bzm_scope  +60.1        0                  fence slot state
+bzm_fair   +107.0       0                  ``committed_r``
+bzm_data   +244.6       0                  ``cmdq_wr_r``
+bzm_wb     +167.7       0                  ``captured_r``
+bzm_axi    +87.5        0                  ``u_read.keep_r``
+bzm_csr    +381.2       0                  ``alloc_count_r``
+ports      +625.3       0                  ``o_wdata``
 =========  ===========  =================  ==================================
 
-The five worst paths of the run:
+All seven failing endpoints start at ``u_req.t2_entries_r[511]``. The layout
+estimate's worst path runs from ``u_req.u_tags.fill_claim_r[0]`` into
+``u_mshr.u_cam.t2_r[74]``, through two nets of 176 and 184 loads that the
+estimate leaves to the layout's buffering.
 
-=  ==================  ===============================  ==========  =====
-#  start               end                              slack (ps)  cells
-=  ==================  ===============================  ==========  =====
-1  ``u_req.t1_r[104]``  ``u_req.t2_entries_r[264]``      +81.2       28
-2  ``u_req.t1_r[104]``  ``u_req.t2_entries_r[268]``      +81.3       28
-3  ``u_req.t1_r[104]``  ``u_req.t2_entries_r[265]``      +81.3       28
-4  ``u_req.t1_r[104]``  ``u_req.t2_entries_r[270]``      +81.3       28
-5  ``u_req.t1_r[104]``  ``u_req.t2_entries_r[271]``      +81.3       28
-=  ==================  ===============================  ==========  =====
+Two more runs bracket this one. The tree with only the larger replay queue gave
+350,799 cells, -15.3 ps in the netlist view at one endpoint (from
+``u_mshr.merge_r`` into CAM stage 2) and 6 ps by the estimate. The current RTL
+synthesized for paths 12% longer (``make synth SYNTH_DERATE=0.12``) gave
+351,501 cells, -73.5 ps at 27 endpoints of ``bzm_mshr`` and -32.3 ps at 23 of
+``bzm_wb``, with 7 ps by the estimate. None of the failing paths runs through
+the changed logic, so we read the miss as the same movement of tens of
+picoseconds that earlier runs showed (section "Repeatability").
 
-All five run from the lookup registers of T1 through the tag compare into the
-T2 tag entries.
+The run on commit f6f713c, before these two changes, gave 350,006 cells and met
+the clock in both views, with 22.4 ps to spare in the netlist view (from
+``u_req.t2_entries_r[639]`` into ``u_scope.slot_r``) and 16 ps by the estimate.
 
-The layout estimate of the same run lists its four worst register paths:
-
-=  ===============================  ====================================  ==========
-#  start                            end                                   slack (ps)
-=  ===============================  ====================================  ==========
-1  ``u_req.t2_entries_r[447]``      ``u_scope.pending_r[1][7]``           +1.7
-2  ``u_mshr.merge_r[21]``           ``u_fair.order_block_r``              +11.2
-3  ``u_req.t2_entries_r[447]``      ``u_mshr.successor_r[61][5]``         +14.2
-4  ``u_req.u_tags.fill_claim_r[7]``  ``u_mshr.u_cam.t2_r[51]``             +17.9
-=  ===============================  ====================================  ==========
+The run before it, on commit 241a50e, gave 347,163 cells with +81.2 ps in the
+netlist view (into the T2 tag entries) and +2 ps by the estimate. Two runs in
+between, on trees with part of this release's changes, gave -13.0 ps in the
+netlist view at 17 endpoints of ``bzm_req`` (from ``u_mshr.merge_r`` through
+the T2 decision into the PLRU bits) with +29 ps by the estimate, and +39.4 ps
+with +8 ps, so the figures still move by tens of picoseconds with any change
+of the netlist (section "Repeatability").
 
 An earlier run on the tree before the region registers moved into their own
 module gave 346,923 cells, +99.2 ps in the netlist view (into CAM stage 2) and
@@ -89,7 +92,8 @@ Each got a structural change:
   ``bzm_axi`` went from -214.4 to between +38.5 and +269.4 ps in the six runs
   below. The ordering rules of the interface specification are unchanged.
   ``wb_order`` proves the first of them on the new logic (no fill overtakes the
-  write-back of its line), and ``wb_issue`` proves the reads behind a failed
+  write-back of its line, per byte since reads are served in part from
+  evicted data), and ``wb_issue`` proves the reads behind a failed
   write, the forward from eviction data and the order of writes of one line,
   both unbounded at reduced sizes (verification notes, section "Formal
   proofs"). The fill of a victim's way after its capture lies in the data unit
@@ -495,7 +499,7 @@ taken. The fix keeps the write's valid off the merge:
 * The hit of the request behind no longer tests the valid either, because only a
   valid write sets the line mask.
 
-With it ``bzm_req`` passes by 15.3 ps (see the latest run above).
+With it ``bzm_req`` passed by 15.3 ps in that run.
 
 Fences ahead of clean visits
 ----------------------------
@@ -567,7 +571,7 @@ slice, which leaves 20% for a path that runs straight from an input to an output
 item                      value
 ========================  =========================================================
 clock ``i_clk``           period 2500
-input delay               max 1000, min 0, on every input but ``i_clk``
+input delay               max 1000, min 230, on every input but ``i_clk``
 output delay              max 1000, min 0, on every output
 input drive               ``BUFx2_ASAP7_75t_R``
 output load               4 fF
@@ -578,13 +582,36 @@ exceptions                none
 The reset is synchronous and reaches every register, but gets its buffer tree only
 in placement. Until then it is an ideal net, so the data pins are timed and the
 unbuffered reset net is not. The timer of the layout ignores the ideal-net command
-and times the reset with its port budget once the tree is built. Synthesis times
-setup only. The minimum delays serve the hold checks of the layout.
+and times the reset with its port budget once the tree is built.
+
+The ports are timed against the ideal edge of ``i_clk`` and the registers behind
+them against the propagated clock tree. A neighbour on the same tree launches no
+earlier than its own insertion delay plus its clock-to-output delay, so the minimum
+input delay may be no larger than the smallest insertion a neighbour can have. We
+take that insertion as 200 ps and the clock-to-output delay as 30 ps (the fastest
+flop of the library gives 32 ps at the fast corner), which gives 230 ps.
+
+The tree is fastest at the fast corner, and the layout times both corners with the
+one set of constraints, so the value is taken there and is pessimistic at the slow
+corner. The slice's own smallest insertion lies above 200 ps at both corners
+(layout notes, section "Results"), and ``make pnr`` fails where it does not, so a
+neighbour on a tree like the slice's meets the figure. Hold repair in the layout
+pads the input paths to it, which at the slow corner covers the difference between
+230 ps and the insertion of the registers behind the ports. ``make pnr`` reports
+the input hold slack and the earliest output change per corner, and the layout
+notes (section "Results") give the figures of the last run.
+
+The outputs have a minimum delay of 0, so the layout checks only that an output
+does not change before the clock edge. The earliest change it measures is given
+in the interface specification, section "Port timing", as the hold that a
+neighbour can count on. Synthesis reads the constraints at the slow corner only,
+so neither minimum delay is used before the layout.
 
 Size
 ----
 
-Measured by ``make synth``.
+Measured by the first ``make synth``. Section "Latest run" gives the cell and
+register counts of the latest.
 
 ==========================  ===========  ===============
 item                        count        area (um2)
@@ -598,14 +625,14 @@ registers                   62,034       18,090
 standard cells              287,476      40,077
 ==========================  ===========  ===============
 
-The run takes 2 to 3 minutes on 4 threads and 1.5 GB of memory, so the design is
-synthesized whole and not unit by unit. About a minute of that goes to the path
-reports of the failing registers.
+The first run took 2 to 3 minutes on 4 threads and 1.5 GB of memory, so the
+design is synthesized whole and not unit by unit. About a minute of that went to
+the path reports of the failing registers.
 
 Timing
 ------
 
-Synthesis reports two views of the same netlist:
+Synthesis reports two views of the same netlist. In the first run:
 
 * Its estimate of the laid-out design (placed wires, a clock tree of about 260 ps,
   which gives input paths that much more time) meets the clock with 2 ps to spare.
@@ -858,6 +885,6 @@ Not covered here
   after layout (``make pnr``).
 * The macros are timed from their Liberty files, which the platform provides for the
   typical corner only.
-* The netlist of the latest run has 3,910 nets over the slew limit and 50 over the
-  capacitance limit, which layout repair will fix. They lengthen some of the paths
-  above.
+* The netlist of an earlier derated run had 3,910 nets over the slew limit and 50
+  over the capacitance limit, which layout repair will fix. They lengthen some of
+  the paths above.

@@ -102,6 +102,15 @@ counters has a point.
    * - Read served from the data of an eviction
      - ``bzm_axi_read.c_read_from_eviction``
      - ``read_forwarded_from_eviction``, ``forward_with_write_buffer_full``, ``clean_walk_under_traffic`` and 7 other tests
+   * - Read served in part from an eviction, its other sectors read downstream
+     - ``bzm_axi_read.c_read_part_from_eviction``
+     - ``read_after_evict_partial``, ``evict_forward_partial``, ``evict_forward_two_splits`` and 9 other tests
+   * - Downstream read of the sectors that a partly served read still needs
+     - ``bzm_axi_read.c_rest_of_part_read``
+     - ``read_after_evict_missing_sector``, ``evict_forward_partial``, ``read_after_evict_partial`` and 9 other tests
+   * - R beat of a sector taken from the eviction dropped
+     - ``bzm_axi_read.c_r_beat_dropped``
+     - ``evict_forward_partial``, ``evict_forward_drop_error``, ``evict_forward_two_splits`` and 2 other tests
    * - **Scopes, merging and fences**
      -
      -
@@ -186,6 +195,12 @@ counters has a point.
    * - Walk visit finds no free write buffer entry and visits again
      - ``bzm_req_visit.c_clean_waits_wb``
      - ``clean_walk_under_traffic``, ``clean_walk_way_replaced``, ``stream_read_dirty_span`` and 4 other tests
+   * - Acquire or release taken into S0 ahead of a walk visit
+     - ``bzm_req_front.c_fence_passes_visit``
+     - ``acquire_during_walk``, ``port_acquire_scrub_and_clean_visit``, ``fence_room_clean_walk`` and 11 other tests
+   * - Acquire or release taken into S0 while the walk holds S0 for a write buffer entry
+     - ``bzm_req_front.c_fence_passes_hold``
+     - ``acquire_in_visit_hold``, ``port_acquire_in_visit_hold``, ``acquire_walk_buffer_busy`` and 6 other tests
    * - Completion waits for the B of the walk's write-backs and of evictions before its last visit
      - ``bzm_req_visit.c_clean_finish_wait``
      - ``clean_walk_status``, ``clean_walk_way_replaced``, ``uc6_wb_exit_remote``
@@ -285,7 +300,8 @@ counters has a point.
    * - No acquire acknowledged while an older entry of its scope or wider is pending
      - ``bzm_scope.c_acquire_in_slot``
      - ``acquire_scope_modes``, ``acquire_around_fill_return``, ``acquire_at_fill_return`` and 35 other tests
-   * - No fill overtakes the write-back of its line
+   * - No fill overtakes the write-back of its line, kept per byte: a downstream
+       read takes no byte that an earlier write of its line still holds
      - ``bzm_axi_read.c_read_waits_write``
      - ``read_after_write_in_flight``, ``rand_evict``, ``back_to_back_one_free_way`` and 34 other tests
    * - **Errors**
@@ -466,6 +482,78 @@ counters has a point.
    * - BRESP error on a drop's write
      - ``bzm_wb.c_drop_b_error``
      - ``drop_write_error``
+   * - **A read and a later write to the sectors it fetches**
+     -
+     -
+   * - Streaming read of half a line waits for the held B of a write to
+       sector 2, and a write to sector 0 follows from the reader, its group or
+       another group. A write of the reader's group is answered and issued
+       after the read's last R beat, and the read returns the bytes from
+       before it
+     - ``bzm_req_decide.c_write_waits_fill``, ``bzm_axi_read.c_read_waits_write``
+     - ``own_order_stream_b_held``
+   * - The same streaming rounds with the read's AR held by ARREADY low
+     - ``bzm_req_decide.c_write_waits_fill``
+     - ``own_order_stream_ar_held``
+   * - The same streaming rounds with an error on the held B. The
+       read is answered with an error and no AR, and a write of the reader's
+       group is answered after that B
+     - ``bzm_axi_read.c_parked_read_fails``, ``bzm_req_decide.c_write_waits_fill``
+     - ``own_order_stream_b_error``
+   * - Uncached read of half a line waits for the held B of a write to
+       sector 2, and a write to sector 0 follows from the reader, its group or
+       another group. A write of the reader's group is answered and issued
+       after the read's last R beat, and the read returns the bytes from
+       before it
+     - ``bzm_req_decide.c_write_waits_fill``, ``bzm_axi_read.c_read_waits_write``
+     - ``own_order_uc_b_held``
+   * - The same uncached rounds with the read's AR held by ARREADY low
+     - ``bzm_req_decide.c_write_waits_fill``
+     - ``own_order_uc_ar_held``
+   * - The same uncached rounds with an error on the held B. The
+       read is answered with an error and no AR, and a write of the reader's
+       group is answered after that B
+     - ``bzm_axi_read.c_parked_read_fails``, ``bzm_req_decide.c_write_waits_fill``
+     - ``own_order_uc_b_error``
+   * - Write-through read of half a line waits for the held B of a write to
+       sector 2, and a write to sector 0 follows from the reader, its group or
+       another group. A write of the reader's group is answered and issued
+       after the read's last R beat, and the read returns the bytes from
+       before it
+     - ``bzm_req_decide.c_write_waits_fill``, ``bzm_axi_read.c_read_waits_write``
+     - ``own_order_wt_b_held``
+   * - The same write-through rounds with the read's AR held by ARREADY low
+     - ``bzm_req_decide.c_write_waits_fill``
+     - ``own_order_wt_ar_held``
+   * - The same write-through rounds with an error on the held B. The
+       read is answered with an error and no AR, and a write of the reader's
+       group is answered after that B
+     - ``bzm_axi_read.c_parked_read_fails``, ``bzm_req_decide.c_write_waits_fill``
+     - ``own_order_wt_b_error``
+   * - **Protocol model counterexamples**
+     -
+     -
+   * - A DIE read of a write-back line evicted with sector 0 dirty and its B
+       held is served from the eviction and fills, and its answer is held by
+       i_rsp_ready low. A DEVICE read of the same chunk allocates and waits,
+       because the only downstream read served with eviction data is held. The
+       B fails, the DEVICE read is answered with an error and no AR, and the
+       DIE read returns the evicted and the fetched bytes (M8)
+     - no point: the test checks the answers and CNT_ALLOC at the ports
+     - ``model_case_failed_fill_over_filled``
+   * - A DIE read fills a write-back line and its answer is held by i_rsp_ready
+       low. A DEVICE read of the same chunk misses, and its fill returns
+       SLVERR. The DEVICE read gets an error and the DIE read the written bytes
+       (M8 with an R error)
+     - no point: the test checks the answers at the ports
+     - ``model_case_read_error_over_filled``
+   * - A drop of chunk 1 of a fully dirty write-back line has its B held, and
+       the line is then evicted with sectors 0 and 1. Reads of both chunks
+       issue no AR until the drop's B, are then served from the eviction with
+       its B still held, and return the dropped and the evicted bytes (M9)
+     - no point: the AXI memory model checks the order of the AR and the
+       drop's write, and the test checks the data
+     - ``model_case_read_behind_drop``
 
 A cover point of one unit is a cover property in the assertion section of that
 unit, named after the module and its label (``bzm_scope.c_fence_slots_full``).
@@ -478,7 +566,9 @@ when a listed point is never reached or is missing from the data. A point of a
 feature that is not yet built may stand in the known-issues list with its
 reason, where it is reported on every run and does not fail it.
 ``build/coverage/point_runs.txt`` gives the runs that reach each point, and the
-last column of the table was taken from it.
+last column of the table was taken from it. The rows of the partly served reads
+and of fences ahead of the walk come from a later ``make coverage`` than the
+others.
 
 The three points of an acquire meeting its fill are taken in the fence engine,
 where the acquire is ordered at T2 one cycle after, in the cycle of, or one
@@ -629,21 +719,21 @@ the queue in push order with each request's wake condition. A request is ready
 in the model when it is queued, not in flight, its wake level is true and no
 earlier queued request holds it back. The checks are:
 
-* every request that stays ready is taken within 33 cycles in which S0 takes a
+* every request that stays ready is taken within 36 cycles in which S0 takes a
   replay (RQ_ENTRIES + 1, the specification's bound);
 * no other slot is taken twice during one such wait;
 * an offer names a queued request that is not in flight, with its own payload,
   in the slot it was first offered from, and never one held back by line order;
-* the queue drains to 32 free slots once every level is true.
+* the queue drains to 35 free slots once every level is true.
 
-Three directed storms fill the queue with 31 requests and a watched one, all
+Three directed storms fill the queue with 34 requests and a watched one, all
 waiting on a wake level that is false, and then raise every level at once. T2
 completes only the watched request and re-arms each other one on
 ``WAKE_ORDER``, whose level is always true, as soon as it returns, which is as
 often as the pipeline allows. The storms run with S0 always open, open in half
 the cycles, and with the watched request held back by an earlier request of its
 line and group that T2 completes. In the first the watched request is taken
-after exactly 33 replay cycles, which is the bound. A random phase of 40,000
+after exactly 36 replay cycles, which is the bound. A random phase of 40,000
 cycles follows, over four lines, reads, writes and releases, every wake level
 toggling and a reset in the middle.
 
@@ -975,6 +1065,144 @@ forced from them, so the bound has no test at the top level. The unit
 testbench of the replay queue (``make unit-fair``) holds the test of requests
 sent back with their wake condition true.
 
+Acquires behind full queues, read-after-evict and counter timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These directed tests are written from the interface specification's sections
+"Acquires and releases", "Epoch scrubber", "Leaving write-back", "Where
+requests meet", "Errors" and "Registers". They time every check in cycles at
+the ports. The AXI memory model takes a B latency of its own (``b_latency``)
+for the read-after-evict cases.
+
+===================================  ===============================================================
+test                                 check
+===================================  ===============================================================
+``acquire_replay_full``              44 to 50 write-through writes, one per cycle with every B
+                                     held, take the write buffer and fill the replay queue, and a
+                                     DEVICE acquire right behind them, with no read sent and no AR
+                                     issued, is answered within 8 cycles of its acceptance; behind
+                                     up to 49 it must be accepted before any B returns
+``acquire_walk_buffer_busy``         the same rounds of 48 writes during a clean walk of 1,024
+                                     dirty lines, with DEVICE and SYSTEM acquires, each answered
+                                     within 8 cycles of its acceptance
+``acquire_fences_waiting``           a SYSTEM acquire, while 15, 16 or 20 DEVICE acquires wait on
+                                     a held DEVICE fill, is answered within 8 cycles of acceptance
+``acquire_fences_queue_full``        the same with 16 to 20 DEVICE acquires waiting and 45
+                                     write-through writes held in the write buffer and the replay
+                                     queue, for an acquire that the port takes while all this is
+                                     held
+``acquire_behind_queued_releases``   a DEVICE acquire, while two to five requesters each have a
+                                     second release waiting for their first behind 45 held
+                                     write-through writes, is answered within 8 cycles of
+                                     acceptance when the port takes it while all this is held
+``acquire_entries_full``             DEVICE and SYSTEM acquires, while every MSHR entry waits on a
+                                     held DIE fill and 8 more reads wait for an entry, are answered
+                                     within 8 cycles of acceptance
+``acquire_past_release_limit``       DEVICE and DIE acquires pass a fourth release of another
+                                     requester waiting in the port stage and are answered within 8
+                                     cycles of acceptance
+``read_after_evict_partial``         reads of the written first half of 16 lines whose sectors 0
+                                     and 1 are dirty, right after a read of a 17th line of the set
+                                     evicts one, are answered OKAY with the written bytes, and a
+                                     read of an evicted line before the B of its write-back (B
+                                     latency 1,000, R latency 40), also when that B is SLVERR
+``read_after_evict_whole``           the same with all four sectors dirty
+``read_after_evict_missing_sector``  a read of sectors 2 and 3 of the evicted line, which the
+                                     eviction does not hold, returns memory's bytes before the
+                                     eviction's B, from an AR that the AXI model checks against the
+                                     eviction, and a read of sectors 0 and 1 then returns the
+                                     written bytes
+``counter_write_error_timing``       CNT_WR_ERR read with its setup phase one, two and three cycles
+                                     after a B with SLVERR or DECERR leaves it out, then includes
+                                     it, and a CNT_CTRL clear keeps a B error of its access phase
+                                     and drops one of the cycle before
+``counter_event_timing``             CNT_RD_BYTES_LO, CNT_WR_BYTES_LO and CNT_ACQ_STALL read one
+                                     and two cycles after an R beat, a W beat or an acquire's
+                                     answer, and during an acquire's wait, equal the port events
+                                     up to the second cycle before the setup phase. CNT_RD_ERR,
+                                     CNT_MERGE and CNT_ALLOC are checked only where their event
+                                     cannot have happened yet (before the last R beat, before
+                                     T2) and where it must have (by the answer, by the AR)
+``poisoned_write_waits_for_drop``    with every write buffer entry held, a DROP of the poisoned
+                                     first half of a line waits, a partial write-back SYSTEM write
+                                     of another group to its poisoned second half waits behind
+                                     it, and after the Bs the drop is answered OKAY without an AW,
+                                     the write with error and no effect, the second half still
+                                     reads with error and the first half returns memory
+===================================  ===============================================================
+
+The acquire tests make the wait empty by construction. Either no read is sent
+and no AR is issued in the run, or every pending fill is narrower than the
+acquire. They keep ``i_rsp_ready`` high and leave out of the 8 cycles those in
+which another fence answer is taken, as the specification counts them. The events of CNT_RD_ERR, CNT_MERGE and CNT_ALLOC lie inside the
+slice, so the ports bound their cycle without fixing it. The tests that the
+slice does not pass yet stand in the known-issues list with their reason.
+
+Evicted-data, fence burst, register edge and poison variants
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests take the same rules into cases that the tests above leave out.
+To evict one chosen line, a test reads 16 new lines of its set with their
+fills held, so that they pin every way, and then returns the fills.
+
+==============================  ====================================================================
+test                            check
+==============================  ====================================================================
+``forward_write_before_read``   a write to the first half of an evicted line whose sectors 0 and 1
+                                were dirty, of sector 0 whole or of a few bytes of sector 1, is
+                                answered before the eviction's B, and a read of the first half then
+                                returns the written bytes over the evicted ones, with one AR of the
+                                line, for sectors 2 and 3
+``forward_second_eviction``     with every B taking 3,000 cycles, a line evicted twice is read after
+                                the second eviction. When that eviction holds sector 0 only, the
+                                read waits for the first eviction's B, which holds sector 1, and
+                                is then answered before the second B from an AR of sectors 1 to 3.
+                                When it holds sectors 0 and 1, the read is answered before either B
+``forward_after_drop``          a drop of an evicted line that writes nothing is answered only after
+                                the eviction's B, and a read of another group ordered after it is
+                                served from the eviction before that B, also when the drop has
+                                waited in the replay queue for a forwarded read's entry
+``forward_behind_drop_write``  a line evicted with sectors 0 and 1 dirty gets a way again by a write
+                                of sector 0. A drop of the first half then writes sector 0 back
+                                behind the eviction, and a read of the first half waits for both
+                                Bs and reads downstream after the drop's B. A drop of sector 1
+                                alone writes nothing, and a read of sector 1 is served from the
+                                eviction before its B
+``forward_many_groups``         six DIE reads of six groups, asking for dirty bytes, invalid bytes or
+                                both of a line evicted with sectors 0 and 3 dirty, give one AR of
+                                sectors 1 and 2, five merges and one allocation, and a later DEVICE
+                                read of the line filled at DIE gives one more such AR, all answered
+                                before the B
+``acquire_mixed_queue``         27 to 30 writes, drops and reads behind queued writes wait in the
+                                replay queue behind 16 held writes, a release waits in the port
+                                stage, and eight acquires of mixed scope with releases between them
+                                follow back to back; every acquire that the port takes while the
+                                Bs are held is answered within 8 counted cycles
+``acquire_burst_empty_wait``    48 acquires of mixed scope offered one per cycle, then again with
+                                releases between them, each answered within 8 counted cycles
+``acquire_walk_fence_burst``    during a clean walk whose write-backs find every write buffer entry
+                                held, six acquires and six releases back to back in each round,
+                                each acquire answered within 8 counted cycles
+``counter_clear_edges``         CNT_CTRL clears swept across the beats of a fill, of a write and
+                                across an acquire's answer; CNT_RD_BYTES, CNT_WR_BYTES and
+                                CNT_ACQ_STALL then count exactly the events from the access phase
+                                up to the second cycle before each read's setup phase
+``write_error_registers``       CNT_WR_ERR takes the B errors of an eviction and of a drop's own
+                                write one cycle after the B; an ERR_STATUS.WR_ERR clear swept
+                                across a B error keeps it from the cycle before the access phase
+                                on; FWT_CTRL returns the old count one cycle after a clear's access
+                                phase and zero from two cycles after, and a read miss of a cleared
+                                line accepted in the access phase goes downstream
+``poison_behind_drop_cover``    behind a queued drop of the first half of a poisoned line, a write
+                                covering sector 2 whole and sector 3 in part is refused and leaves
+                                both poisoned, a partial write of the dropped half fetches it, and
+                                a full-mask write of the second half clears its poison
+``poison_behind_queued_write``  behind a queued full-mask write-through write of a poisoned line, a
+                                partial write-back write of its second half from another group is
+                                refused and a partial write of its first half lands on the
+                                write-through data
+==============================  ====================================================================
+
 Fair admission
 --------------
 
@@ -1002,7 +1230,9 @@ read waiting for an entry:
 * An AXI read is in flight from its AR handshake through its last R beat. The
   last beat is matched to the oldest burst in flight of the same ARID and line.
 * A live read waits in a cycle unless an AXI read of its line is in flight whose
-  ARUSER scope is its own or wider.
+  ARUSER scope is its own or wider. A read served from the cache never waits.
+  The load only reads, in the streaming region, so no line is allocated, no read
+  is served from the cache and the testbench treats every live read as a miss.
 * A group is backlogged in a window when it has a waiting read in each of the
   window's 4,096 cycles. Its demand is then unbounded, and any other group's
   demand is its own allocations.
@@ -1026,12 +1256,14 @@ windows each, and then the second load below on the same seeds:
 seed  worst deviation  windows judged  backlogged groups
       (of the share)                   per window
 ====  ===============  ==============  ===================
-1     2.6%             8 of 8          8 (the odd groups)
-2     4.1%             8 of 8          8 (the odd groups)
-3     3.1%             8 of 8          8 (the odd groups)
-4     2.8%             8 of 8          8 (the odd groups)
+1     3.5%             8 of 8          8 (the odd groups)
+2     2.6%             8 of 8          8 (the odd groups)
+3     2.9%             8 of 8          8 (the odd groups)
+4     3.0%             8 of 8          8 (the odd groups)
 5     2.9%             8 of 8          8 (the odd groups)
 ====  ===============  ==============  ===================
+
+These figures are from the replay queue of 35 places.
 
 No group window lies outside its allowance, so the target of at most 10% is met
 on all five seeds. In every window the odd groups, and only they, are
@@ -1041,8 +1273,8 @@ line at their scope or wider, so an even group has no waiting read for 2,065 to
 cannot differ from them. The check therefore judges the split of the entries
 among the odd groups against the entries the even groups leave, and does not
 judge whether the even groups are held below a fair level. The load line of the
-test gives 0.65 reads accepted per cycle, about 123 AXI reads in flight and
-about 119 reads waiting for an entry on average.
+test gives 0.65 reads accepted per cycle, about 122 AXI reads in flight and
+about 120 reads waiting for an entry on average.
 
 The definition of a group's demand was changed twice before this result, with
 the 10% target unchanged. The first form added to a group's allocations its
@@ -1076,8 +1308,8 @@ Four directed tests free one entry at a time while every other entry is held:
 * ``fair_blocked_credit``: one group waits on a set whose 16 ways are pinned by
   held fills. Credits are capped by backlog, so at most that group's four
   waiters' worth of freed entries can be kept from a second waiting group.
-* ``fair_queue_full``: 56 reads of four groups wait, more than the 32-entry
-  replay queue holds, and each run of four allocations must still take each
+* ``fair_queue_full``: 56 reads of four groups wait, more than the 32 places
+  the replay queue gives port requests, and each run of four allocations must still take each
   group once. A write, a release and two acquires that wait at the port behind
   the reads must be answered.
 
@@ -1098,18 +1330,20 @@ backlogged, because the load exists to judge all 16.
 seed  worst deviation  windows judged  backlogged groups   group windows outside
       (of the share)                   per window          the allowance
 ====  ===============  ==============  ==================  ======================
-1     11.7%            8 of 8          16                  2 of 128
-2     11.9%            8 of 8          16                  4 of 128
-3     12.7%            8 of 8          16                  2 of 128
-4     13.1%            8 of 8          16                  4 of 128
-5     15.5%            8 of 8          15 or 16            3 of 128
+1     12.2%            8 of 8          16                  3 of 128
+2     12.9%            8 of 8          16                  4 of 128
+3     12.6%            8 of 8          15 or 16            2 of 128
+4     12.4%            8 of 8          16                  4 of 128
+5     11.7%            8 of 8          16                  4 of 128
 ====  ===============  ==============  ==================  ======================
 
-The target is missed on every seed. On every seed the even groups average 134
-to 136 allocations a window and the odd groups 151 to 153. On seed 5 one group
-is not backlogged in two of the eight windows, which the load also counts as a
-failure. The load gives 0.60 reads accepted per cycle, about 123 AXI reads in
-flight and about 192 reads waiting for an entry on average.
+These are the figures of ``make uc4`` on the replay queue of 35 places. The
+target is missed on every seed. On seed 3 one group is not backlogged in one of
+the eight windows, which the load also counts as a failure. The load gives 0.59
+to 0.60 reads accepted per cycle, about 122 AXI reads in flight and about 192
+reads waiting for an entry on average. With the queue of 32 places the worst
+deviations were 11.7% to 15.5%, and the even groups averaged 134 to 136
+allocations a window against 151 to 153 for the odd groups.
 
 The figures above are for the replay queue in which a re-armed slot becomes the
 youngest. The same ten seeds run with the earlier order, in which a re-armed
@@ -1357,9 +1591,9 @@ Notes on them:
   ``read_forwarded_from_eviction`` both halves must come from the eviction data
   without an AXI read and without error. The table names
   ``forwarded_read_failed_write``, which landed for the same row first.
-* M23 and M24 survive the whole regression list (83 runs, each mutant built
-  alone), the reset and eviction tests above among them. After reset the
-  request port stays closed for the 256-cycle tag walk and the downstream
+* M23 and M24 survived the whole regression list as it then stood (83 runs,
+  each mutant built alone), the reset and eviction tests above among them. After
+  reset the request port stays closed for the 256-cycle tag walk and the downstream
   interconnect is reset with the slice, so neither unit receives work while the
   reset value could matter. They are waived with these reasons in
   ``dv/mutants/waivers.tsv``. They are not proved equivalent: a proof needs the
@@ -1405,6 +1639,13 @@ state ``rand_mixed`` no longer catches M02, which makes a request waiting for a
 write buffer entry wake only while the buffer is full. ``rand_full_queues`` keeps
 the buffer full under traffic and catches it, and the row now names that test.
 
+Since three replay queue places are kept for acquires, the queue runs full only
+when acquires take those places, and ``rand_mixed`` no longer catches M22, which
+subtracts a freed slot from the reported free count instead of adding it. The
+replay queue's unit testbench now checks the reported free count against its
+model of the queue in every cycle, which catches M22 in cycle 70, and the row now
+names ``unit-fair``.
+
 With this, the run gives 28 killed and 2 waived of 30.
 
 Run times
@@ -1430,14 +1671,15 @@ used 20 CPU minutes in all, so on eight idle cores it should take a few minutes.
 That was not measured.
 
 A whole ``.ci/run`` on a clean clone, with an empty home folder, on the 8-core
-machine (``JOBS`` 8) took 1,025 s while a layout run used four of the cores: lint
-and elaboration check of the slice and the atomic unit, the eight formal proofs,
-coverage of the slice with its 126 cover points and of the atomic unit, the 30
-mutant rows, and ``make test`` with the unit testbenches, 172 regression runs of
-the slice (171 passed, one listed known failure) and the atomic unit's 38 runs
-alone and 13 in front of the slice. An earlier run, before the atomic unit, took
-970 s. An earlier run of 29 mutant rows and 109 regression
-runs on the idle machine took 693 s.
+machine (``JOBS`` 8) took 2,728 s while a layout run, two synthesis runs, the
+protocol models and a proof shared the cores: lint and elaboration check of the
+slice and the atomic unit, the eight formal proofs, coverage of the slice with
+its 129 cover points and of the atomic unit, the 30 mutant rows, and
+``make test`` with the unit testbenches, 273 regression runs of the slice (269
+passed, four listed known failures) and the atomic unit's 83 runs alone and 13
+in front of the slice. An earlier run with the atomic unit, with one layout run
+beside it, took 1,025 s, one before the atomic unit 970 s, and an earlier run
+of 29 mutant rows and 109 regression runs on the idle machine took 693 s.
 
 With few build jobs Verilator concatenates its generated files into a few large
 groups, and the compiler takes far longer on them: the Verilator build of the
@@ -1504,9 +1746,12 @@ Properties
      - k-induction (smtbmc, k = 8)
      - unbounded, proved
    * - ``wb_order``
-     - No fill overtakes the write-back of its line: a read loaded into the AR
-       register never finds a write of its line that was live when it was
-       loaded.
+     - No fill overtakes the write-back of its line, per byte. A read loaded
+       into the AR register never finds a write of its line that was live when
+       it was loaded, except that a read whose forward took part of its
+       sectors can find writes that hold none of the sectors left to its AR.
+       The drop of R beats of the evicted sectors inside its burst is outside
+       the proof, whose R beats are idle.
      - ``bzm_wb`` with ``bzm_axi_read``
      - 4 buffer entries, 2 MSHR entries, 4 lines
      - abc pdr
@@ -1516,11 +1761,15 @@ Properties
        at the line it was pushed with or to the forward engine, and never
        ahead of an earlier read of its line. A read whose line was in the
        failed-write table at its push, or that saw an error B of its line
-       since, never goes to AR, and only such a read gets error beats. A
-       forward names a held, captured eviction of the read's line that holds
-       every fetched sector and has no newer live entry of the line, and that
-       entry is still allocated in the cycle after the forward starts. No read
-       is lost or duplicated, and with no live write, no allocation, ARREADY
+       before its forward started, never goes to AR, and only such a read gets
+       error beats. A B in the cycle the forward starts counts as after it.
+       A forward names a held, captured eviction of the read's line that holds
+       a fetched sector and has no newer live entry of the line, takes exactly
+       the fetched sectors it holds, leaves no other sector that a live entry
+       of the line holds, and happens once per read. That entry is still
+       allocated in the cycle after the forward starts, and the AR after a part
+       forward runs from the first to the last sector left. No read is lost or
+       duplicated, and with no live write, no allocation, ARREADY
        high and the forward engine free, a read leaves within 8 cycles. An AW
        goes only for a captured, live, unsent entry with no older live entry of
        its line and no other entry of its line sent. The ``wb_order`` property
@@ -1677,7 +1926,8 @@ Assumptions
   captures of held entries not yet captured, pins of held evictions, and a B
   only after the entry's AW. Write data, buffer reads and R beats carry no order
   and are left idle. Reads from the MSHR file are free apart from a non-empty
-  fetch mask.
+  fetch mask, and a read of an MSHR entry is not pushed again before its
+  earlier read has left for AR or the forward engine.
 * ``wb_issue``: those of ``wb_order``, and a read is pushed only for an MSHR
   entry whose earlier read has left (``a_push_entry_free`` in simulation).
   The harness keeps its own failed-write table by line, so it does not rely on
@@ -1706,7 +1956,7 @@ leave while it does not. They are the fairness assumptions of the proofs.
 * Replay queue. A slot that can be offered (valid, not in flight, its wake
   condition true, no slot of its ``ahead_r`` valid) is taken by S0 within
   RQ_ENTRIES + 1 cycles with ``i_replay_ready`` high: 5 in the proof, where 4
-  fails, and 33 at full size. T2 may re-arm any slot in flight at any time,
+  fails, and 36 at full size. T2 may re-arm any slot in flight at any time,
   with any wake condition, so the proof covers older slots that keep failing
   T2 with their wake condition true. It holds because a re-armed slot becomes
   the youngest.
@@ -1726,13 +1976,17 @@ interest reachable within the depths used:
   (steps 3 and 5), and a done slot at its longest wait of 2 × FENCES ready
   cycles (step 9).
 * ``wb_order``: a read parked behind a write of its line and sent once the
-  buffer emptied, and a read forwarded from an eviction with the buffer full.
+  buffer emptied, a read forwarded from an eviction with the buffer full, a
+  read forwarded in part, and the AR of the other sectors of such a read
+  issued while the eviction waits for its B.
 * ``wb_issue`` (depth 16): the two ``wb_order`` cases (steps 7 and 6), a read
   that leaves after an earlier read of its line (step 5), an AW behind an
   acknowledged entry of its line that is still held (step 6), a read sent after
   a reset with reads in flight (step 6), error beats for a read that saw an
-  error B with the table empty (step 7), both issue slots full (step 6)
-  and a read that leaves after three quiet cycles (step 9).
+  error B with the table empty (step 7), both issue slots full (step 6),
+  a read that leaves after three quiet cycles (step 9), a forward of part of
+  the sectors (step 5) and the AR of the other sectors while the eviction
+  waits for its B (step 9).
 * ``fair_replay``: the watched slot at its longest wait of 5 with the queue
   full, reached at step 11 by a bounded run (depth 14), and at its longest wait
   after an older slot was re-armed during it, also at step 11 by a second
@@ -1764,6 +2018,11 @@ Limits
   run stalled at step 8. The full parked queue therefore rests on reading the
   RTL. The fill of a victim's way after its capture lies in the data unit and is
   outside the harness.
+* The prove task of ``wb_issue`` took 442 s in ``make formal-wb_issue`` once
+  the part forwards were in, against 66 s for the harness and RTL before them.
+  With drops that write nothing no longer holding reads back it took 750 s in a
+  ``.ci/run`` on a lightly loaded machine and 784 s to 842 s beside other jobs,
+  so the limit per proof is 1,800 s. It is the proof closest to the limit.
 * One planted fault in ``bzm_wb`` leaves ``wb_issue`` proved: an entry may send
   its AW while it is the newest (``!fresh_r[i]`` dropped from ``aw_ready``).
   The data unit never captures an entry in its allocation cycle, so no entry is
@@ -1775,7 +2034,7 @@ Checking the check
 A proof target passes only when sby exits 0 and every task in its ``.sby``
 file logs a pass (a run that expects a failure passes when it fails). A failed
 or undecided task, a missing log line and the wall-clock limit
-(``FORMAL_TIMEOUT``, 900 s per proof) fail ``make formal``. We planted faults
+(``FORMAL_TIMEOUT``, 1,800 s per proof) fail ``make formal``. We planted faults
 in a copy of the tree and ran the proof's make target there, or for the last
 four ``scope_fence`` rows and the ``wb_issue`` rows its prove task alone. These are deliberate test bugs
 and none of them is in the tree:
@@ -1922,6 +2181,8 @@ notes. Those runs predate the AXI traffic of the run from unknown values. With
 it, on a netlist of 341,178 cells, ``make gates`` passed with the netlist
 testbench built in 88 s, ``smoke`` in 1 s and the run from unknown values in
 3 s. The netlist testbench also passed ``rand_mixed`` (seed 1, 41,782 cycles,
-7,732 responses checked) in 273 s, run by hand and not part of ``make gates``. On the current netlist of 347,163 cells, ``make gates`` passed again: 12
-responses checked by ``smoke``, and 421 cycles with 5 read and 1 write bursts
-from unknown values, with the ready first high in cycle 257.
+7,732 responses checked) in 273 s, run by hand and not part of ``make gates``.
+On a netlist of 347,163 cells, from the RTL before the read-after-evict forward of
+partly dirty lines and the replay queue places kept for acquires, ``make gates``
+passed again: 12 responses checked by ``smoke``, and 421 cycles with 5 read and
+1 write bursts from unknown values, with the ready first high in cycle 257.

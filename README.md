@@ -32,7 +32,8 @@ reduction unit that sits in front of it (see its section below).
 
 - Request port with a two-place staging register, so `o_req_ready` comes from a
   flop and one request per cycle is still accepted; acquires leave the stage
-  ahead of other requests. Every output of `bzm_top` leaves a register.
+  ahead of other requests, and three replay queue places are kept for them, so
+  writes waiting for their B do not hold them out of the pipeline. Every output of `bzm_top` leaves a register.
 - Two-stage tag pipeline at one request per cycle with forwarding, so requests to
   one set or line never stall for a hazard; way-sliced tag array with per-sector
   valid, dirty and poison bits and per-line freshness scope and epoch.
@@ -61,27 +62,31 @@ reduction unit that sits in front of it (see its section below).
 - Fence engine with 16 slots: acquires wait on per-fence counters fed by the
   entries' wait masks (scoped, conservative or no-merge mode), releases wait on
   per-requester write counters.
-- Replay queue of 32 with level wake-up conditions, group and line order, a
-  service order in which a ready request is replayed within 33 replay cycles
+- Replay queue of 35 (32 places for port requests, 3 kept for acquires) with
+  level wake-up conditions, group and line order, a service order in which a
+  ready request is replayed within 36 replay cycles
   under any traffic, and MSHR admission over 16 groups with per-period fairness
   credits (FAIR_PERIOD).
 - Data array on 64 fakeram7_256x256 macros in four banks, read-modify-write for
   partial writes, write-target merge into fills, one fill buffer line per entry.
-- 16-entry eviction and write-through buffer with read-after-evict forwarding and
-  a 16-line failed-write table; reads that wait on a failed write complete as
+- 16-entry eviction and write-through buffer with read-after-evict forwarding:
+  a read of an evicted line takes the sectors the eviction holds from its data
+  and reads the others from memory at once, without waiting for its B. A
+  16-line failed-write table; reads that wait on a failed write complete as
   failed fills. AXI4 master with 128 read ids and 16 writes outstanding, scope on
   AxUSER, SLVERR/DECERR poisoning and BRESP error capture.
 - Counters for merges, acquire stall cycles, downstream read and write bytes,
   allocations per group and errors.
 
-The interface is specified in `doc/interface.rst` and the units in
-`doc/microarchitecture.rst`.
+The interface is specified in the Bazaruto-MSHR interface specification
+(`doc/interface.rst`) and the units in Microarchitecture and unit interfaces
+(`doc/microarchitecture.rst`).
 
 ## Measured results
 
 Release 1.0. The figures below come from the make targets named, run on this
 release. Runs start from a random initial state whose seed is printed, so the
-figures of the load tests move a little from run to run (`doc/verification.rst`,
+figures of the load tests move a little from run to run (Verification,
 "Initial state").
 
 | figure | target | measured | make target |
@@ -90,24 +95,24 @@ figures of the load tests move a little from run to run (`doc/verification.rst`,
 | use case 2: device acquire with only die-scope fills pending, from request to response handshake | at most 8 cycles | 5 cycles (conservative mode: 334) | `make test` (uc2_acquire_latency) |
 | use case 3: downstream reads per line and scope, 64 requesters on 8 lines | at most 1 | 1 | `make test` (uc3_hot_merge) |
 | use case 4, hot-spot load of the requirements: deviation from the fair share of allocations in every 4,096-cycle window | at most 10% (rounded up to a whole allocation) | 3.5% worst over seeds 1 to 5, the odd groups backlogged | `make uc4` (uc4_fairness) |
-| use case 4, second load with all 16 groups backlogged in every window | at most 10% | 11.7% to 15.5% worst per seed, 2 to 4 of 128 group windows outside (missed, see known issues) | `make uc4` (uc4_fairness_all_groups) |
+| use case 4, second load with all 16 groups backlogged in every window | at most 10% | 11.7% to 12.9% worst per seed, 2 to 4 of 128 group windows outside (missed, see known issues) | `make uc4` (uc4_fairness_all_groups) |
 | use case 5: requests accepted per cycle on all-hit traffic with 25% partial writes | at least 0.95 | 0.980 | `make uc5` |
 | use case 6: region and merge-mode writes under traffic (every pair of policies and of modes) | scoreboard clean | clean | `make test` (uc6_mode_changes, uc6_wb_exit_remote) |
 | line and branch coverage of `rtl/` | at least 90% | 99.4% of lines, 99.3% of branches | `make coverage` |
-| cover points of the test plan | every point reached | 126 of 126 reached | `make coverage` |
-| protocol models (scope messages with two and three requesters, the T1/T2 pipeline) | every run passes | 5 of 5 pass, the longest in 197 s | `make model` |
+| cover points of the test plan | every point reached | 129 of 129 reached | `make coverage` |
+| protocol models (scope messages with two and three requesters, the T1/T2 pipeline) | every run passes | 5 of 5 pass, the longest in 232 s | `make model` |
 | formal proofs at reduced size | every proof passes | 8 proofs pass, all unbounded | `make formal` |
 | mutants killed | 30, at most 2 waived | 28 of 30 killed, 2 waived | `make mutants` |
-| worst setup slack at 2.5 ns, slow corner, full size | at least 0 | +81.2 ps in the netlist view, no failing endpoint; the layout estimate, derated by 8%, meets the clock with 2 ps to spare (met; 347,163 cells) | `make synth` |
-| layout at reduced size, 2.5 ns, slow and fast corners | no DRC violation, every net routed, no negative slack | met: 0 violations, 0 of 199,550 nets unrouted; worst slack from extracted parasitics +160.3 ps setup and +53.2 ps hold at the slow corner, +584.5 ps and +11.7 ps at the fast corner (190,709 cells and 62 macros on a 500 um die) | `make pnr` |
+| worst setup slack at 2.5 ns, slow corner, full size | at least 0 | missed: -56.5 ps in the netlist view at 7 endpoints (one MSHR entry's successor register, from the T2 tag entries); the layout estimate, derated by 8%, meets the clock with 6 ps to spare (355,449 cells) | `make synth` |
+| layout at reduced size, 2.5 ns, slow and fast corners, inputs held at least 230 ps after the clock edge | no DRC violation, every net routed, no negative slack | met: 0 violations, 0 of 212,445 nets unrouted; worst slack from extracted parasitics +85.0 ps setup and +43.3 ps hold at the slow corner, +481.2 ps and +7.0 ps at the fast corner (203,611 cells and 62 macros on a 500 um die) | `make pnr` |
 | routed netlist equal to its RTL | proved | proved | `make pnr` |
-| synthesized full slice: one top-level test, and a run from X with control outputs known after reset and AXI traffic | pass | pass (netlist of 347,163 cells; ready first high in cycle 257, an acquire answered 5 cycles after acceptance; from X, 5 read and 1 write bursts, every response checked) | `make gates` |
+| synthesized full slice: one top-level test, and a run from X with control outputs known after reset and AXI traffic | pass | pass (netlist of 355,449 cells; ready first high in cycle 257, an acquire answered 5 cycles after acceptance; from X, 5 read and 1 write bursts, every response checked) | `make gates` |
 
 `make uc1` also reads the bandwidth of use case 1 from the CNT_RD_BYTES counter
 over the same cycles and fails if it differs from the testbench's count of R
 beats. `make uc5` does the same for the downstream bytes of its window, which are
 zero on all-hit traffic. The layout is made at reduced sizes of the whole top
-level, from the same package through its size reduction; `doc/layout.rst` gives
+level, from the same package through its size reduction; the Layout notes give
 the sizes and why they stand for the full slice.
 
 ## Atomic and reduction unit
@@ -117,8 +122,9 @@ cache that speaks the slice's request protocol and its sector drop. Upstream it
 takes the slice's requests plus ATOMIC, which returns the old values, and
 REDUCE, which returns an acknowledgement. Downstream it is a master of the same
 protocol, and it has its own AXI4 master for far atomics and its own APB
-registers. Its specification is `doc/amo/interface.rst` and its units are
-described in `doc/amo/microarchitecture.rst`.
+registers. Its specification is the Atomic and reduction unit interface specification
+(`doc/amo/interface.rst`), and its units are described in the unit's
+microarchitecture notes (`doc/amo/microarchitecture.rst`).
 
 ```
   request port                                            response port
@@ -152,7 +158,11 @@ described in `doc/amo/microarchitecture.rst`.
   counts against the slice's limit of three releases per requester.
 - Plain requests pass in order with two cycles added on the way in and one on
   the way out, unless they meet a chunk in use, in which case they wait in the
-  hold queue.
+  hold queue, or meet a RELEASE that waits at the head of the request stage.
+  A RELEASE waits there while an earlier request of its requester is in the
+  hold queue, a far atomic of it is outstanding or it has three releases
+  outstanding, and a DEVICE or SYSTEM release also for the unit's own writes
+  and its own RELEASE.
 - The unit's own writes copy the dirty bytes when issued, so atomics on a chunk
   never wait for them; a dirty age limit bounds how long bytes stay in the unit.
 
@@ -164,14 +174,14 @@ described in `doc/amo/microarchitecture.rst`.
 | F32 ADD with return on one word / on 16 chunks | at least 0.45 / 0.95 per cycle | 0.500 / 0.970 | `make amo-target-f32` |
 | far atomics, DEVICE scope, write-through region, 40 to 400 cycles of memory latency | 32 outstanding sustained, final values exact with a remote agent adding | peak 32, mean 31.27 over the run, exact | `make amo-target-far` |
 | local atomic on a buffered chunk | response at most 6 cycles after acceptance | 6 cycles | `make amo-target-latency` |
-| unit tests: alone against the slice-port, AXI atomic memory and reference models, and in front of the real slice | every run passes | 38 of 38 alone, 13 of 13 in front of the slice | `make amo-test` |
-| line and branch coverage of the unit's RTL (with the RAM wrapper it uses) | at least 90% | 90.6% of lines, 97.3% of branches | `make amo-coverage` |
-| worst setup slack at 2.5 ns, slow corner, full size (492,000 cells) | at least 0 | +48.2 ps in the netlist view (F32 second stage), +25 ps by the layout estimate | `make amo-synth` |
+| unit tests: alone against the slice-port, AXI atomic memory and reference models, and in front of the real slice | every run passes | 83 of 83 alone, 13 of 13 in front of the slice | `make amo-test` |
+| line and branch coverage of the unit's RTL (with the RAM wrapper it uses) | at least 90% | 98.9% of lines, 98.7% of branches | `make amo-coverage` |
+| worst setup slack at 2.5 ns, slow corner, full size (498,512 cells) | at least 0 | +85.4 ps in the netlist view (F32 second stage), +33 ps by the layout estimate | `make amo-synth` |
 
 Hot reductions use 63 requesters because id 63 is the unit's own. The far target
 is judged as a peak of 32 and a mean of at least 0.95 times 32 over the run
-(`doc/amo/verification.rst`). The unit's synthesis builds for a layout estimate
-derated by 8% and is timed at 2.5 ns (`doc/amo/timing.rst`). The unit has no
+(Atomic and reduction unit verification, "Targets"). The unit's synthesis builds for a layout estimate
+derated by 8% and is timed at 2.5 ns (Atomic unit synthesis and timing). The unit has no
 layout, no mutant table and no list of cover points yet.
 
 ## Building and testing
@@ -202,13 +212,18 @@ notes), `syn/` (constraints), `pnr/` (layout settings and checks), `tools/`
 
 | issue | reason |
 |---|---|
-| Use case 4 misses 10% when every group is backlogged | Under the second load the port accepts as many reads from every group, and the even groups merge 10 to 14% of theirs into pending entries, so they allocate about 134 a window against 151 for the odd groups. An admission that holds at most 33 misses cannot move that gap; two changes of the credit backlog were measured and made it worse (`doc/verification.rst`, "Every group backlogged"). |
-| The layout estimate meets the clock with little margin | `make synth` meets 2.5 ns with 81.2 ps to spare in the netlist view but only 2 ps in the layout estimate (derated by 8%), and the tightest estimated paths run through the T2 decision. Runs moved such paths by up to 200 ps after RTL changes in other units, because the netlist is flat, so a later change anywhere can bring a miss back and needs a new run (Synthesis and timing, sections "Latest run" and "Repeatability"). |
-| The reduced layout is not under 40,000 cells | the full-width data path keeps about 12,000 registers, so the smallest sizes that keep every structure give about 163,000 cells after synthesis (`doc/layout.rst`) |
+| Use case 4 misses 10% when every group is backlogged | Under the second load the port accepts as many reads from every group, and the even groups merge 10 to 14% of theirs into pending entries, so they allocate about 134 a window against 151 for the odd groups. An admission that holds at most 33 misses cannot move that gap; two changes of the credit backlog were measured and made it worse (Verification, "Every group backlogged"). |
+| Full-size synthesis misses the clock in the netlist view | `make synth` misses 2.5 ns by 56.5 ps at 7 endpoints of `bzm_mshr` in the netlist view, while the layout estimate (derated by 8%) meets it with 6 ps to spare. The paths run from the T2 tag entries through the T2 decision, and runs move them by tens of picoseconds with any change of the flat netlist: the tree with only the larger replay queue gave -15.3 ps at one endpoint, and a derate of 0.12 gave -73.5 ps. The reduced layout meets the clock at both corners (Synthesis and timing, sections "Latest run" and "Repeatability"). |
+| The reduced layout is not under 40,000 cells | the full-width data path keeps about 12,000 registers, so the smallest sizes that keep every structure give about 163,000 cells after synthesis (Layout, "Reduced sizes") |
 | Two mutants are waived, not killed | M23 and M24 change reset values that no test tells apart; an equivalence check of each unit alone finds differences only under traffic that the slice never gives it during reset (`dv/mutants/waivers.tsv`) |
 | Tag writes of T2 and a fill to one way slice in different sets | T2 pauses one cycle instead of queueing and forwarding the later write |
 | Writes wait longer than needed on superseded entries | a write to a sector that a superseded entry fetches waits for that fill, and a write-target wait lasts until the entry is freed |
+| An acquire with an empty wait can wait behind acquires sent back for a fence slot | when every fence slot is taken, by releases waiting for their B or by acquires waiting on a held fill, acquires that wait on a pending fill are sent back into the three replay queue places kept for acquires, and when writes fill the rest of the queue, a later acquire with an empty wait waits for a place: 211 and 309 counted cycles in `fence_room_acquires_sent_back` and `acquire_fences_queue_full` (listed failures of `make test`). Admitting it without a place needs its wait known in S0, which a merge-mode change before T2 can alter (Design review, row F1) |
+| An acquire behind 50 or more held writes waits at the request port | the port's ready does not depend on the request, and 16 write buffer entries, 32 replay queue places and the two places of the port stage hold 50 writes, so an acquire offered behind them is accepted only once a B frees an entry; behind 49 or fewer it is accepted and answered within 8 cycles (`acquire_replay_full`) |
+| Two combinations of pipeline events can answer an acquire in 9 cycles | found by reasoning and not simulated: the end of a T2 hold for an MSHR entry followed by a due scrubber visit, or a tag write pause on top of a clean and a scrubber visit (Design review, row F3) |
+| Reads of partly dirty evicted lines are served one at a time | a read that takes sectors from an eviction and needs a downstream read for the others waits while an earlier such read is outstanding, and a read whose line has an older write holding a sector that the newest eviction lacks waits for every B as before |
+| Output hold is not constrained | the outputs have a minimum delay of 0, so a neighbour's hold is not checked by the layout; it reports the earliest output change per corner instead, which at the fast corner lies only 25 ps above the latest clock insertion of the slice's own tree (353.3 against 328.1 ps in the last `make pnr`), so a neighbour on such a tree needs hold padding or a capture flop with a hold below 25 ps (interface specification, "Port timing") |
 | The gate-level runs check function only | both runs are zero-delay with timing checks off, and the run from unknown values drives a short AXI sequence with no error responses or backpressure |
 | The atomic unit has no layout, mutant table or list of cover points | these sign-off steps of the slice have not been built for the unit yet; its line and branch coverage is measured (`make amo-coverage`) |
-| The atomic unit's scoreboard bounds its search of orders | a run fails past 60,000 orders, so its random tests keep at most four requests in flight where different operations meet on one word; the slice-port model has no fills in flight or evictions (`doc/amo/verification.rst`) |
-| A release through the atomic unit stops the requesters behind it | a release part keeps the head of the unit's request stage until its releases are answered, so a release at DEVICE or SYSTEM scope holds every later request for a round trip to memory; no release throughput is specified (`doc/amo/microarchitecture.rst`, "Known limits") |
+| The atomic unit's scoreboard bounds its search of orders | a run fails past 60,000 orders, so its random tests keep at most four requests in flight where different operations meet on one word; the slice-port model has no fills in flight or evictions (Atomic and reduction unit verification) |
+| A release through the atomic unit stops the requesters behind it | a release part keeps the head of the unit's request stage until its releases are answered, so a release at DEVICE or SYSTEM scope holds every later request for a round trip to memory; no release throughput is specified (Atomic and reduction unit microarchitecture, "Known limits") |
