@@ -281,7 +281,7 @@ module bzm_req_decide
   assign supersede_fetch = supersede ? i_mshr_t2.writer_fetch & ~dirty : '0;
   assign supersede_copy  = supersede ? (valid & ~i_mshr_t2.writer_fetch) | i_mshr_t2.wt_sectors : '0;
 
-  // Whether the writer's fill has begun no longer changes the decision.
+  // A started fill is superseded like any other, so the decision leaves it out.
   logic unused_started;
   assign unused_started = i_mshr_t2.writer_started;
 

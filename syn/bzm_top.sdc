@@ -12,8 +12,8 @@ set port_max [expr {0.4 * $clock_period}]
 # may be no larger than the smallest insertion a neighbour can have. The layout reads
 # these constraints once for both corners, so the value is taken at the fast corner,
 # where the tree is fastest, and is pessimistic at the slow one. The layout bounds
-# the tree's skew, and its smallest insertion is 266 ps there (462 ps at the slow
-# corner), so the neighbour's figure keeps a margin below it. The fastest flop of the
+# the tree's skew, and its smallest insertion, which make pnr reports per corner,
+# lies well above the neighbour's figure. The fastest flop of the
 # library gives 32 ps at the fast corner. pnr/check.py fails a layout whose smallest
 # insertion lies below the neighbour's figure here.
 set neighbour_insertion 200

@@ -37,7 +37,7 @@ synth:
 	  SYNTH_DERATE=$(SYNTH_DERATE) SYNTH_OUT="$(SYNTH_DIR)" sh tools/synth.sh
 
 # ATOMIC UNIT ALU ALONE
-# The lane ALU, to check its two stages before the unit is whole. AMO_ALU_SDC selects the
+# The lane ALU alone, to check its two stages. AMO_ALU_SDC selects the
 # port budgets: the ALU's own (inputs from the buffer's register and RAM) or the unit's.
 AMO_ALU_SYNTH_DIR ?= $(BUILD)/amo/alu_synth
 AMO_ALU_SDC       ?= syn/bzm_amo_alu.sdc

@@ -63,7 +63,7 @@ amo-tb-test: $(AMO_TB_BIN) $(AMO_TB_SIM_BIN)
 	  --known $(AMO_DIR)/known_issues.list --logs $(AMO_TB_OUT)/logs -j $(JOBS) \
 	  $(if $(INIT_SEED),--init-seed $(INIT_SEED))
 
-# Line and branch coverage of the unit's RTL over its list, against the slice's limit of 90%.
+# Line and branch coverage of the unit's RTL over its list, against the specification's limit of 90%.
 amo-coverage: $(AMO_TB_COV_BIN)
 	rm -rf $(AMO_TB_OUT)/cov-data
 	bash dv/tb/run_tests.sh --bin $(AMO_TB_COV_BIN) --list $(AMO_TB_LIST) --known $(AMO_DIR)/known_issues.list \

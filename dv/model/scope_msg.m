@@ -9,11 +9,13 @@
 --   * Sets, ways and replacement. Any line without an allocating entry may be
 --     evicted at any step, which covers every victim choice.
 --   * Epoch wrap and the scrubber. G counts to GMAX and never wraps.
---   * Conservative and no-merge modes, fill errors and poison, fairness, table
---     sizes. Of the errors only a BRESP error on an eviction or a walk
---     write-back is modelled. It enters the line in the failed-write table,
---     which is never cleared here, and a failed fill leaves its fetched
---     sectors invalid where the slice poisons them.
+--   * Conservative and no-merge modes, R errors, fairness, table sizes. Of the
+--     errors only a BRESP error on an eviction or a walk write-back is
+--     modelled. It enters the line in the failed-write table, which is never
+--     cleared here, and a read that reaches issue while its line is in the
+--     table completes as a failed fill, which poisons its fetched sectors and
+--     writes no data. A read of a valid poisoned sector gets an error at any
+--     scope.
 --   * Write scope on AWUSER. Memory is one store that every write reaches, and
 --     a memory write and its B are one step.
 --   * Each requester has one request outstanding, so a read against its own
@@ -22,8 +24,7 @@
 --     on its way to memory; that race has no defined outcome.
 --   * Policy changes: only write-back to write-through, once, on the data line.
 --   * Drops name whole sectors, take the drop's write buffer entry and its
---     answer in one step, and count for releases until that step. Poisoned
---     sectors are not modelled.
+--     answer in one step, and count for releases until that step.
 
 const
   NREQ: 2;
@@ -46,7 +47,7 @@ const
   CLOSE_SAME: 1;       -- 0: a new entry leaves older open entries of its scope open
   SUP_UNION: 1;        -- 0: superseding entry fetches only its own stale sectors
   SUP_ARRAY: 1;        -- 0: superseded targets read only the fill buffer
-  NA_WAIT: 0;          -- 1: writes wait for pending no-allocate entries
+  NA_WAIT: 0;          -- 1: writes wait for no-allocate entries, as the slice does
   NA_CLOSE: 1;         -- 0: writes leave open no-allocate entries open
   WRITE_FIRST: 1;      -- 0: reads may pass a write that waits for a named entry
   POLICY_DRAIN: 1;     -- 0: leaving write-back takes effect at once

@@ -275,8 +275,8 @@ module bzm_amo_alu
   end
 
   // SECOND STAGE
-  // The F32 sum is placed by a byte select of its own, which drives eight bits where
-  // s_float drove the whole chunk. The other bytes of an F32 operation are old in s_new.
+  // The F32 sum is placed by a byte select of its own, each bit driving one byte, to
+  // keep the select's fan-out low. The other bytes of an F32 operation are old in s_new.
   logic [CHUNK_BITS-1:0] s_image;
 
   assign s_image = (float_result & bits_of(s_float_mask)) | (s_new & ~bits_of(s_float_mask));

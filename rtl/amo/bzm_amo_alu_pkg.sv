@@ -1,4 +1,4 @@
-// Adders of the lane ALU, written as parallel-prefix trees so that synthesis keeps them short.
+// Adders of the lane ALU, written as parallel-prefix trees.
 package bzm_amo_alu_pkg;
 
   // 32-bit sum and carry out, Sklansky prefix of generate and propagate

@@ -286,7 +286,7 @@ package bzm_amo_pkg;
     logic buf_hit;  // a local atomic found its chunk valid in the buffer
     logic buf_miss;  // a local atomic allocated an entry
     logic hold_cycle;  // the hold queue is not empty
-    logic [FAR_CNT_W-1:0] far_pending;  // AXI atomics outstanding, summed per cycle
+    logic [FAR_CNT_W-1:0] far_pending;  // AXI atomics past their AW handshake and not past their last response
     logic refused;  // an upstream request answered with error at decode
     logic fetch_error;  // a fetch answered with error
     logic far_error;  // an AXI atomic with SLVERR or DECERR
