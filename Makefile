@@ -13,7 +13,7 @@ RTL_SIM_F   := rtl/bzm_sim.f
 MACRO_MODELS := $(addprefix rtl/,$(shell cat rtl/bzm_macros.f))
 TOP         := bzm_top
 
-.PHONY: all lint lint-verilator lint-slang elab test unit-test tb-test model mutants formal gates clean
+.PHONY: all lint lint-verilator lint-slang elab test unit-test tb-test model model-run mutants formal gates clean
 
 all: lint elab test
 
@@ -118,6 +118,11 @@ model:
 	MODEL_OUT=$(abspath $(BUILD))/model sh dv/model/run.sh scope_msg CONFIG=3
 	MODEL_OUT=$(abspath $(BUILD))/model sh dv/model/run.sh scope_msg CONFIG=4 NREQ=3
 	MODEL_OUT=$(abspath $(BUILD))/model sh dv/model/run.sh pipeline
+
+# One model run with the arguments of a row of the protocol model notes
+model-run:
+	@test -n "$(MODEL_ARGS)" || { echo "model-run: set MODEL_ARGS, for example MODEL_ARGS=\"scope_msg CONFIG=3\""; exit 1; }
+	MODEL_OUT=$(abspath $(BUILD))/model sh dv/model/run.sh $(MODEL_ARGS)
 
 clean:
 	rm -rf $(BUILD)
