@@ -2,11 +2,11 @@ Lane ALU
 ========
 
 ``bzm_amo_alu`` performs the local atomics of the chunk buffer. It has sixteen
-32-bit lanes, and the 64-bit types use lanes in pairs. Every operation takes
-the L2 and L3 stages of the unit's pipeline, integer and F32 alike, so results
-leave in order and each operation produces exactly one result write and one
-response. Its ports are those of the ``bzm_amo_alu`` table in the unit's
-microarchitecture notes. ``bzm_amo_alu_fadd`` is one lane of the F32 adder and
+32-bit lanes, and the 64-bit types use lanes in pairs. Every operation takes the
+L2 and L3 stages of the unit's pipeline, integer and F32 alike, so results leave
+in order and each operation produces exactly one result write and one response.
+Its ports are given in Atomic and reduction unit microarchitecture, section
+"bzm_amo_alu". ``bzm_amo_alu_fadd`` is one lane of the F32 adder and
 ``bzm_amo_alu_pkg`` holds the adders both share.
 
 Pipeline
@@ -72,17 +72,17 @@ Arithmetic
 ----------
 
 Integer lanes compute ADD, MIN, MAX, AND, OR, XOR, INC, DEC, EXCH and CAS as the
-operation table of the unit's specification defines them. A 64-bit pair forms
-its upper half for both carries and selects by the lower half's carry, and its
-compares join the halves (upper signed or unsigned, lower unsigned). The lane's
-byte mask selects which lanes are written. Bytes outside the mask keep the old
-chunk.
+Atomic and reduction unit interface specification defines them in section
+"Atomic operations and types". A 64-bit pair forms its upper half for both
+carries and selects by the lower half's carry, and its compares join the halves
+(upper signed or unsigned, lower unsigned). The lane's byte mask selects which
+lanes are written. Bytes outside the mask keep the old chunk.
 
 The L2 select waits for the entry compares, so each integer result, and the
 exponent differences and fraction compare of each F32 lane, is formed for all
 four candidates of ``old`` and the select picks among finished results.
 
-The F32 adder follows the unit's F32 ADD rules.
+The F32 adder follows the F32 ADD rules of the same section.
 
 * L2 takes subnormal inputs as zeros of their sign and handles zeros,
   infinities and NaNs as a special result. For normal inputs it orders the
@@ -140,50 +140,20 @@ Timing
 corner. By default it uses the ALU's own port budgets (``syn/bzm_amo_alu.sdc``)
 because its ports are inside the unit. ``old`` comes straight from the buffer
 RAM, whose read delay is 218 ps, and the other fields from the buffer's L2
-register, so these inputs get 300 ps. ``AMO_ALU_SDC=syn/bzm_amo_top.sdc`` gives
-every port the unit's 40% budget instead.
+register, so these inputs get 300 ps. ``i_rsp_ready`` and the outputs keep the
+unit's 40% budget. Every input has the unit's minimum delay of 230 ps, because
+its earliest source is a flop on the unit's clock tree.
+``AMO_ALU_SDC=syn/bzm_amo_top.sdc`` gives every port the unit's 40% budget
+instead, which is only a bound, because inside the unit the operation comes from
+the buffer's L2 register.
 
-The synthesizer reports two figures. The netlist view times wires by fan-out
-alone, before any buffering, and is the figure the slice's timing is judged by.
-The layout estimate adds wires, the clock tree and port buffers after repair.
-Synthesis builds each adder only as fast as its layout estimate asks, mostly as
-a chain of full adders whatever form the RTL gives it, so without a margin the
-netlist view misses wherever the estimate just meets. The unit's synthesis
-targets therefore give the estimate a derate of 0.08, and the reports stay at
-2.5 ns.
+Synthesis builds each adder only as fast as its layout estimate asks, so
+``make amo-alu-synth`` and ``make amo-synth`` give the estimate a derate of 0.08
+(``AMO_SYNTH_DERATE``) and time the netlist at 2.5 ns. The long paths are the
+two F32 stages: the exponent difference, the alignment shift and the sticky bit
+in L2, and the sum, the choice of placement and the result select in L3. Their
+figures are recorded in Atomic unit synthesis and timing, section "Latest run".
 
-==========================  ==========  =================  ===============  ========================
-port budgets                target      netlist view       layout estimate  make target
-==========================  ==========  =================  ===============  ========================
-ALU's own                   at least 0  +8.5 ps, no        meets, 40 ps     ``make amo-alu-synth``
-                                        failing endpoint   to spare
-unit's 40% on every port    at least 0  -35.5 ps, 10       misses by 3 ps   ``make amo-alu-synth``
-                                        failing endpoints  (input to        with ``AMO_ALU_SDC``
-                                                           ``o_ready``)
-==========================  ==========  =================  ===============  ========================
-
-With the ALU's own budgets the worst paths are the F32 first stage (+8.5 ps,
-the exponent difference, the alignment shift and the sticky bit) and the
-second stage into W (+64.7 ps, the sum, the choice of placement and the result
-select). With the unit's budgets every input arrives 700 ps later, and the F32
-first stage misses by 35.5 ps. That case is a bound only, because inside the
-unit the operation comes from the buffer's L2 register. These ALU-alone figures
-were measured before the one-hot correction of the leading-zero guess and the
-byte select of the F32 sum, and have not been repeated since. The latest
-``make amo-synth`` is in Atomic unit synthesis and timing, section "Latest run".
-
-The second stage forms the sum and the three incremented sums side by side,
-so rounding is a select. The earlier versions rounded after the add, by an
-increment of each placement. We measured eight of them without a derate. The
-first gave -253.7 ps with the unit's budgets. With the ALU's own budgets the
-later ones gave -286.6, -294.4, -270.9, -175.7, -223.7, -112.5 and -137.8 ps. The
-last two guess the leading zeros of a cancellation from the operands beside
-the adder, and the last also drops two overflow checks that a rounding carry
-already covers. With the ALU's own budgets and no derate the compound sum gave
--117.8 ps, and -186.3 ps with the package's adders written as operators, where
-the first stage got slower. With a derate of 0.05 the version before the
-compound sum gave -84.8 ps and the compound sum -5.1 ps, and with 0.08 the
-compound sum meets. Runs of similar RTL move by tens of picoseconds. A third
-F32 stage is not a way out, because the local atomic's response would then miss
-the six-cycle target and dependent F32 additions would run at one in three
-cycles, below 0.45.
+The F32 adder keeps two stages, because with a third the local atomic's
+response would miss the six-cycle target and dependent F32 additions would run
+at one in three cycles, below the 0.45 target.

@@ -15,11 +15,11 @@ The unit runs on the slice's clock (``i_clk``, 400 MHz) with one synchronous
 active-low reset (``i_rst_n``). Every request that is not an atomic passes
 through in order, with at most two cycles added on the way in and one on the way
 out, unless it meets an atomic in progress or a RELEASE that waits at the head of
-the request stage. A RELEASE waits there for its release part (see Release part):
-one at DIE scope only while an earlier request of its requester is in the hold
-queue, a far atomic of it is outstanding or it has three releases outstanding,
-and one wider than DIE also for step 3 (the unit's own writes and its own
-RELEASE). The requests behind it wait with it.
+the request stage (see Release part). A RELEASE at DIE scope waits there only
+while its requester has a request in the hold queue, a far atomic queued or
+outstanding, or three releases outstanding. A RELEASE wider than DIE also takes
+step 3 of the release part there first (the unit's own writes and its own
+RELEASE). The requests behind a waiting RELEASE wait with it.
 
 Ports
 -----
@@ -67,14 +67,15 @@ signal                 width  meaning
 ``o_rsp_id``           6      requester id of the request
 ``o_rsp_tag``          8      tag of the request
 ``o_rsp_data``         512    read data, or the old values of an ATOMIC; zero for
-                              other responses and for every error response
+                              other responses
 ``o_rsp_error``        1      the request failed (see Errors)
 =====================  =====  ======================================================
 
 Every request receives exactly one response, at most one per cycle, in any order.
 The requester matches them by id and tag and must accept responses without
 waiting for its own requests to be accepted. Data of a passed request is what the
-slice returned, except that an error response carries zero data.
+slice returned, except that every error response carries zero data, that of a
+passed READ included.
 
 Downstream slice port
 ~~~~~~~~~~~~~~~~~~~~~
@@ -169,17 +170,21 @@ ports       latest change (setup)                     earliest change (hold)
 ==========  ========================================  =========================================
 inputs      1000 ps after the edge, for the           230 ps after the edge, at both corners
             neighbour's launch, logic and wire
-outputs     1500 ps after the edge, so 1000 ps        not measured
+outputs     1500 ps after the edge, so 1000 ps        at the edge or later, at both corners
             remain for the neighbour's wire, logic
             and setup
 ==========  ========================================  =========================================
 
-An input, ``i_rst_n`` included, must not change before 230 ps after the edge. A
-neighbour that drives it from a flop meets this when its own clock insertion is at
-least 200 ps and its clock-to-output delay at least 30 ps at each corner, as the
-slice's tree gives. The unit has not been laid out, so these are the budgets of
-its constraints. Synthesis meets the setup figures at the slow corner, and the
-hold requirement and the earliest change of the outputs are not yet signed off.
+An input, ``i_rst_n`` included, must not change before 230 ps after the edge
+(the minimum input delay of the constraints). This is the earliest launch of a
+neighbour that drives it from a flop with a clock insertion of at least 200 ps
+and a clock-to-output delay of at least 30 ps, the figures of the slice's layout
+at the fast corner. The outputs are constrained only not to change before
+the edge (a minimum output delay of 0). Their real earliest change is the
+unit's own clock insertion plus a flop's clock-to-output delay, which only a
+layout gives, and a neighbour that captures an output needs its clock insertion
+plus its hold time below it. The unit has not been laid out, so these figures
+are the budgets of its constraints and hold at its ports is not signed off.
 
 Operations
 ----------
@@ -416,8 +421,8 @@ request stage, so no later request leaves the stage meanwhile:
    sends a RELEASE at S with id r, whose answer the unit consumes;
 3. for S wider than DIE, it writes every buffer entry that is dirty or has
    operations in flight and whose policy is not write-back (an entry counts as
-   not write-back once any region register has been written since its fetch),
-   once those operations are done. It waits for the answers of these writes and
+   not write-back once CTRL or a REGION_CTRL has been written since it was
+   allocated), once those operations are done. It waits for the answers of these writes and
    until ``AMO_OWN_ID`` has fewer than three releases outstanding, and sends a
    RELEASE at S under ``AMO_OWN_ID``, whose answer the unit consumes.
 
@@ -425,12 +430,11 @@ When either release is answered with error, the atomic is answered with error an
 has no effect. Otherwise it is performed as placed.
 
 A plain RELEASE from r at S takes steps 1 and 3 (step 3 for S wider than DIE),
-waits until r has fewer than three releases outstanding, and is then passed. A
-plain RELEASE at DIE scope that waits for nothing reaches the slice in the second
-cycle after its acceptance, as any passed request does. When the own release of
-step 3 failed, the slice's answer to the passed RELEASE is sent upstream with
-error. A WRITE_ACK of a write-through write only says the write
-is in the slice's write buffer, so the own release is what waits for memory.
+waits until r has fewer than three releases outstanding, and is then passed.
+When the own release of step 3 failed, the slice's answer to the passed RELEASE
+is sent upstream with error. A WRITE_ACK of a write-through write only says the
+write is in the slice's write buffer, so the own release is what waits for
+memory.
 
 Acquire part
 ~~~~~~~~~~~~
@@ -439,9 +443,10 @@ An atomic with ACQUIRE or ACQ_REL semantics at S from r runs an acquire part
 after it is performed: the unit sends an ACQUIRE at S with id r, and the
 atomic's response waits for its answer. For S wider than DIE, every clean buffer
 entry whose policy is not write-back (as counted above) and that has no
-operation in flight is freed in the cycle after the ACQUIRE is sent. A plain ACQUIRE at S wider than DIE frees the same
-entries when it is passed. When the ACQUIRE is answered with error, the atomic's
-response carries error and zero data, and the atomic has had its effect.
+operation in flight is freed in the cycle after the ACQUIRE is sent. A plain
+ACQUIRE at S wider than DIE frees the same entries when it is passed. When the
+ACQUIRE is answered with error, the atomic's response carries error and zero
+data, and the atomic has had its effect.
 
 Release limit
 ~~~~~~~~~~~~~
@@ -486,10 +491,10 @@ it. A plain READ leaves the entry valid.
 Relying on the slice
 ~~~~~~~~~~~~~~~~~~~~
 
-The unit relies only on the slice's rules of "Where requests meet" in the
-slice's interface specification: requests of different groups are ordered only
-once one of them is answered, so the unit orders them by waiting for answers in
-both directions.
+The unit relies only on the slice's ordering rules (Bazaruto-MSHR interface
+specification, section "Where requests meet"). Requests of different groups are
+ordered only once one of them is answered, so the unit orders them by waiting
+for answers in both directions.
 
 * A plain request that must follow a write or drop of the unit is held until its
   answer (above).
@@ -550,11 +555,13 @@ reserved scope, empty mask, a lane with
 some but not all bytes selected
 ATOMIC or REDUCE while CTRL.ENABLE is 0      the op's own response with error; no effect;
                                              ERR_STATUS.REFUSED, CNT_REFUSED
-fetch answered with error                    every local atomic waiting on the chunk is
-                                             answered with error and has no effect; the
-                                             entry is freed, and a far atomic held for it
-                                             then goes to memory as usual;
-                                             ERR_STATUS.FETCH_ERR, CNT_FETCH_ERR
+fetch answered with error                    every local atomic waiting on the chunk,
+                                             those queued behind the atomic whose fetch
+                                             failed included, is answered with error and
+                                             has no effect, and the entry is freed; a far
+                                             atomic held behind the fetch then goes to
+                                             memory as usual; ERR_STATUS.FETCH_ERR,
+                                             CNT_FETCH_ERR (one per fetch)
 SLVERR or DECERR on a lane of a far atomic   the request is answered with error and zero
                                              data (REDUCE included), no retry; other lanes
                                              keep their effect; ERR_STATUS.FAR_ERR,
@@ -569,6 +576,11 @@ of the unit failed at memory)                atomic or plain release that waited
 
 The op's own response is READ_DATA for READ and ATOMIC, WRITE_ACK for WRITE,
 DROP and REDUCE, ACQUIRE_ACK for ACQUIRE and RELEASE_ACK for RELEASE.
+
+A local atomic of the chunk that leaves the request stage after the atomic whose
+fetch failed, and before the slice answers that fetch, fails with it. One
+accepted after the first of these error responses is offered upstream fetches
+the chunk again. For a local atomic between the two, either outcome is allowed.
 
 Reset
 -----
@@ -590,8 +602,8 @@ APB (``o_pready``)             cycle 1, the access phase of a setup in cycle 0
 slice response, AXI R and B    cycle 1
 =============================  =============================================
 
-An APB access whose setup phase falls in reset completes after reset and has no
-effect (a read returns zero).
+An APB access whose setup phase falls in reset completes in cycle 1 without
+PSLVERR and has no effect, and a read returns zero.
 
 Registers
 ---------
@@ -625,7 +637,9 @@ offset             name                    access  fields (reset value)
 0x038              CNT_FAR_PENDING         RO      AXI atomics outstanding, summed per cycle;
                                                    an atomic counts in each cycle after its AW
                                                    handshake up to and including the cycle of
-                                                   its last response (B, and R where it has one)
+                                                   its last response (B, and R where it has
+                                                   one), so CNT_FAR_PENDING divided by CNT_FAR
+                                                   is the mean far latency in cycles
 0x03C              CNT_FAR_ERR             RO      AXI atomics with SLVERR or DECERR
 0x040              CNT_REL_ERR             RO      own releases answered with error
 0x044              CNT_FETCH_ERR           RO      fetches answered with error
@@ -640,9 +654,8 @@ offset             name                    access  fields (reset value)
 
 The region registers have the slice's fields, reset values and timing: a
 REGION_CTRL write takes effect for requests accepted from the cycle after its
-access phase. CNT_FAR_PENDING divided by CNT_FAR gives the mean far latency in
-cycles. Counters are 32 bits and wrap, take an event one cycle after it happens,
-and a CNT_CTRL clear drops every event before its access phase. The register
+access phase. Counters are 32 bits and wrap, take an event one cycle after it
+happens, and a CNT_CTRL clear drops every event before its access phase. The register
 header ``include/bzm_amo_regs.h`` gives these offsets and fields to software and
 to the testbench.
 
@@ -667,5 +680,8 @@ local atomic on a buffered chunk                   response at most 6 cycles aft
 
 A request added 2 cycles reaches the slice port in the second cycle after its
 acceptance, and a response added 1 cycle is offered upstream in the cycle after
-the slice offered it, when no other response of the unit waits. Each figure is
-measured by its ``make amo-target-*`` target of the testbench.
+the slice offered it, when no other response of the unit waits. A plain RELEASE
+at DIE scope reaches the slice port in the second cycle after its acceptance
+like every passed request, when its requester has no request in the hold queue,
+no far atomic queued or outstanding and fewer than three releases outstanding.
+Each figure is measured by its ``make amo-target-*`` target of the testbench.

@@ -52,28 +52,16 @@ pass-through all-hit traffic               0.95/cycle    I2 and the pass queue t
                                                          cycle; ready stays high
 =========================================  ============  ====================================
 
-These budgets are the design's. ``make amo-targets`` measured the integrated
-unit, alone with the testbench's slice and memory models, on seed 1:
+These budgets are the design's. Each target has a make target of the testbench
+that measures it (Atomic and reduction unit verification, section "Targets").
 
-====================================  =========================  ===================  ====================
-figure                                make target                measured             target
-====================================  =========================  ===================  ====================
-pass-through rate                     ``amo-target-pass``        1.000                at least 0.95
-cycles added to a request / response  ``amo-target-pass``        2 / 1                at most 2 / 1
-hot reductions                        ``amo-target-hot-reduce``  0.985                at least 0.95
-hot atomics on one word               ``amo-target-hot-atomic``  0.998                at least 0.95
-F32 ADD on one word / 16 chunks       ``amo-target-f32``         0.500 / 0.970        at least 0.45 / 0.95
-far atomics outstanding               ``amo-target-far``         peak 32, mean 31.40  32 sustained
-local atomic latency                  ``amo-target-latency``     6 cycles             at most 6
-====================================  =========================  ===================  ====================
-
-The far engine has 40 request entries, so requests wait in it while 32 AXI
-atomics are outstanding; with 32 entries the mean was 29.96, below the 0.95 x 32
-that the test takes as sustained. Before the unit was whole, ``make amo-unit-front`` ran the
-request stage, the hold stage and ``bzm_amo_down`` with a slice model that
-answers in two cycles: 1,999 of 2,000 cycles accepted a passed request, each
-reached the slice port 2 cycles after acceptance, and every answer was offered
-upstream in the cycle after the slice gave it.
+The far engine has 40 request entries, eight more than the AXI atomics it keeps
+outstanding, so that new far atomics can wait in it while 32 are outstanding and
+single-lane atomics keep 32 in flight. ``make amo-unit-front`` runs the request
+stage, the hold stage and ``bzm_amo_down`` with a slice model that answers in two
+cycles. It gave 1,999 of 2,000 cycles with a passed request accepted, each
+request at the slice port 2 cycles after its acceptance, and every answer
+offered upstream in the cycle after the slice gave it.
 
 Path lengths for 2.5 ns at the slow corner:
 
@@ -97,18 +85,18 @@ restores the tag and counts down the bucket without a search. Free slots come
 from a counter until it reaches 256 and then from a queue of freed slots, so
 reset needs no walk. When no slot is free, the pass queue waits.
 
-Own requests carry ``AMO_OWN_ID`` and the tags of the interface specification.
+Own requests carry ``AMO_OWN_ID`` and the tags of the Atomic and reduction unit
+interface specification, section "Downstream tags".
 
 Blocks
 ------
 
-Every block has ``i_clk`` and ``i_rst_n``. Records are those of
-``bzm_amo_pkg``; ``bzm_pkg`` types are marked ``bzm_pkg::``. A valid/ready pair
-transfers in a cycle where both are high. A valid never depends on the ready of
-the same cycle. Valid is never withdrawn, except on the
-outputs of I2 (``o_pass``, ``o_local``, ``o_far`` and ``o_rsp`` of
-``bzm_amo_hold``), which are the decision of the cycle and can change when the
-state they were formed from changes.
+Every block has ``i_clk`` and ``i_rst_n``. Records are those of ``bzm_amo_pkg``;
+``bzm_pkg`` types are marked ``bzm_pkg::``. A valid/ready pair transfers in a
+cycle where both are high. A valid never depends on the ready of the same cycle.
+Valid is never withdrawn, except on the outputs of I2 (``o_pass``, ``o_local``,
+``o_far`` and ``o_rsp`` of ``bzm_amo_hold``), which are the decision of the cycle
+and can change when the state they were formed from changes.
 
 The ``acquire`` flag of ``alu_op_t`` and ``amo_rsp_t`` is set for an ATOMIC or
 REDUCE whose semantics are ACQUIRE or ACQ_REL (``sem[0]``), and ``scope`` is the
@@ -124,14 +112,15 @@ bzm_amo_in
 
 The two-place stage with a registered ready, decode, checks, region lookup and
 class. The head is always place 0, and the younger request moves up when the head
-leaves, so ``o_dec`` comes straight from flops. Requests that need a release part (a RELEASE, or an atomic with RELEASE
-or ACQ_REL semantics) run its steps at the head of the stage, so ``o_dec_valid``
-stays low until they are done. The step machine issues one fence at a time.
-A plain RELEASE at DIE scope has only the drain step, so it is offered in any
-cycle at the head in which its requester is drained and below the release limit,
-and reaches the slice port in a+2 like a READ when nothing is in its way. Once
-offered it waits in ``STEP_DONE`` and stays offered until I2 takes it.
-Refused requests leave as error responses without reaching I2.
+leaves, so ``o_dec`` comes straight from flops. Requests that need a release part
+(a RELEASE, or an atomic with RELEASE or ACQ_REL semantics) run its steps at the
+head of the stage, so ``o_dec_valid`` stays low until they are done. The step
+machine issues one fence at a time. A plain RELEASE at DIE scope has only the
+drain step, so it is offered in any cycle at the head in which its requester is
+drained and below the release limit, and reaches the slice port in a+2 like a READ
+when nothing is in its way. Once offered it waits in ``STEP_DONE`` and stays
+offered until I2 takes it. Refused requests leave as error responses without
+reaching I2.
 
 ======================  =========  =====  =====================================================
 port                    dir        width  meaning
@@ -177,7 +166,8 @@ misses asks the buffer for ``i_alloc_entry`` in I2 and waits for its fetch in th
 queue. When a fetch fails, the atomic waiting on it is answered with error from
 here, and so is every local atomic of the same chunk queued behind it in line
 order, so the chunk is fetched once. Each entry keeps its chunk half and a local
-flag in flops for this. Other requests of the line behind it are retried as usual.
+flag in flops for this. Other requests of the line behind it are retried as
+usual, and a far atomic among them goes to the far engine.
 
 ======================  =========  =====  =====================================================
 port                    dir        width  meaning
@@ -312,17 +302,16 @@ port                    dir        width  meaning
 bzm_amo_alu
 ~~~~~~~~~~~
 
-Sixteen 32-bit lanes, paired for 64-bit types, in two stages
-(``bzm_amo_alu_fadd`` is the F32 adder, ``bzm_amo_alu_pkg`` its records). An
+Sixteen 32-bit lanes, paired for 64-bit types, in two stages (``bzm_amo_alu_fadd``
+is one lane of the F32 adder, ``bzm_amo_alu_pkg`` the adders both use). An
 operation taken in cycle t (L2) gives its ``o_wr_valid`` pulse and ``o_rsp_valid``
 in t+2, for integer and F32 operations alike, one write per operation, also when
-no byte changes. ``old`` misses every result written from the cycle of the L1
-read on, so the ALU forwards exactly those results of the same entry and never an
-older remembered one, because an entry can be freed and refilled with another
-chunk between two operations on it. An operation on the entry of the F32
-operation just taken waits one cycle. ``o_ready`` depends on ``i_rsp_ready`` and
-``i_op.entry`` in the same cycle, and the pipeline stalls while ``i_rsp_ready`` is
-low.
+no byte changes. ``old`` misses every result written from the cycle of the L1 read
+on, so the ALU forwards exactly those results of the same entry and never an older
+remembered one, because an entry can be freed and refilled with another chunk
+between two operations on it. An operation on the entry of the F32 operation just
+taken waits one cycle. ``o_ready`` depends on ``i_rsp_ready`` and ``i_op.entry``
+in the same cycle, and the pipeline stalls while ``i_rsp_ready`` is low.
 
 ======================  =========  =====  =====================================================
 port                    dir        width  meaning
@@ -389,15 +378,17 @@ bzm_amo_down
 ~~~~~~~~~~~~
 
 The pass queue (two places, registered ready), the tag pool, the bucket counts,
-the release counts per id, the table of parked acquire parts (8 entries with
-their responses), the arbiter into the slice port, the router of the slice's
-answers and the upstream response arbiter. Fences of ``bzm_amo_in`` enter the
-pass queue, so a release part never overtakes an earlier passed request. Fetches,
-writes and drops wait until their bucket's count is zero, and while one waits
-its bucket is blocked. The slice port takes, in order of priority: an own
-request whose bucket is clear, an acquire part, the pass queue. Upstream
-responses are chosen round robin among the slice's answers and the unit's own
-results.
+the release counts per id, the table of parked acquire parts (8 entries with their
+responses), the arbiter into the slice port, the router of the slice's answers and
+the upstream response arbiter. Fences of ``bzm_amo_in`` enter the pass queue, so a
+release part never overtakes an earlier passed request. Fetches, writes and drops
+wait until their bucket's count is zero, and while one waits its bucket is
+blocked. The slice port takes, in order of priority: an own request whose bucket
+is clear, an acquire part, the pass queue. The unit's own results are chosen round
+robin among their sources (refusals, failed fetches, local and far results,
+answered acquire parts). While one of them waits, the answer port takes nothing in
+the cycle after each slice answer it sends upstream, so that the waiting result
+enters the output queue.
 
 ======================  =========  =====  =====================================================
 port                    dir        width  meaning
@@ -449,9 +440,9 @@ port                    dir        width  meaning
 bzm_amo_csr
 ~~~~~~~~~~~
 
-APB registers, counters and the interrupt, as the interface specification
-gives them. Region writes are staged and committed by the slice's own
-``bzm_region_table``.
+APB registers, counters and the interrupt, as the Atomic and reduction unit
+interface specification gives them in section "Registers". Region writes are
+staged and committed by the slice's own ``bzm_region_table``.
 
 ======================  =========  =====  =====================================================
 port                    dir        width  meaning
@@ -484,7 +475,8 @@ Unit checks
 
 ``make amo-unit-test`` builds each check with Verilator and runs it in Verilator
 and in the simulator, on seed 1 (``AMO_UNIT_SEED``). Expected values are written
-into the checks from these notes and the interface specification.
+into the checks from these notes and the Atomic and reduction unit interface
+specification.
 
 ==========================  ================================================================
 target                      what it checks

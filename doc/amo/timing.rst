@@ -77,6 +77,15 @@ compound sum                                     0.05    -5.1
 compound sum                                     0.08    +8.5
 ===============================================  ======  ========================
 
+The last of these was also run with the unit's 40% budget on every port
+(``make amo-alu-synth AMO_ALU_SDC=syn/bzm_amo_top.sdc``): -35.5 ps at 10
+endpoints in the F32 first stage, with the layout estimate missing by 3 ps on an
+input to ``o_ready``. That case is a bound only, because inside the unit the
+operation comes from the buffer's L2 register. With the ALU's own budgets its
+second stage had +64.7 ps. These ALU-alone runs came before the one-hot
+correction of the leading-zero guess and the byte select of the F32 sum, and
+have not been repeated.
+
 The runs with a derate above 0 were made with the synthesis script changed by
 hand before the make variable existed. Runs of similar RTL move by tens of
 picoseconds, so single runs do not rank the two changes apart. Only the two
@@ -122,10 +131,7 @@ The runs on the integrated unit before the latest, oldest first:
 
 The ALU did not change from the second of these runs to the fourth, nor
 between the last two, so its figure moves by up to about 140 ps from one
-synthesis to the next. A run of the ALU on its own branch, with the far engine
-before its last pipelining, gave 505,117 cells, +25.9 ps worst in ``u_alu`` on
-the path from the buffer's L2 register into the F32 first stage, and an
-estimate met by 6 ps. The far request entries cost most
+synthesis to the next. The far request entries cost most
 of the growth: 16 to 32 added about 100,000 cells and 15,000 um2, and 32 to 40
 about 64,000 cells and 8,900 um2, nearly all of it in the entries' operand,
 compare and result registers. The far target of 32 outstanding atomics needs

@@ -167,11 +167,12 @@ far atomics outstanding                            ``amo-target-far``
 local atomic latency                               ``amo-target-latency``
 =================================================  ===========================
 
-One rule of the specification gives no cycle convention, and we check it as
-follows. An atomic accepted within a few cycles of the answer to a failed fetch
-of its chunk may fail with it or fetch the chunk again. We require the error for
-one accepted 8 cycles or more before that answer, and success for one accepted
-after every atomic that waited has been answered.
+The specification lets a local atomic accepted between the slice's answer to a
+failed fetch and the first error response either fail or fetch the chunk again
+(Atomic and reduction unit interface specification, section "Errors"). We
+require the error for one accepted 8 cycles or more before the slice's answer
+while nothing holds the request stage, and success for one accepted after every
+atomic that waited has been answered.
 
 We read two of the targets as follows. The hot reductions use 63 requesters,
 since id 63 is the unit's own. The far target needs a peak of 32 AXI atomics
@@ -185,18 +186,8 @@ and 13 of 13 in front of the slice with DROP, and ``dv/amo/known_issues.list`` i
 empty. ``make amo-targets`` meets all six targets, and ``make amo-coverage``
 gives 98.9% of lines and 98.7% of branches. The coverage figure leaves out the
 macro models and the RAM wrapper's tiling functions, as the slice's does
-(verification notes, section "Coverage"); before the exclusions matched the
+(Verification, section "Coverage"); before the exclusions matched the
 unit's file paths, the same runs gave 90.5% of lines.
-
-Before that, the testbench was brought up against a stand-in unit kept outside
-the repository, which performs every atomic far and one request at a time.
-Against it, alone, the use cases and the tests of A1, A3 and A4 pass, and in
-front of a slice with DROP the use cases 1 to 3 and the tests of A3 and A4 pass.
-Its missing buffer, registers, semantics and parallelism fail the others (the
-operation tests fail only because it answers too few requests to reach every
-operation and type). With deliberate faults in copies of the stand-in (no drop
-before a far atomic, unsigned INC for signed types, the old value of the wrong
-byte lanes) the operation test failed in each case.
 
 Limits of the testbench:
 
