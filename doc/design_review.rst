@@ -1,12 +1,14 @@
 Design review
 =============
 
-The plan was reviewed twice before and during the design. Reviewers worked
-concrete cases through it (requests that meet on one line, full queues, errors
-and resets in mid-operation) and recomputed its budgets. Each finding below was
+The plan was reviewed before the design and again during it, and later changes
+of the architecture had reviews of their own, each in a section below.
+Reviewers worked concrete cases through it (requests that meet on one line,
+full queues, errors and resets in mid-operation) and recomputed its budgets. Each finding below was
 checked, the plan was changed where the case held, and each row names the test
 or run that covers it. Tests are top-level tests of ``make test`` unless named
-otherwise; protocol model runs are in ``make model``.
+otherwise. Protocol model runs are listed in the protocol model notes, and
+the routine ones run in ``make model``.
 
 First review
 ------------
@@ -495,8 +497,9 @@ concern the notes and the scope of the proofs.
        case 1 as under one percent of its read bandwidth, with no make target.
        The only recorded run spans three timing changes.
      - low
-     - The notes give ``make uc1`` with 0.950 before and 0.941 after the three
-       changes together, and say that the read issue alone was not measured.
+     - The microarchitecture notes give only the extra cycle. ``make uc1``
+       gave 0.950 on the tree before the three changes and 0.941 after them
+       together. The read issue alone was not measured.
      - ``make uc1``
    * - I2
      - The timing notes tied the unchanged ordering rules to ``wb_order``, which
@@ -671,7 +674,7 @@ lint, elaboration, synthesis and the gate-level runs on it.
      - severity
      - fix
      - covered by
-   * - R1
+   * - RQ1
      - Full-size synthesis of the change misses the clock in the netlist view
        by 15.3 ps at one endpoint, from ``u_mshr.merge_r`` into CAM stage 2,
        with 6 ps left in the layout estimate. No replay queue cell is on the
@@ -680,12 +683,12 @@ lint, elaboration, synthesis and the gate-level runs on it.
      - Recorded in the timing notes and the known issues with the figures of
        the latest run.
      - ``make synth``
-   * - R2
+   * - RQ2
      - Figures of the notes still gave 32 places and a service bound of 33.
      - medium
      - Brought to 35 places and 36 cycles.
      - none
-   * - R3
+   * - RQ3
      - ``acquire_behind_queued_releases`` judged no acquire: its 48 writes and
        the releases behind them filled the port stage, so every acquire was
        taken after the holds were returned, and the test passed. It had been
@@ -694,27 +697,27 @@ lint, elaboration, synthesis and the gate-level runs on it.
      - The writes leave the releases their places and the port stage a place
        for the acquire, and a round whose acquire is not judged fails.
      - ``acquire_behind_queued_releases``
-   * - R4
+   * - RQ4
      - Elaboration warns that ``granted_r[update_r.slot]`` can read past the
        35 slots with a 6-bit slot code.
      - low
      - Not changed: the code names no slot only before reset, and an out of
        range read gives 0.
      - ``make elab`` (warning)
-   * - R5
+   * - RQ5
      - Behind 50 or more held writes the port stage is full, so an acquire is
        taken only once a B frees an entry.
      - low
      - Cannot be mended while ready does not depend on the request. Stated in
        the interface specification, "Replay service", and in the known issues.
      - ``acquire_replay_full`` (50 writes)
-   * - R6
+   * - RQ6
      - Acquires sent back for a fence slot still take the kept places (F1).
      - high
      - Not fixed, listed in the known issues.
      - ``fence_room_acquires_sent_back``, ``acquire_fences_queue_full``
        (known failures)
-   * - R7
+   * - RQ7
      - The queue's proof runs at 4 places, a power of two, so it never meets
        slot codes that name no slot. At 5 places the harness's watched slot
        could name one.
@@ -722,7 +725,7 @@ lint, elaboration, synthesis and the gate-level runs on it.
      - The harness assumes the watched slot is a slot. A run at 5 places with
        that assumption proved the service bound.
      - ``make formal`` (``fair_replay``)
-   * - R8
+   * - RQ8
      - The layout's reduced sizes keep 8 places, a power of two, in flops, so
        the layout never builds a queue of 35 or its two rows of RAM tiles. The
        reset gating of the queue's RAM changes the reduced netlist.

@@ -126,9 +126,12 @@ outputs     1500 ps after the edge, so 1000 ps        353 ps after the edge at t
             and setup
 ==========  ========================================  =========================================
 
-An input, ``i_rst_n`` included, must not change before 230 ps after the edge. A
-neighbour that drives it from a flop meets this when its own clock insertion is at
-least 200 ps and its clock-to-output delay at least 30 ps at each corner. The
+An input, ``i_rst_n`` included, must not change before 230 ps after the edge.
+The registers behind the inputs see the edge only after the slice's own clock
+insertion, and the layout repairs hold on the input paths against this figure
+alone, so an earlier change can break their hold. A neighbour that drives an
+input from a flop meets the requirement when its own clock insertion is at least
+200 ps and its clock-to-output delay at least 30 ps at each corner. The
 slice's own tree has a smallest insertion above 200 ps at both corners, so a
 neighbour on a tree like it meets the requirement without padding.
 
@@ -177,10 +180,12 @@ Reads
 
 A read returns the 64-byte chunk. A read that a sector holding poison (left by a
 failed fill) would serve under the scope rule below gets an error response. A
-read at a scope that the sector cannot serve misses and fetches it again, and a
-fill that succeeds clears the poison. A read that misses on a line listed in the
-failed-write table gets an error response without a downstream read, until the
-table is cleared by software.
+read at a scope that the sector cannot serve misses and fetches it again. A fill
+that succeeds clears the poison of every sector it fetched when its entry
+allocates a way (write-back and write-through policies) and is not superseded.
+A no-allocate fill (streaming or uncached) leaves the poison in place. A read
+that misses on a line listed in the failed-write table gets an error response
+without a downstream read, until the table is cleared by software.
 
 Scope of a read: a read at scope S is served from a valid sector only when the
 sector is dirty, or S is DIE, or the line was filled at scope S or wider since
@@ -932,5 +937,5 @@ encodings to software and to the testbench.
 Limits of this release
 ----------------------
 
-The features of the requirements are built. The README's known-issues list
-tracks the remaining misses of the stated figures.
+The features of the requirements are built. The remaining misses of the stated
+figures are listed in the README, section "Known issues".

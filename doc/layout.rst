@@ -2,7 +2,7 @@ Layout
 ======
 
 The slice is laid out whole, at reduced sizes, for ASAP7 with the OpenROAD flow
-scripts. The full slice (350,006 cells and 64 data macros in ``make synth``) is far
+scripts. The full slice (355,449 cells and 64 data macros in ``make synth``) is far
 past the 40,000 cells up to which a block is laid out as it ships, so ``make pnr``
 lays out the same top level with a smaller package. Every unit and every
 connection between units is placed and routed, and the RTL is the shipped RTL.
@@ -60,9 +60,9 @@ Why it stands for the full slice
   arrays that are tiles at full size fall under 4,096 bits and become flops: the
   target table, its list of free slots and the replay queue payload.
 
-The reduced slice is not under 40,000 cells (162,674 after synthesis on this
-release, against 350,006 at full size; 158,394 with 34,562 registers at a96a220,
-against 341,178 and 68,341). The data path keeps
+The reduced slice is not under 40,000 cells (162,777 after synthesis in the
+``make pnr`` run of section "Results", against 355,449 at full size; 158,394 with
+34,562 registers on an earlier tree, against 341,178 and 68,341). The data path keeps
 its full width, and its registers alone (the way outputs of the four banks, the
 bank write stages, the response queue and the fill and write buffer staging)
 come to nearly 12,000 of the registers. A smaller layout would have to narrow the line
@@ -164,10 +164,11 @@ Results
 Figures of ``make pnr`` at 2.5 ns, read by ``pnr/check.py``, for the RTL of this
 release (with the read-after-evict forward, the replay queue of 35 places, reads
 not held back by drops that write nothing and the zero data of error
-responses), run on commit dd2f531:
+responses), run on commit acfc71c. The commits after it change comments,
+documents, tests and make targets only:
 
 =================================  ==============  ==========================
-figure                             target          dd2f531
+figure                             target          acfc71c
 =================================  ==============  ==========================
 standard cells                                     203,611 (162,777 after
                                                    synthesis)
@@ -191,10 +192,10 @@ unrouted nets                      0               0 of 212,445
 routed netlist equal to the RTL    proved          proved
 =================================  ==============  ==========================
 
-The same constraints and settings gave, on commit f9d5572 (the larger replay
-queue without the change for drops), +119.2 ps and +47.6 ps of setup and hold
+The same constraints and settings gave, on a tree with the larger replay queue
+but without the change for drops, +119.2 ps and +47.6 ps of setup and hold
 slack at the slow corner and +688.4 ps and +15.0 ps at the fast corner, and on
-commit f6f713c (the replay queue still at 32 places) +61.7 ps and +60.4 ps, and
+a tree with the replay queue still at 32 places +61.7 ps and +60.4 ps, and
 +594.4 ps and +14.6 ps. Both had every net routed, no violation and the routed
 netlist proved equal, so the figures move by tens of picoseconds from one
 netlist to the next.
@@ -206,11 +207,11 @@ paths from the inputs against their minimum delay of 230 ps. The earliest output
 change counts from the clock edge at ``i_clk`` and is the hold that a neighbour
 capturing an output can rely on (interface specification, section "Port timing").
 
-On dd2f531 the tree builder reports 554.4 to 566.0 ps of insertion and 11.6 ps
+In that run the tree builder reports 554.4 to 566.0 ps of insertion and 11.6 ps
 of skew at the slow corner by the placement estimate. The hold repair found
 3,025 endpoints below 0 after the clock tree and added 11,093 buffers, and found
 1,379 after global routing and added 6,299 more. The worst hold path before
-repair was -290.0 ps at the request port stage, as on d37928a (-309.3 ps), and the worst setup path
+repair was -290.0 ps at the request port stage, as in an earlier run (-309.3 ps), and the worst setup path
 at the slow corner ran from ``u_wb.rd_idx_r`` through the select of the write
 data into ``o_wdata``, which fans out to 256 outputs.
 
@@ -257,21 +258,20 @@ sixth iteration (16,707 after the first routing, 96 after the fifth).
 Run time
 --------
 
-``make pnr`` runs outside the per-landing CI. With ``PNR_CORES=4``, on a machine
-whose eight cores other jobs were sharing, the run of the table above took 12
-minutes from start to the check, and the flow alone 8.2 minutes in at most 3.9 GB
-of memory:
+``make pnr`` runs outside the per-landing CI. With ``PNR_CORES=3``, on a machine
+whose eight cores a synthesis run, the protocol models and testbench builds were
+sharing, the run of the table above took 24 minutes from start to the check:
 
 =======================================  ==========
 step                                     minutes
 =======================================  ==========
-package reduction, lint and synthesis    0.6
-floorplan and macro placement            0.2
-global placement and resizing            1.1
-detailed placement                       0.2
-clock tree and its timing repair         1.1
-global route and its timing repair       2.1
-detailed route                           1.3
-fill and final report                    1.5
-sign-off report and equivalence          2.2
+package reduction, lint and synthesis    1.1
+floorplan and macro placement            0.4
+global placement and resizing            2.9
+detailed placement                       1.6
+clock tree and its timing repair         3.5
+global route and its timing repair       3.9
+detailed route                           4.1
+fill and final report                    3.0
+sign-off report and equivalence          3.3
 =======================================  ==========

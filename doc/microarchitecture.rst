@@ -361,7 +361,7 @@ registered, so ``o_t2`` leaves registers.
                                         one of them
 ``writer_valid``, ``writer_entry``      the unfilled allocating entry of the line that is
                                         not superseded
-``writer_started``, ``writer_fetch``    it has taken a fill beat (no longer used by the
+``writer_started``, ``writer_fetch``    it has taken a fill beat (not used by the
                                         decision), and its fetch sectors
 ======================================  ==================================================
 
@@ -707,10 +707,7 @@ Reads:
   oldest-slot pointer and the turn bit are kept in four copies, each of which
   drives a quarter of the AR word.
 * A read takes one cycle more from the MSHR file to AR than with the check in
-  the handshake cycle, because the slot sits between them. ``make uc1`` gave a
-  read bandwidth of 0.950 before and 0.941 after this change, which was made
-  together with the fence event copies and the tag array pause. The cost of the
-  read issue alone was not measured.
+  the handshake cycle, because the slot sits between them.
 * ARID is the MSHR entry, one burst in flight per entry. R beats pass a
   two-register skid buffer and are routed to the fill port with their sector.
   R beats and forwarded beats take turns on the fill port when both wait.

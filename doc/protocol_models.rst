@@ -49,6 +49,10 @@ which answers every target with an error and poisons the sectors it fetched.
 Poison is a flag per sector: a read of a poisoned sector gets an error, a
 write of the whole sector clears it, and evictions, walks and drops leave
 poisoned dirty sectors behind. A failed fill writes no data into the line.
+The model answers every read of a valid poisoned sector with an error,
+whatever its scope, while the slice lets a read at a scope that the sector
+cannot serve miss and fetch it again (interface specification, section
+"Reads"). The refetch is therefore checked only in simulation.
 
 The forwarding rule is checked only in part by the message model, whose lines
 have two sectors and whose steps are whole messages. It leaves out:
@@ -61,7 +65,7 @@ have two sectors and whose steps are whole messages. It leaves out:
   the entry allocated in the cycle before, the wait of a second forward in
   part while one is open and the choice of the fill's last flag;
 * every cycle-level view of it, because the pipeline model serves no read from
-  evicted data and has no errors. It was not extended for forwarding.
+  evicted data and has no errors.
 
 These windows are covered instead by the ``wb_order`` and ``wb_issue`` proofs
 (verification notes, section "Formal proofs"), which check the forward source,
@@ -82,7 +86,7 @@ queue are checked only by the queue's proof and in simulation.
 Each model names, at the top of its file, what it leaves out. Rules that the
 microarchitecture leaves open are switches (constants) in the model. The
 default of each switch is the rule we settled on, and the other value
-reproduces a counterexample below. ``run.sh NAME CONSTANT=VALUE ...`` builds a variant.
+reproduces a counterexample below. ``make model-run MODEL_ARGS="NAME CONSTANT=VALUE ..."`` builds and runs a variant.
 
 What the models check
 ---------------------
@@ -132,12 +136,12 @@ The message model has four configurations (``CONFIG``): 1, both lines
 write-through; 2, the data line streaming or uncached; 3, the data line
 write-back, later changed to write-through; 4, the data line uncached, with
 requests to the data line only. ``OPS`` bounds the requests of all
-requesters together. ``make model`` runs the rows
-marked routine. Times were measured on one core of the development machine,
-with other jobs running.
-
-Exploration times below exclude about 20 seconds to generate and compile each
-verifier.
+requesters together. ``make model`` runs the rows marked routine, and
+``make model-run MODEL_ARGS="..."`` runs any row with the arguments of its first column. Times are wall-clock seconds of exploration on one core of a machine shared with
+other jobs, without the 20 seconds or so that each verifier takes to generate and
+compile. They vary with the load of the machine by a factor of several, and the
+five-minute limit counts wall-clock time, so a routine run near the limit is
+repeated on a quiet machine before it counts.
 
 ===========================================  =========  ===========  ========  =========================
 run (``run.sh`` arguments)                   states     rules fired  time (s)  result
@@ -158,38 +162,16 @@ run (``run.sh`` arguments)                   states     rules fired  time (s)  r
 ``scope_msg CONFIG=3 OPS=4 SUP_UNION=0``     3,580,000  10,358,807   300       stopped at the time limit
 ``pipeline FWD_EPOCH=0 START_PARTIAL=0``     1,052,045  2,381,920    73        no error
 ``scope_msg CONFIG=3 DROP_WAIT_LINE=0``      1,351,997  4,319,192    118       no error
-``scope_msg CONFIG=3 WB_ERRORS=0``           1,666,665  5,253,274    149       no error
+``scope_msg CONFIG=3 WB_ERRORS=0``           1,718,566  5,413,674    200       no error
 ===========================================  =========  ===========  ========  =========================
 
-The four routine ``scope_msg`` rows were measured with forwarding from evicted
-data and write-back errors in the model, two runs at a time beside other jobs.
-Only configuration 3 has dirty lines, so only its count changed: forwarding
-raised it from 1,340,655 to 1,666,665 states (``WB_ERRORS=0``), and errors to
-2,255,124. With the build that run takes about 231 seconds, so on a loaded
-machine it comes close to the time limit.
-
-The four routine ``scope_msg`` rows were measured again, one run at a time
-beside one other job, once a drop entry without sectors no longer counted as
-an outstanding write for reads. Reads may then issue or take sectors from an
-eviction while such a drop waits, which raised every count by 1 to 3 percent.
-
-The ``DROP_WAIT_LINE=0`` row was
-measured with drops in the model, with one or two other jobs of ours running on the
-machine. Drops raised the state counts by a quarter to two fifths. The
-routine ``pipeline`` row was measured with the model in its present form,
-which has write-back line 1, the superseding rules of this release, the hold of
-a handed-over write target (``WT_HOLD``) and the invariant that every
-acknowledged write is in the way, the write buffer or memory. That run took 154
-seconds of exploration (179 seconds with the build) on a machine loaded by
-several other jobs. The ``WAIT_SUP=0 WAIT_WT=0`` row was measured before the
-hold was added. ``pipeline SUP_CLOSE=0`` was measured before
-write-back line 1 was added, and the other rows predate the superseding rules.
-The routine ``pipeline`` run took 133 seconds on a lightly loaded machine. With
-the machine loaded about four times over, the same run, the same state count,
-took 591 seconds of exploration and passed only with ``MODEL_TIMEOUT=900``, and
-``scope_msg CONFIG=4 NREQ=3`` stopped at the 300-second limit. The time limit
-counts wall-clock seconds, so a routine run must be repeated on a quiet machine
-before it counts.
+The routine rows and the ``WB_ERRORS=0`` row were run on the model files of
+this tree. The other rows were run on earlier versions of the files and have not
+been repeated on these, so their counts are not those of the present models.
+Among them, the ``pipeline`` rows below the routine one lack some of the
+superseding rules, write-back line 1 or the hold of a handed-over write target
+(``WT_HOLD``), and the ``scope_msg`` rows lack forwarding and write-back
+errors, and all but ``DROP_WAIT_LINE=0`` lack drops as well.
 
 ``DROP_WAIT_LINE=0`` lets a drop wait only for entries that fetch one of its
 sectors, will read one from the array for a read target, or hold its
@@ -199,29 +181,27 @@ no-allocate entry that copied the sector, needs a valid sector in a streaming
 or uncached region and four requests, which the routine configurations do not
 reach, so the slice keeps the wider wait on reasoning alone.
 
-The rule that a handed-over write target takes the status of the fill that
-carries its bytes (interface specification, section "Superseding") left both
-models unchanged. The pipeline model leaves out errors, and in the message
-model only a failed write-back fails a fill, while an entry with write targets
-is never superseded there, so the rule has nothing to decide in either. The routine ``pipeline`` run
-was repeated on this tree and explored the same 1,591,833 states
-in 119 seconds with no error. The rule is checked in simulation instead, by
+Neither model decides the rule that a handed-over write target takes the
+status of the fill that carries its bytes (interface specification, section
+"Superseding"). The pipeline model leaves out errors, and in the message model
+only a failed write-back fails a fill, while an entry with write targets is
+never superseded there. The rule is checked in simulation instead, by
 ``supersede_wt_answer_follows_fill`` and the scoreboard.
 
 The pipeline model follows the RTL in letting a write join the line's writer
 as a write target only when the writer fetches every sector the write touches
-and none of them is valid. With and without that condition the routine run
-explores the same 1,591,833 states (117 and 120 seconds, no error), because in
-the model a write of line 1 touches sector 0 alone and never meets a fill of a
-valid sector 0. The model therefore does not exercise the condition, and
-``write_target_spans_valid_sector`` covers it in simulation.
+and none of them is valid. In the model a write of line 1 touches sector 0
+alone and never meets a fill of a valid sector 0, so the routine run explores
+the same states with and without that condition. The model therefore does not
+exercise the condition, and ``write_target_spans_valid_sector`` covers it in
+simulation.
 
 The same holds for the rule that a write-back write which must fetch and also
 touches a valid sector lets the fill go first: a write of line 1 that must
-fetch touches only the invalid sector 0, so the model never reaches the case,
-and it was neither changed nor run again for it. A partial write into a
-poisoned sector is answered with an error. Poison is outside the pipeline
-model, and the message model writes whole sectors, so neither reaches it.
+fetch touches only the invalid sector 0, so the model never reaches the case.
+A partial write into a poisoned sector is answered with an error. Poison is
+outside the pipeline model, and the message model writes whole sectors, so
+neither reaches it.
 ``write_error_on_valid_sector`` and ``write_into_poisoned_sector`` cover the
 two rules in simulation.
 
@@ -231,19 +211,15 @@ stopped undecided at the time limit, so the slice keeps both waits.
 
 The routine runs use three requests in all (``OPS=3``). The message model has
 three MSHR entries and two write buffer entries, and the pipeline model two
-entries and one write buffer entry. The rows below the routine ones were run
-before the models' last edits, which changed only the superseding assertion,
-the lines used in configuration 4 and the pipeline's start states, and before
-the message model gained forwarding and write-back errors, which change only
-configuration 3. The ``WB_ERRORS=0`` row was run with the present model.
+entries and one write buffer entry.
 
 Counterexamples
 ---------------
 
-Every counterexample below was reproduced with the final model files. The
-search is breadth first, so each trace is a shortest one. The rules added for
-forwarding and write-back errors change the order of the search, so M1 to M7
-are now found after more states than before, with the same traces.
+M1 to M9 and P4 to P7 are reproduced with the model files of this tree. P1 to
+P3 come from an earlier version of the pipeline model, without fill beats and
+the superseding rules, and have not been run on the present one. The search is
+breadth first, so each trace is a shortest one.
 
 =====  =====================================================  ================================  =========
 trace  run (``run.sh`` arguments)                             failed check                      states
@@ -266,16 +242,12 @@ P6     ``pipeline SUP_WT_COPY=0``                             target without dat
 P7     ``pipeline WT_HOLD=0``                                 acknowledged write not held       410,011
 =====  =====================================================  ================================  =========
 
-P1 to P3 were reproduced before the pipeline model gained fill beats and the
-superseding rules, and have not been run again since. P4 to P6 were found with
-the model in its present form, which has write-back line 1.
-
 Each trace lists requests at the point where they are ordered. R0 to R2 are
 requesters (one per group), E0 and E1 are MSHR entries, and line 0 is the data
 line. Versions are 0 for the initial memory contents and 1 for the remote
 write.
 
-M1: late fill of an older entry (``SUPERSEDE=0``, design review finding 1)
+M1: late fill of an older entry (``SUPERSEDE=0``, design review, first review, row 1)
   R1 reads line 0 sector 1 at DIE and allocates E0, whose AR reads version 0.
   The remote writer writes version 1 and releases at DEVICE. R0 acquires at
   DEVICE (nothing to wait for) and reads sector 1 at DEVICE, which allocates E1.
@@ -302,8 +274,7 @@ M4: a write to a polled uncached flag is passed (``CONFIG=4 NREQ=3 NA_WAIT=1 WRI
   In an uncached region R1 reads sector 1 and allocates E0. R2 writes sector 1
   and waits for E0. R0 reads sector 1 after the write was accepted and
   allocates E1, so when E0 completes the write waits for E1. With readers
-  taking turns this repeats without end. This is the first case of the second
-  design review.
+  taking turns this repeats without end. This is row S1 of the design review.
 
 M5: the same starvation on a write-through line (``CONFIG=1 NREQ=3 WRITE_FIRST=0``)
   R1 reads line 0 sector 1 at DIE and allocates E0. R2 writes sector 1 and waits
@@ -316,7 +287,7 @@ M6: dirty data after leaving write-back (``CONFIG=3 POLICY_DRAIN=0``)
   changed to write-through and the change takes effect at once. The remote
   writer writes version 2 and releases at DEVICE. R0 acquires at DEVICE and
   reads sector 1 at DEVICE, which hits the dirty sector and returns version 1.
-  This is the second case of the second design review.
+  This is row S2 of the design review.
 
 M7: a superseded entry without the data of a dirty sector (``CONFIG=3 OPS=4 SUP_ARRAY=0``)
   In a write-back region R1 writes sector 1 (dirty). R0 reads sectors 0 and 1
@@ -383,10 +354,10 @@ P4: superseded after its first beat (``pipeline FB_ALL=0``)
   arrives and is written into the way only. R0 reaches T2, cannot merge into
   the DIE entry, allocates E1 and supersedes E0. E0's last beat goes to its
   fill buffer line, and its walk answers R1 for sector 0 from a fill buffer
-  sector that was never written. This is the fifth case of the second design
-  review. The earlier rule made R0 wait for E0 (``SUP_WAIT=1``). We now write
-  every beat of an allocating entry into its fill buffer line as well, so the
-  read allocates at once.
+  sector that was never written. This is row S5 of the design review. The
+  slice writes every beat of an allocating entry into its fill buffer line as
+  well, so the read allocates at once. ``SUP_WAIT=1`` makes the read wait for
+  E0 instead.
 
 P5: write targets left behind by the new entry (``pipeline SUP_WT=0``)
   The way is empty and line 1 is write-back. R0 writes part of line 1 sector 0,
@@ -419,10 +390,10 @@ P7: handed-over write target answered before the line holds it (``pipeline WT_HO
 Claims that the models confirm
 ------------------------------
 
-Two rules that we first expected to need were switched off and no
-counterexample was found within the bounds above. Both follow from the rule
-that every fill leaves a line uniformly fresh, so an allocating entry fetches
-every clean sector of its line.
+Two rules that the microarchitecture states are switched off, one switch each,
+and no counterexample is found within the bounds above. Both follow from the
+rule that every fill leaves a line uniformly fresh, so an allocating entry
+fetches every clean sector of its line.
 
 * A new allocating entry never needs to close an older open entry of its own
   line and scope (``CLOSE_SAME=0``, 2.9 million states). At most one entry per
@@ -432,16 +403,16 @@ every clean sector of its line.
   over fetch (``SUP_UNION=0`` asserts it). The stated reason, "those are
   invalid or stale", holds for entries that are not yet superseded. An entry
   superseded once has no array writes left, and by the time a third entry is
-  made one of its sectors may have become dirty, which an earlier form of the
-  assertion caught. On write-back lines the run stopped at the time limit
-  after 3.6 million states without a counterexample, so this claim is checked
-  in full only for write-through lines.
+  made one of its sectors may have become dirty, so the assertion leaves out
+  entries that are already superseded. On write-back lines the run stopped at
+  the time limit after 3.6 million states without a counterexample, so this
+  claim is checked in full only for write-through lines.
 
 Decisions
 ---------
 
-The microarchitecture was silent or ambiguous on these points. Each decision
-is a rule below.
+The plan leaves these points open or ambiguous, and the models decide them.
+Each decision is a rule below.
 
 * Pending, for an acquire, means unfilled. An entry whose last beat is written
   no longer holds an acquire, although its walk goes on.
@@ -456,10 +427,10 @@ is a rule below.
   do not wait for its read targets. The copy is safe only because a superseded
   entry takes no later targets (next point). The pipeline model checks this
   form.
-* A superseded entry is closed to merges (the fourth case of the second design
-  review). A read that merged into it would be answered from its fill buffer
-  line, without the bytes of a write target that joined the newer entry or of
-  a write performed after the copy.
+* A superseded entry is closed to merges (design review, row S4). A read that
+  merged into it would be answered from its fill buffer line, without the
+  bytes of a write target that joined the newer entry or of a write performed
+  after the copy.
 * Every beat of an allocating entry goes to its fill buffer line as well as to
   the way, so an entry can be superseded whether or not its fill has begun, and
   the read that supersedes it never waits (P4). A beat in the cycle of the
@@ -474,15 +445,16 @@ is a rule below.
   allocating entry of its line, whether or not that entry is closed.
 * A write to a write-through, streaming or uncached region waits for the
   no-allocate entries of its line that fetch or copied one of its sectors
-  (rule 7). Whether "a pending entry will fill" included no-allocate entries was
-  the ambiguity behind the first review case.
-* The message model encodes an earlier form of that rule by default
-  (``NA_WAIT=0``, ``NA_CLOSE=1``), in which such a write does not wait, because
-  a no-allocate fill never writes the array, and instead closes every open
-  no-allocate entry that covers its sectors (M3). ``NA_WAIT=1`` makes the write
-  wait for every no-allocate entry of its line that fetches or copied one of its
-  sectors, open or closed, until the entry is freed, which is longer than the
-  slice waits. The model has been run with it only as
+  (rule 7), whatever the requesters and groups of the write and of the reads.
+  Whether "a pending entry will fill" includes no-allocate entries is the
+  ambiguity behind row S1 of the design review.
+* The message model does not encode rule 7 by default. With ``NA_WAIT=0`` and
+  ``NA_CLOSE=1`` such a write does not wait, because a no-allocate fill never
+  writes the array, and instead closes every open no-allocate entry that covers
+  its sectors (M3), so its routine runs check that rule and not the slice's.
+  ``NA_WAIT=1`` makes the write wait for every no-allocate entry of its line
+  that fetches or copied one of its sectors, open or closed, until the entry
+  is freed, which is longer than the slice waits. The model has been run with it only as
   ``scope_msg CONFIG=4 NREQ=3 NA_WAIT=1`` in the table above.
 * A queued write blocks later reads of its sectors whatever the region's
   policy, because the starvation also occurs on write-through lines (M5).
@@ -497,10 +469,10 @@ is a rule below.
 Second design review
 --------------------
 
-Write to a polled uncached flag (case 1)
-  The rules as first written show the starvation. With three requesters, a polling
-  read allocates E0, the write waits for E0, and a newer polling read allocates
-  E1 past it (M4). The same happens on a write-through line when the polling
+Write to a polled uncached flag (row S1)
+  Without the fix the models show the starvation. With three requesters, a
+  polling read allocates E0, the write waits for E0, and a newer polling read
+  allocates E1 past it (M4). The same happens on a write-through line when the polling
   reads alternate scopes (M5), so the fault is not confined to uncached
   regions. The suggested fix (later reads of the sector wait behind the queued
   write, neither merging nor allocating) removes both counterexamples. We keep
@@ -508,35 +480,34 @@ Write to a polled uncached flag (case 1)
   entries as well (rule 7), so the fix is also what keeps the uncached flag
   write from starving.
 
-Dirty data left by a write-back region (case 2)
-  The rules as first written show it (M6): a dirty sector hits for a device read
-  after a device acquire and returns data older than the remote write. The
-  eviction of the same sector would later overwrite the remote write in memory.
+Dirty data left by a write-back region (row S2)
+  Without the fix the message model shows it (M6): a dirty sector hits for a
+  device read after a device acquire and returns data older than the remote
+  write. The eviction of the same sector would later overwrite the remote write in memory.
   The suggested fix (drain requests that captured the old policy, walk the
   region's tags writing back and cleaning dirty sectors, report the change
   complete after the last B) removes it. The model walks one line.
 
-Read merging into a superseded entry (case 4)
-  With superseding built, a read could merge into the open, superseded DIE
-  entry of its line after its requester's write-back write joined the newer
-  entry as a write target, and be answered from the old entry's fill buffer
-  line without the write. Superseded entries take no merges, so the read merges
-  into the newer entry or allocates. The pipeline model has no write targets,
-  so its switch ``SUP_CLOSE=0`` can show only the form in which a write
-  performed after the copy is missed. That form needs five requests from three
-  requesters (a DEVICE read, a SYSTEM read that supersedes its entry, a write,
-  a SYSTEM acquire that leaves the DEVICE entry open, and a DEVICE read), so at
-  the routine bounds the switch explores the same states as the default and
-  finds nothing. The case is left to the directed test. The model has had
-  write targets since then, and ``SUP_CLOSE=0`` has not been run again.
+Read merging into a superseded entry (row S4)
+  Without the close, a read can merge into the open, superseded DIE entry of
+  its line after its requester's write-back write joined the newer entry as a
+  write target, and be answered from the old entry's fill buffer line without
+  the write. Superseded entries take no merges, so the read merges into the
+  newer entry or allocates. The ``SUP_CLOSE=0`` row of the table above comes
+  from a version of the pipeline model without write targets, which can show
+  only the form in which a write performed after the copy is missed. That form
+  needs five requests from three requesters (a DEVICE read, a SYSTEM read that
+  supersedes its entry, a write, a SYSTEM acquire that leaves the DEVICE entry
+  open, and a DEVICE read), so at the routine bounds the switch explores the
+  same states as the default and finds nothing. The switch has not been run on
+  the present model, and the case is left to the directed test.
 
-Entry superseded during its fill (case 5)
+Entry superseded during its fill (row S5)
   An entry whose first beats are already in the array would answer them from a
-  fill buffer line that lacks them (P4). The first fix made the read wait for
-  the older fill. Every beat now goes to the fill buffer line as well, and the
-  read supersedes the entry at once.
+  fill buffer line that lacks them (P4). Every beat goes to the fill buffer
+  line as well, and the read supersedes the entry at once.
 
-Interleaved R beats and the fill buffer (case 3)
+Interleaved R beats and the fill buffer (row S3)
   Neither model counts fill buffer slots. Both assume that an R beat is never
   held for a slot, which is true with 128 line slots indexed by MSHR entry, the
   size the design takes.

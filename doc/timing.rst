@@ -14,9 +14,9 @@ Latest run
 
 The slice is synthesized for paths 8% longer than its layout estimate (the make
 variable ``SYNTH_DERATE``, 0.08), and the reports time the netlist at the clock
-of the constraints. The last ``make synth`` on the current RTL, with the replay
-queue at 35 places and reads no longer held back by drops that write nothing,
-gives 355,449 cells (70,200 registers). The layout estimate, with the derate,
+of the constraints. The last ``make synth``, on commit acfc71c (the RTL of this
+release, with the replay queue at 35 places and reads not held back by drops
+that write nothing), gives 355,449 cells (70,200 registers). The layout estimate, with the derate,
 meets the clock with 6 ps to spare. The netlist view misses it by 56.5 ps at 7
 endpoints, the bits of one entry's ``successor_r`` in ``bzm_mshr``, reached from
 the T2 tag entries through the T2 decision. This miss is listed in the known
@@ -50,7 +50,7 @@ synthesized for paths 12% longer (``make synth SYNTH_DERATE=0.12``) gave
 the changed logic, so we read the miss as the same movement of tens of
 picoseconds that earlier runs showed (section "Repeatability").
 
-The run on commit f6f713c, before these two changes, gave 350,006 cells and met
+The run on the tree before these two changes gave 350,006 cells and met
 the clock in both views, with 22.4 ps to spare in the netlist view (from
 ``u_req.t2_entries_r[639]`` into ``u_scope.slot_r``) and 16 ps by the estimate.
 

@@ -2186,3 +2186,6 @@ On a netlist of 347,163 cells, from the RTL before the read-after-evict forward 
 partly dirty lines and the replay queue places kept for acquires, ``make gates``
 passed again: 12 responses checked by ``smoke``, and 421 cycles with 5 read and
 1 write bursts from unknown values, with the ready first high in cycle 257.
+On the netlist of this release (355,449 cells, ``make synth`` on commit
+acfc71c), ``make gates`` passed with the same figures, the netlist testbench
+built in 66 s, ``smoke`` in 2 s and the run from unknown values in 4 s.

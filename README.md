@@ -78,9 +78,8 @@ reduction unit that sits in front of it (see its section below).
 - Counters for merges, acquire stall cycles, downstream read and write bytes,
   allocations per group and errors.
 
-The interface is specified in the Bazaruto-MSHR interface specification
-(`doc/interface.rst`) and the units in Microarchitecture and unit interfaces
-(`doc/microarchitecture.rst`).
+The interface is specified in the Bazaruto-MSHR interface specification and the
+units in Microarchitecture and unit interfaces, both in `doc/`.
 
 ## Measured results
 
@@ -122,9 +121,9 @@ cache that speaks the slice's request protocol and its sector drop. Upstream it
 takes the slice's requests plus ATOMIC, which returns the old values, and
 REDUCE, which returns an acknowledgement. Downstream it is a master of the same
 protocol, and it has its own AXI4 master for far atomics and its own APB
-registers. Its specification is the Atomic and reduction unit interface specification
-(`doc/amo/interface.rst`), and its units are described in the unit's
-microarchitecture notes (`doc/amo/microarchitecture.rst`).
+registers. Its specification is the Atomic and reduction unit interface specification, and
+its units are described in the unit's microarchitecture notes, both in
+`doc/amo/`.
 
 ```
   request port                                            response port
@@ -156,13 +155,13 @@ microarchitecture notes (`doc/amo/microarchitecture.rst`).
 - RELAXED, ACQUIRE, RELEASE and ACQ_REL semantics at DIE, DEVICE and SYSTEM
   scope, built from releases and acquires the unit sends to the slice, which it
   counts against the slice's limit of three releases per requester.
-- Plain requests pass in order with two cycles added on the way in and one on
-  the way out, unless they meet a chunk in use, in which case they wait in the
-  hold queue, or meet a RELEASE that waits at the head of the request stage.
-  A RELEASE waits there while an earlier request of its requester is in the
-  hold queue, a far atomic of it is outstanding or it has three releases
-  outstanding, and a DEVICE or SYSTEM release also for the unit's own writes
-  and its own RELEASE.
+- Plain requests pass in order with at most two cycles added on the way in and
+  one on the way out, unless they meet a chunk in use, in which case they wait
+  in the hold queue, or a RELEASE that waits at the head of the request stage.
+  A DIE RELEASE waits there only while its requester has a request in the hold
+  queue, a far atomic queued or outstanding, or three releases outstanding, and
+  a DEVICE or SYSTEM release also for the unit's own writes and its own
+  RELEASE.
 - The unit's own writes copy the dirty bytes when issued, so atomics on a chunk
   never wait for them; a dirty age limit bounds how long bytes stay in the unit.
 
@@ -221,9 +220,9 @@ notes), `syn/` (constraints), `pnr/` (layout settings and checks), `tools/`
 | An acquire with an empty wait can wait behind acquires sent back for a fence slot | when every fence slot is taken, by releases waiting for their B or by acquires waiting on a held fill, acquires that wait on a pending fill are sent back into the three replay queue places kept for acquires, and when writes fill the rest of the queue, a later acquire with an empty wait waits for a place: 211 and 309 counted cycles in `fence_room_acquires_sent_back` and `acquire_fences_queue_full` (listed failures of `make test`). Admitting it without a place needs its wait known in S0, which a merge-mode change before T2 can alter (Design review, row F1) |
 | An acquire behind 50 or more held writes waits at the request port | the port's ready does not depend on the request, and 16 write buffer entries, 32 replay queue places and the two places of the port stage hold 50 writes, so an acquire offered behind them is accepted only once a B frees an entry; behind 49 or fewer it is accepted and answered within 8 cycles (`acquire_replay_full`) |
 | Two combinations of pipeline events can answer an acquire in 9 cycles | found by reasoning and not simulated: the end of a T2 hold for an MSHR entry followed by a due scrubber visit, or a tag write pause on top of a clean and a scrubber visit (Design review, row F3) |
-| Reads of partly dirty evicted lines are served one at a time | a read that takes sectors from an eviction and needs a downstream read for the others waits while an earlier such read is outstanding, and a read whose line has an older write holding a sector that the newest eviction lacks waits for every B as before |
+| Reads of partly dirty evicted lines are served one at a time | a read that takes sectors from an eviction and needs a downstream read for the others waits while an earlier such read is outstanding, and a read whose line has an older write holding a sector that the newest eviction lacks waits for the Bs of its line's writes, as any read not served from evicted data does |
 | Output hold is not constrained | the outputs have a minimum delay of 0, so a neighbour's hold is not checked by the layout; it reports the earliest output change per corner instead, which at the fast corner lies only 25 ps above the latest clock insertion of the slice's own tree (353.3 against 328.1 ps in the last `make pnr`), so a neighbour on such a tree needs hold padding or a capture flop with a hold below 25 ps (interface specification, "Port timing") |
 | The gate-level runs check function only | both runs are zero-delay with timing checks off, and the run from unknown values drives a short AXI sequence with no error responses or backpressure |
 | The atomic unit has no layout, mutant table or list of cover points | these sign-off steps of the slice have not been built for the unit yet; its line and branch coverage is measured (`make amo-coverage`) |
-| The atomic unit's scoreboard bounds its search of orders | a run fails past 60,000 orders, so its random tests keep at most four requests in flight where different operations meet on one word; the slice-port model has no fills in flight or evictions (Atomic and reduction unit verification) |
+| The atomic unit's scoreboard bounds its search of orders | a run fails past 60,000 states, so its random tests keep at most four requests in flight where different operations meet on one word; the slice-port model has no fills in flight or evictions (Atomic and reduction unit verification) |
 | A release through the atomic unit stops the requesters behind it | a release part keeps the head of the unit's request stage until its releases are answered, so a release at DEVICE or SYSTEM scope holds every later request for a round trip to memory; no release throughput is specified (Atomic and reduction unit microarchitecture, "Known limits") |
