@@ -23,15 +23,6 @@ void prompt_setup(Harness& h) {
   fast_slave(h);
 }
 
-// Requests back to back and memory answering in a fixed 20 cycles, for the acquires' bound
-void acquire_setup(Harness& h) {
-  prompt_setup(h);
-  h.request_idle = 0.0;
-  watch_fence_answers(h);
-  h.mem->config.fixed_latency = true;
-  h.mem->config.fixed_cycles = 20;
-}
-
 // Waits at most `limit` cycles for the port to take every request waiting for it.
 void wait_port_empty(Harness& h, uint64_t limit) {
   for (uint64_t start = h.cycle; h.queued() && !h.stop() && h.cycle - start < limit;) h.tick();
@@ -172,7 +163,7 @@ BZM_TEST(acquire_replay_full) {
 // every 10 cycles. The walk's write-backs then find every entry busy. Every write is full-sector, so no AXI read is issued and every acquire's
 // wait is empty. Each must be answered within 8 cycles of its acceptance.
 BZM_TEST(acquire_walk_buffer_busy) {
-  acquire_setup(h);
+  acquire_bound_setup(h);
   constexpr int kBurst = 48;
   constexpr int kQueuePlaces = 32;  // replay queue places open to port reads, writes and drops
 
@@ -313,7 +304,7 @@ BZM_TEST(acquire_fences_waiting) {
 // when the port takes it while all this is held, it must be answered within 8 cycles of its
 // acceptance.
 BZM_TEST(acquire_fences_queue_full) {
-  acquire_setup(h);
+  acquire_bound_setup(h);
   int round = 0;
   uint64_t next_line = line_of(kWtBase) + 2000;
   for (int waiting : {16, 17, 18, 19, 20}) {
@@ -347,7 +338,7 @@ BZM_TEST(acquire_fences_queue_full) {
 // requester then has an empty wait, and the port stage has a place for it, so it must be taken
 // while all this is held and answered within 8 cycles of its acceptance.
 BZM_TEST(acquire_behind_queued_releases) {
-  acquire_setup(h);
+  acquire_bound_setup(h);
   uint64_t next_line = line_of(kWtBase) + 3000;
   int judged = 0, rounds = 0;
   for (int releasers = 2; releasers <= 5 && !h.stop(); ++releasers) {
@@ -679,9 +670,7 @@ void tick_to(Harness& h, uint64_t cycle) {
 // their access phase in the cycle of a B error and in the cycle after it, and the first must
 // keep the error while the second drops it.
 BZM_TEST(counter_write_error_timing) {
-  prompt_setup(h);
-  h.mem->config.fixed_latency = true;
-  h.mem->config.fixed_cycles = 20;
+  fixed_memory_setup(h, 20);
   CounterEvents events(h);
   events.clear();
 
@@ -748,9 +737,7 @@ BZM_TEST(counter_write_error_timing) {
 // an allocation at T2, no earlier than the third cycle after acceptance, and an allocation
 // before the AR of its entry.
 BZM_TEST(counter_event_timing) {
-  prompt_setup(h);
-  h.mem->config.fixed_latency = true;
-  h.mem->config.fixed_cycles = 30;
+  fixed_memory_setup(h, 30);
   CounterEvents events(h);
   events.clear();
   char when[96];

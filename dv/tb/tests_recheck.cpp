@@ -25,14 +25,6 @@ void quick_slave(Harness& h) {
   fast_slave(h);
 }
 
-// Memory answering in a fixed number of cycles
-void fixed_setup(Harness& h, int cycles) {
-  standard_setup(h);
-  quick_slave(h);
-  h.mem->config.fixed_latency = true;
-  h.mem->config.fixed_cycles = cycles;
-}
-
 // Fixed 40-cycle R latency, the setup of the forwarding tests
 void forward_setup(Harness& h) {
   standard_setup(h);
@@ -669,12 +661,7 @@ BZM_TEST(acquire_burst_empty_wait) {
 // requesters whose writes are held, follow back to back. Every write is full-sector, so no AXI
 // read is issued and every acquire must be answered within 8 counted cycles of its acceptance.
 BZM_TEST(acquire_walk_fence_burst) {
-  standard_setup(h);
-  quick_slave(h);
-  h.request_idle = 0.0;
-  h.mem->config.fixed_latency = true;
-  h.mem->config.fixed_cycles = 20;
-  watch_fence_answers(h);
+  acquire_bound_setup(h);
 
   h.program_region(6, kLeaveBase, kLeaveBase + kRegionSpan - 1, kPolicyWb);
   for (int i = 0; i < 1024 && !h.stop(); ++i) {
@@ -784,7 +771,7 @@ bool beats_split(const std::vector<uint64_t>& beats, uint64_t access) {
 // cycles later and once the events are over. The sweep must place an access phase between two
 // beats of one burst and in the cycle of an acquire's answer.
 BZM_TEST(counter_clear_edges) {
-  fixed_setup(h, 30);
+  fixed_memory_setup(h, 30);
   AxiWatch watch(h);
   char when[128];
   uint64_t next_index = 700;
@@ -902,7 +889,7 @@ uint64_t wait_b_error(Harness& h, AxiWatch& watch, size_t seen, uint64_t limit) 
 // access phase and zero from two cycles after it, and read misses of a cleared line accepted
 // from the access phase on go downstream.
 BZM_TEST(write_error_registers) {
-  fixed_setup(h, 20);
+  fixed_memory_setup(h, 20);
   AxiWatch watch(h);
   char when[128];
   uint64_t errors = 0;

@@ -330,6 +330,14 @@ void fast_slave(Harness& h) {
   h.mem->config.exokay = 0.0;
 }
 
+void fixed_memory_setup(Harness& h, int cycles) {
+  standard_setup(h);
+  h.response_stall = 0.0;
+  fast_slave(h);
+  h.mem->config.fixed_latency = true;
+  h.mem->config.fixed_cycles = cycles;
+}
+
 std::vector<uint64_t> fill_write_buffer(Harness& h, uint64_t first_line) {
   std::vector<uint64_t> held;
   for (int k = 0; k < kWriteBuffers; ++k) {
@@ -365,6 +373,12 @@ void watch_fence_answers(Harness& h) {
   h.response_hook = [](const Response& rsp, uint64_t cycle) {
     if (rsp.op == kRspAcquireAck || rsp.op == kRspReleaseAck) fence_answers.push_back(cycle);
   };
+}
+
+void acquire_bound_setup(Harness& h) {
+  fixed_memory_setup(h, 20);
+  h.request_idle = 0.0;
+  watch_fence_answers(h);
 }
 
 uint64_t counted_delay(Harness& h, int key) {

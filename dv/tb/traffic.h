@@ -109,6 +109,9 @@ bool wait_accepted(Harness& h, int id, int tag, uint64_t limit);
 bool wait_answered(Harness& h, int id, int tag, uint64_t limit);
 // Memory takes every address and write beat at once and answers OKAY to exclusives
 void fast_slave(Harness& h);
+// standard_setup with fast_slave, the response port never stalled and memory answering in a
+// fixed `cycles`
+void fixed_memory_setup(Harness& h, int cycles);
 // Sixteen write-through writes with their Bs held, so every write buffer entry is busy.
 std::vector<uint64_t> fill_write_buffer(Harness& h, uint64_t first_line);
 
@@ -119,6 +122,8 @@ bool acquire_behind_held_fill(Harness& h, uint64_t line, int& read, int& acquire
 // Cycles of the fence answers taken since watch_fence_answers
 extern std::vector<uint64_t> fence_answers;
 void watch_fence_answers(Harness& h);
+// fixed_memory_setup at 20 cycles with requests back to back and the fence answers watched
+void acquire_bound_setup(Harness& h);
 // Cycles from acceptance to answer, leaving out those in which another fence answer is taken.
 // The fence tests keep i_rsp_ready high, so those are the only cycles left out.
 uint64_t counted_delay(Harness& h, int key);
