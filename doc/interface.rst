@@ -884,8 +884,11 @@ is cleared.
 
 A FWT_CTRL clear empties the failed-write table at the end of the cycle after its
 access phase, and the line of a B with an error from the access phase on enters
-the table after the clear. Read misses accepted from the access phase on no
-longer find the cleared lines. FWT_CTRL returns the emptied table's count to a
+the table after the clear. A read miss looks the table up when it reaches the
+downstream read issue, at the earliest in the third cycle after its acceptance,
+so read misses accepted from the cycle before the access phase on no longer find
+the cleared lines, and an earlier one finds them only if it reached the issue
+before the table was emptied. FWT_CTRL returns the emptied table's count to a
 read whose setup phase is two cycles after the access phase or later, and the old
 count to one whose setup phase is in the cycle after it.
 

@@ -1203,6 +1203,92 @@ test                            check
                                 write-through data
 ==============================  ====================================================================
 
+Forwarding corners and register rules
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests were written from the interface specification and the top-level
+ports alone. The forwarding tests sweep a B, with and without an error, across
+the start of a forward, and the register tests check each rule of "Registers" at
+the cycles around its boundary.
+
+================================  ===================================================================
+test                              check
+================================  ===================================================================
+``forward_b_sweep``               the B of a partly dirty eviction (sectors 1, 0 and 1, 0 and 3, or
+                                  all) placed at every offset from 6 cycles before a read of the line
+                                  to 6 after its AR; every read returns the written and memory bytes,
+                                  a forward reads only the sectors the eviction lacks, and a later read
+                                  hits
+``forward_b_error_sweep``         the same with SLVERR on the B; a read accepted with or after the B
+                                  fails without an AR, a read whose AR left before the B keeps the
+                                  evicted data
+``forward_split_bresp_error``     four reads of four groups forwarded with the fill held and SLVERR
+                                  on the B meanwhile stay OKAY with the right data, WR_ERR, the
+                                  failed-write table and CNT_WR_ERR take the error; with an R error on
+                                  a fetched or dropped beat every read fails and the sectors are
+                                  poisoned, a partial write is refused, a whole-sector write clears
+                                  its own sector only
+``forward_waiting_bresp_error``   a read waiting for the forward engine whose B fails gets an error
+                                  without an AR; a line evicted wholly dirty is served at once
+``forward_engine_b_sweep``        OKAY and SLVERR Bs from 6 cycles before to 16 after a waiting read
+                                  gets the forward engine
+``forward_two_evictions``         ten patterns of an older and a newer eviction of one line, reads of
+                                  every sector and both halves, with the older B after 0 to 1,500
+                                  cycles; data is the newest, no AR leaves before the older B when the
+                                  older eviction holds a sector the newer lacks, and memory ends with
+                                  the newest bytes
+``forward_two_evictions_error``   SLVERR on the older or the newer B; memory ends, per sector, with the
+                                  newest write-back that succeeded
+``forward_three_evictions``       three write buffer entries of one line, with the same checks
+``forward_write_during_split``    a write of the reader's group that lands during a forward waits for
+                                  the fill, and only the later read sees it, also when the B fails
+``forward_scope``                 forwarded reads at DEVICE and SYSTEM and a DEVICE acquire; ARUSER
+                                  carries the read's scope
+``forward_fwt_full``              with the failed-write table full, a read forwarded before its B keeps
+                                  its data, one after the B is issued as usual, and one waiting for the
+                                  engine fails without an AR; FWT_FULL is set
+``rand_evict_partial``            three sets of 20 write-back lines and write-through lines, 85% partial
+                                  writes, partial reads, drops and fences, R and B latencies changed
+                                  every 1,500 cycles and 8% BRESP and RRESP errors on a quarter of the
+                                  lines, checked by the reference model; the run fails unless forwarded
+                                  reads and both error kinds occurred
+``reg_rules_reset_values``        every register reads its reset value after a reset from a random
+                                  state and after a second reset that follows writes, errors and events
+``reg_rules_unlisted_bits``       bits outside the fields read 0 and ignore writes, in every register
+``reg_rules_counter_read``        reads with setup 1, 2 and 3 cycles after an R beat, a W beat, a B
+                                  error and an acquire's answer return exactly the events up to the
+                                  second cycle before the setup phase
+``reg_rules_counter_clear``       CNT_CTRL clears one cycle before, in and after the cycle of each such
+                                  event; a write of 0 clears nothing
+``reg_rules_counter_internal``    CNT_ALLOC, CNT_MERGE, CNT_RD_ERR and CNT_POISON_DROP, whose events are
+                                  not seen at the ports, obey the read and clear rules at one cycle,
+                                  and each group's read miss counts in its own CNT_ALLOC only
+``reg_rules_err_status``          a write of 1 to WR_ERR swept from 3 cycles before to 1 after a B
+                                  error, per-bit clears, ``o_irq``, and RD_ERR, POISON_DROP and FWT_FULL
+``reg_rules_fwt_clear``           FWT_CTRL reads around a clear; read misses of a failed line accepted
+                                  from 2 cycles before to 1 after the access phase; B errors from 1
+                                  cycle before to 1 after it
+================================  ===================================================================
+
+``reg_rules_fwt_clear`` first expected a read miss accepted in the cycle before
+the clear's access phase to find the cleared line, and the slice issued it
+downstream. The specification then said only that misses accepted from the
+access phase on no longer find the lines. Because the table is looked up at the
+downstream read issue, no earlier than the third cycle after acceptance, it now
+states the boundary of the cycle before the access phase, and the test checks
+that boundary. A miss accepted two cycles before the access phase still finds
+the line in this test, whose pipeline is idle.
+
+The forwarding tests accept either outcome for a B in the very cycle a forward
+starts, which the ports do not show. In the sweeps that tie falls one cycle
+apart for an OKAY and an SLVERR B (offset 5 against 6 in ``forward_b_sweep``
+with every sector dirty). We have not traced this to the RTL.
+
+The specification gives the cycle in which ERR_STATUS takes its event only for
+WR_ERR, so the clear edges of RD_ERR, POISON_DROP and FWT_FULL are not tested,
+and the snapshot rule of the byte counters' high halves, which needs 2^32 bytes
+of traffic, is checked only as a high half of 0.
+
 Fair admission
 --------------
 
