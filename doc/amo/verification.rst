@@ -142,6 +142,37 @@ The lists are ``dv/amo/tests.list`` (the unit alone) and
        reset, a reset of one cycle), each followed back to back by more
        accesses
      - ``amo_recheck_apb_reset``
+   * - Every row of the Errors table: refused requests of each form (54 in a
+       row), a failed fetch under four or five local atomics of several lanes
+       with far atomics held behind it, SLVERR and DECERR on lanes of far
+       ATOMIC, REDUCE, CAS, EXCH and INC, a failed drop under three far
+       atomics, and failed own releases under plain and atomic releases; zero
+       data on each error response and exact counters
+     - ``amo_rules_refused``, ``amo_rules_fetch_error``,
+       ``amo_rules_far_error``, ``amo_rules_drop_error``,
+       ``amo_rules_release_error``
+   * - Cycles added to passed READ, WRITE, DROP, ACQUIRE and RELEASE at each
+       scope, idle, beside dirty entries and held far atomics, behind wide
+       RELEASEs, and beside the unit's own writes, fetches and drops; passed
+       responses carry the slice's data or zero on error
+     - ``amo_rules_pass_latency``, ``amo_rules_pass_beside_own`` (listed
+       failure), ``amo_rules_rsp_data``
+   * - CNT_FAR_PENDING exact under AW stalls, W stalls, both, and long held
+       responses, also from a clear in mid-traffic; CNT_FAR_ERR against a
+       clear two to six cycles after an error B
+     - ``amo_rules_far_pending``, ``amo_rules_far_error_clear`` (listed
+       failure)
+   * - Random local and far atomics with passed requests, fences and errors
+       from the slice and AXI, checked by the scoreboard, with every error kind
+       required to occur
+     - ``amo_rand_errors``
+   * - Register reset values, unlisted bits, the counter read and clear rules at
+       their cycle boundaries, per-bit ERR_STATUS clears and ``o_irq``, and nine
+       accesses set up in reset
+     - ``amo_reg_rules_reset_values``, ``amo_reg_rules_unlisted_bits``,
+       ``amo_reg_rules_counter_read``, ``amo_reg_rules_counter_clear``,
+       ``amo_reg_rules_counter_internal``, ``amo_reg_rules_err_status``,
+       ``amo_reg_rules_apb_reset``
    * - Design review findings A1 to A5
      - ``amo_review_a1_write``, ``amo_review_a1_drop``, ``amo_review_a2``,
        ``amo_review_a3``, ``amo_review_a4``, ``amo_review_a5``
@@ -191,6 +222,16 @@ unit's file paths, the same runs gave 90.5% of lines.
 
 Limits of the testbench:
 
+* The specification gives no port cycle for the events of CNT_FAR (an AXI
+  atomic issued, seen one cycle before its AW handshake), CNT_FAR_ERR and the
+  ERR_STATUS bits, so ``amo_reg_rules_counter_read`` and
+  ``amo_reg_rules_err_status`` check these with bounds, not exact cycles.
+  CNT_FAR divided into CNT_FAR_PENDING is a mean latency only once the far
+  traffic has stopped, because CNT_FAR counts atomics still waiting for their AW.
+* The slice-port model cannot answer a WRITE, an ACQUIRE or the unit's own WRITE
+  with an error at a valid scope, give data with a non-READ answer, give
+  different responses on the B and R of one AXI transaction, or give EXOKAY, so
+  these cases are not tested.
 * The search of orders grows with the number of different operations in flight on
   one word. Past 60,000 states the run fails. The random tests keep at most four
   requests in flight where operations are mixed.

@@ -220,9 +220,12 @@ notes), `syn/` (constraints), `pnr/` (layout settings and checks), `tools/`
 | An acquire with an empty wait can wait behind acquires sent back for a fence slot | when every fence slot is taken, by releases waiting for their B or by acquires waiting on a held fill, acquires that wait on a pending fill are sent back into the three replay queue places kept for acquires, and when writes fill the rest of the queue, a later acquire with an empty wait waits for a place: 211 and 309 counted cycles in `fence_room_acquires_sent_back` and `acquire_fences_queue_full` (listed failures of `make test`). Admitting it without a place needs its wait known in S0, which a merge-mode change before T2 can alter (Design review, row F1) |
 | An acquire behind 50 or more held writes waits at the request port | the port's ready does not depend on the request, and 16 write buffer entries, 32 replay queue places and the two places of the port stage hold 50 writes, so an acquire offered behind them is accepted only once a B frees an entry; behind 49 or fewer it is accepted and answered within 8 cycles (`acquire_replay_full`) |
 | Two combinations of pipeline events can answer an acquire in 9 cycles | found by reasoning and not simulated: the end of a T2 hold for an MSHR entry followed by a due scrubber visit, or a tag write pause on top of a clean and a scrubber visit (Design review, row F3) |
-| Reads of partly dirty evicted lines are served one at a time | a read that takes sectors from an eviction and needs a downstream read for the others waits while an earlier such read is outstanding, and a read whose line has an older write holding a sector that the newest eviction lacks waits for the Bs of its line's writes, as any read not served from evicted data does |
+| Reads of partly dirty evicted lines are served one at a time | a read that takes sectors from an eviction and needs a downstream read for the others waits while an earlier such read is outstanding, and a read whose line has an older write holding a sector that the newest eviction lacks waits for that older write's B before it is served |
+| A full failed-write table lets a read return memory without a failed write's bytes | when a write-back's B fails while the 16-line failed-write table is full (ERR_STATUS.FWT_FULL), the line is not entered, and a read of it that reaches issue after the B is issued as usual and answered OKAY with memory's bytes, so the rule that a write answered OKAY is seen by every later read answered OKAY does not hold for it (`forward_fwt_full` checks this behaviour) |
 | Output hold is not constrained | the outputs have a minimum delay of 0, so a neighbour's hold is not checked by the layout; it reports the earliest output change per corner instead, which at the fast corner lies only 25 ps above the latest clock insertion of the slice's own tree (353.3 against 328.1 ps in the last `make pnr`), so a neighbour on such a tree needs hold padding or a capture flop with a hold below 25 ps (interface specification, "Port timing") |
 | The gate-level runs check function only | both runs are zero-delay with timing checks off, and the run from unknown values drives a short AXI sequence with no error responses or backpressure |
 | The atomic unit has no layout, mutant table or list of cover points | these sign-off steps of the slice have not been built for the unit yet; its line and branch coverage is measured (`make amo-coverage`) |
 | The atomic unit's scoreboard bounds its search of orders | a run fails past 60,000 states, so its random tests keep at most four requests in flight where different operations meet on one word; the slice-port model has no fills in flight or evictions (Atomic and reduction unit verification) |
+| The atomic unit's own requests delay passed requests | its own writes, fetches and drops take the slice port ahead of passed requests, so a passed request to another line reaches the port a cycle late (a+3) while one is offered, and a slice answer in the cycle after the answer to an own fetch goes upstream at s+2, against the two cycles in and one out of the specification (`amo_rules_pass_beside_own`, a listed failure of `make amo-test`) |
+| The atomic unit counts an AXI error a cycle late | CNT_FAR_ERR takes the error when the far engine retires the transaction, two cycles after its B, so a CNT_CTRL clear two cycles after the B keeps it (`amo_rules_far_error_clear`, a listed failure of `make amo-test`) |
 | A release through the atomic unit stops the requesters behind it | a release part keeps the head of the unit's request stage until its releases are answered, so a release at DEVICE or SYSTEM scope holds every later request for a round trip to memory; no release throughput is specified (Atomic and reduction unit microarchitecture, "Known limits") |
