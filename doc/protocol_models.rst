@@ -166,7 +166,11 @@ run (``run.sh`` arguments)                   states     rules fired  time (s)  r
 ===========================================  =========  ===========  ========  =========================
 
 The routine rows and the ``WB_ERRORS=0`` row were run on the model files of
-this tree. The other rows were run on earlier versions of the files and have not
+this tree. In the last ``make model``, on a machine shared with testbench
+builds, the routine rows gave the same counts and took 52, 113, 295, 193 and
+154 s. A run before it, beside a layout run and six testbench builds, stopped
+``scope_msg CONFIG=3`` at the 300 s limit, so the figure counts only from the
+quieter run. The other rows were run on earlier versions of the files and have not
 been repeated on these, so their counts are not those of the present models.
 Among them, the ``pipeline`` rows below the routine one lack some of the
 superseding rules, write-back line 1 or the hold of a handed-over write target

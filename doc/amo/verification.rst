@@ -212,9 +212,10 @@ outstanding and a mean of at least 0.95 times 32 over 40,000 cycles.
 Status
 ------
 
-On the current tree, ``make amo-test`` passes: 83 of 83 runs of the unit alone
-and 13 of 13 in front of the slice with DROP, and ``dv/amo/known_issues.list`` is
-empty. ``make amo-targets`` meets all six targets, and ``make amo-coverage``
+On the current tree, ``make amo-test`` passes with 106 of 108 runs of the unit
+alone and 13 of 13 in front of the slice with DROP. The other two,
+``amo_rules_pass_beside_own`` and ``amo_rules_far_error_clear``, fail and are
+listed in ``dv/amo/known_issues.list`` and in the README's known issues. ``make amo-targets`` meets all six targets, and ``make amo-coverage``
 gives 98.9% of lines and 98.7% of branches. The coverage figure leaves out the
 macro models and the RAM wrapper's tiling functions, as the slice's does
 (Verification, section "Coverage"); before the exclusions matched the
