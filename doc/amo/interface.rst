@@ -15,7 +15,8 @@ The unit runs on the slice's clock (``i_clk``, 400 MHz) with one synchronous
 active-low reset (``i_rst_n``). Every request that is not an atomic passes
 through in order, with at most two cycles added on the way in and one on the way
 out, unless it meets an atomic in progress or a RELEASE that waits at the head of
-the request stage (see Release part). A RELEASE at DIE scope waits there only
+the request stage (see Release part), or the unit's own writes, fetches and drops
+take the slice port first (up to a cycle for each). A RELEASE at DIE scope waits there only
 while its requester has a request in the hold queue, a far atomic queued or
 outstanding, or three releases outstanding. A RELEASE wider than DIE also takes
 step 3 of the release part there first (the unit's own writes and its own
@@ -679,8 +680,15 @@ local atomic on a buffered chunk                   response at most 6 cycles aft
 =================================================  ===============================================
 
 A request added 2 cycles reaches the slice port in the second cycle after its
-acceptance, and a response added 1 cycle is offered upstream in the cycle after
-the slice offered it, when no other response of the unit waits. A plain RELEASE
+acceptance. The port takes one request per cycle, and the unit's own writes,
+fetches and drops take it ahead of passed requests, so that steady pass-through
+traffic cannot starve them. Each own request that the port takes while passed
+requests wait delays those behind it by up to a cycle, until passed requests
+stop waiting. A response added 1 cycle is offered upstream in the cycle after
+the slice offered it, when no other response of the unit waits and the slice did
+not answer one of the unit's own fetches in the cycle before. A slice answer
+that follows the answer to an own fetch in the next cycle goes upstream a cycle
+later (s+2). A plain RELEASE
 at DIE scope reaches the slice port in the second cycle after its acceptance
 like every passed request, when its requester has no request in the hold queue,
 no far atomic queued or outstanding and fewer than three releases outstanding.

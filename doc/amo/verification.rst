@@ -155,8 +155,8 @@ The lists are ``dv/amo/tests.list`` (the unit alone) and
        scope, idle, beside dirty entries and held far atomics, behind wide
        RELEASEs, and beside the unit's own writes, fetches and drops; passed
        responses carry the slice's data or zero on error
-     - ``amo_rules_pass_latency``, ``amo_rules_pass_beside_own`` (listed
-       failure), ``amo_rules_rsp_data``
+     - ``amo_rules_pass_latency``, ``amo_rules_pass_beside_own``,
+       ``amo_rules_rsp_data``
    * - CNT_FAR_PENDING exact under AW stalls, W stalls, both, and long held
        responses, also from a clear in mid-traffic; CNT_FAR_ERR against a
        clear two to six cycles after an error B

@@ -201,24 +201,34 @@ class PassClock {
     return t;
   }
 
-  // at the slice port in the first or second cycle after acceptance
-  void check_in(const char* phase, const AmoRequest& req, const Timing& t) {
+  // At the slice port in the first or second cycle after acceptance, and up to a cycle later for
+  // each own write, fetch or drop the port took since passed requests last stopped waiting
+  // (busy_from, the acceptance of the first request of that run).
+  void check_in(const char* phase, const AmoRequest& req, const Timing& t, int64_t busy_from = kNotSeen) {
     ++checked_in;
     if (t.accept == kNotSeen || t.port == kNotSeen) {
       TB_ERROR("%s: %s at %s of id %d never reached the slice port", phase, req_op_name(req.op), scope_name(req.scope), req.id);
       return;
     }
-    if (t.port >= t.accept + 1 && t.port <= t.accept + 2) return;
+    int64_t from = busy_from == kNotSeen ? t.accept : busy_from;
+    int64_t own_first = 0;
+    for (auto& item : trace_.sent)
+      own_first += item.req.id == h_.board.own_id && item.req.op != kReqRelease && int64_t(item.cycle) >= from &&
+                   int64_t(item.cycle) < t.port;
+    int64_t due = t.accept + 2 + own_first;
+    if (t.port >= t.accept + 1 && t.port <= due) return;
     std::string own_requests;
     for (auto& item : trace_.sent)
-      if (item.req.id == h_.board.own_id && int64_t(item.cycle) > t.accept && int64_t(item.cycle) <= t.port)
+      if (item.req.id == h_.board.own_id && int64_t(item.cycle) >= from && int64_t(item.cycle) <= t.port)
         own_requests += std::string(" ") + req_op_name(item.req.op) + "@" + std::to_string(item.cycle);
     TB_ERROR("%s: %s at %s of id %d accepted in cycle %" PRId64 " reached the slice port in a+%" PRId64
-             ", expected a+1 or a+2 (own requests at the port meanwhile:%s)", phase, req_op_name(req.op),
-             scope_name(req.scope), req.id, t.accept, t.port - t.accept, own_requests.empty() ? " none" : own_requests.c_str());
+             ", expected a+1 to a+%" PRId64 " (own requests at the port meanwhile:%s)", phase, req_op_name(req.op),
+             scope_name(req.scope), req.id, t.accept, t.port - t.accept, due - t.accept,
+             own_requests.empty() ? " none" : own_requests.c_str());
   }
 
-  // upstream in the cycle after the slice offered the answer, unless other responses took the port
+  // upstream in the cycle after the slice offered the answer, unless other responses took the port,
+  // and a cycle later behind the answer to an own fetch
   void check_out(const char* phase, const AmoRequest& req, const Timing& t) {
     ++checked_out;
     if (t.slice_answer == kNotSeen || t.upstream == kNotSeen) {
@@ -228,6 +238,8 @@ class PassClock {
     }
     int64_t waited = 0;
     for (int64_t c = t.slice_answer + 1; c < t.upstream; ++c) waited += trace_.upstream_in(uint64_t(c)) > 0;
+    for (auto& item : trace_.answered)
+      waited += item.req.id == h_.board.own_id && item.req.op == kReqRead && int64_t(item.cycle) == t.slice_answer - 1;
     if (t.upstream >= t.slice_answer && t.upstream <= t.slice_answer + 1 + waited) return;
     std::string answers;
     for (auto& item : trace_.answered)
@@ -881,9 +893,10 @@ AMO_TEST(amo_rules_pass_latency) {
 // a line with a dirty write-back chunk makes it write the chunk, an ATOMIC to a chunk not
 // buffered makes it fetch, and a far DEVICE ATOMIC of a write-through chunk makes it drop the
 // chunk. These three meet atomics and are not timed. Every other request of the stream reaches
-// the slice port in the first or second cycle after its acceptance, in acceptance order, and its
-// answer goes upstream in the cycle after the slice offered it, unless another response took the
-// port.
+// the slice port in acceptance order, in the first or second cycle after its acceptance, and up to
+// a cycle later for each own write, fetch or drop that the port took while passed requests waited.
+// Its answer goes upstream in the cycle after the slice offered it, unless another response took
+// the port or the slice answered an own fetch in the cycle before.
 AMO_TEST(amo_rules_pass_beside_own) {
   ready_setup(h);
   h.apb_write(BZM_AMO_AGE_LIMIT_OFFSET, 0);
@@ -926,10 +939,12 @@ AMO_TEST(amo_rules_pass_beside_own) {
     }
     if (h.hung) return;
 
-    int64_t previous_port = kNotSeen;
+    int64_t previous_port = kNotSeen, last_port = kNotSeen, busy_from = kNotSeen;
     for (auto& req : stream) {
       PassClock::Timing t = clock.timing(req, sent_from, answered_from);
-      clock.check_in("beside own requests", req, t);
+      if (last_port == kNotSeen || t.accept >= last_port) busy_from = t.accept;
+      last_port = std::max(last_port, t.port);
+      clock.check_in("beside own requests", req, t, busy_from);
       clock.check_out("beside own requests", req, t);
       if (previous_port != kNotSeen && t.port <= previous_port)
         TB_ERROR("beside own requests: %s of id %d at the slice port out of acceptance order", req_op_name(req.op), req.id);

@@ -161,7 +161,9 @@ its units are described in the unit's microarchitecture notes, both in
   A DIE RELEASE waits there only while its requester has a request in the hold
   queue, a far atomic queued or outstanding, or three releases outstanding, and
   a DEVICE or SYSTEM release also for the unit's own writes and its own
-  RELEASE.
+  RELEASE. The unit's own writes, fetches and drops take the slice port first,
+  a cycle each, and a slice answer right after the answer to an own fetch goes
+  upstream a cycle later.
 - The unit's own writes copy the dirty bytes when issued, so atomics on a chunk
   never wait for them; a dirty age limit bounds how long bytes stay in the unit.
 
@@ -226,6 +228,5 @@ notes), `syn/` (constraints), `pnr/` (layout settings and checks), `tools/`
 | The gate-level runs check function only | both runs are zero-delay with timing checks off, and the run from unknown values drives a short AXI sequence with no error responses or backpressure |
 | The atomic unit has no layout, mutant table or list of cover points | these sign-off steps of the slice have not been built for the unit yet; its line and branch coverage is measured (`make amo-coverage`) |
 | The atomic unit's scoreboard bounds its search of orders | a run fails past 60,000 states, so its random tests keep at most four requests in flight where different operations meet on one word; the slice-port model has no fills in flight or evictions (Atomic and reduction unit verification) |
-| The atomic unit's own requests delay passed requests | its own writes, fetches and drops take the slice port ahead of passed requests, so a passed request to another line reaches the port a cycle late (a+3) while one is offered, and a slice answer in the cycle after the answer to an own fetch goes upstream at s+2, against the two cycles in and one out of the specification (`amo_rules_pass_beside_own`, a listed failure of `make amo-test`) |
 | The atomic unit counts an AXI error a cycle late | CNT_FAR_ERR takes the error when the far engine retires the transaction, two cycles after its B, so a CNT_CTRL clear two cycles after the B keeps it (`amo_rules_far_error_clear`, a listed failure of `make amo-test`) |
 | A release through the atomic unit stops the requesters behind it | a release part keeps the head of the unit's request stage until its releases are answered, so a release at DEVICE or SYSTEM scope holds every later request for a round trip to memory; no release throughput is specified (Atomic and reduction unit microarchitecture, "Known limits") |
