@@ -629,7 +629,9 @@ offset             name                    access  fields (reset value)
 0x018              CNT_CTRL                WO      write 1 to [0] clears every counter; reads 0
 0x020              CNT_LOCAL               RO      local atomics performed
 0x024              CNT_FAR                 RO      AXI atomics issued (one per lane of a far
-                                                   atomic)
+                                                   atomic); the event is the first cycle in
+                                                   which ``o_awvalid`` is high with the
+                                                   atomic's address
 0x028              CNT_REDUCE              RO      REDUCE requests accepted and not refused
 0x02C              CNT_BUF_HIT             RO      local atomics that found their chunk valid
                                                    when they first left the request stage
@@ -641,7 +643,10 @@ offset             name                    access  fields (reset value)
                                                    its last response (B, and R where it has
                                                    one), so CNT_FAR_PENDING divided by CNT_FAR
                                                    is the mean far latency in cycles
-0x03C              CNT_FAR_ERR             RO      AXI atomics with SLVERR or DECERR
+0x03C              CNT_FAR_ERR             RO      AXI atomics with SLVERR or DECERR; the
+                                                   event is the handshake of the atomic's first
+                                                   B or R that carries either, so an atomic
+                                                   with both on its B and its R counts once
 0x040              CNT_REL_ERR             RO      own releases answered with error
 0x044              CNT_FETCH_ERR           RO      fetches answered with error
 0x048              CNT_REFUSED             RO      requests refused at decode
@@ -655,10 +660,17 @@ offset             name                    access  fields (reset value)
 
 The region registers have the slice's fields, reset values and timing: a
 REGION_CTRL write takes effect for requests accepted from the cycle after its
-access phase. Counters are 32 bits and wrap, take an event one cycle after it
-happens, and a CNT_CTRL clear drops every event before its access phase. The register
-header ``include/bzm_amo_regs.h`` gives these offsets and fields to software and
-to the testbench.
+access phase.
+
+Counters are 32 bits and wrap. A counter adds an event at the end of the cycle
+after it, so a read returns the events up to the second cycle before its setup
+phase. A CNT_CTRL clear drops every event before its access phase and keeps the
+events from that cycle on. For example, the error B of an AtomicStore in cycle t
+is returned by a read set up in t+2 or later and dropped by a clear whose access
+phase is in t+1 or later.
+
+The register header ``include/bzm_amo_regs.h`` gives these offsets and fields to
+software and to the testbench.
 
 Targets
 -------

@@ -342,6 +342,19 @@ interval of each transaction. Both ends are seen one cycle late, the AW
 handshake from a register and the response at its match, so the port carries
 the next value of the count register ``pending_r``.
 
+The two other counter events are placed at the AXI port as well:
+
+* ``o_evt_far`` is high in the first cycle of each AXI atomic's AW. It is
+  registered from the load of the AW register, so it starts at the same edge as
+  the atomic's AW. The choice for issue is not used, because under AW
+  backpressure it can come several cycles before the AW.
+* ``o_evt_far_error`` counts, in the match cycle, the AXI atomics whose first B
+  or R with an error was taken in the cycle before. The transaction's error bit
+  keeps a later error response of the same atomic from counting again. A B and
+  an R of two atomics can fail in one cycle, so the event is two bits wide.
+  Because it already comes a cycle late, the register file adds it without its
+  entry register.
+
 ======================  =========  =====  =====================================================
 port                    dir        width  meaning
 ======================  =========  =====  =====================================================
@@ -368,9 +381,10 @@ port                    dir        width  meaning
 ``o_w*``, ``i_wready``  --         --     AXI W
 ``i_b*``, ``o_bready``  --         --     AXI B
 ``i_r*``, ``o_rready``  --         --     AXI R
-``o_evt_far``           out        1      an AXI atomic issued (one per lane)
+``o_evt_far``           out        1      first cycle of an AXI atomic's AW (one per lane)
 ``o_evt_pending``       out        6      AXI atomics from AW handshake to last response
-``o_evt_far_error``     out        1      an AXI atomic ended with SLVERR or DECERR
+``o_evt_far_error``     out        2      AXI atomics whose first error response came in
+                                          the cycle before
 ``o_evt_drop_error``    out        1      a drop answered with error
 ======================  =========  =====  =====================================================
 
@@ -442,7 +456,12 @@ bzm_amo_csr
 
 APB registers, counters and the interrupt, as the Atomic and reduction unit
 interface specification gives them in section "Registers". Region writes are
-staged and committed by the slice's own ``bzm_region_table``.
+staged and committed by the slice's own ``bzm_region_table``. Every counter event
+is registered on entry, so no counter adder sits behind a unit's late logic. The
+far error is the exception, as at the slice's B error: it comes from the far
+engine's registered B and R one cycle after the response and is added as it
+comes. A CNT_CTRL clear drops it with the other events of the cycle before the
+access phase, and ERR_STATUS.FAR_ERR is set from it at the same edge.
 
 ======================  =========  =====  =====================================================
 port                    dir        width  meaning
@@ -517,8 +536,13 @@ The far engine and the register file have their own testbenches, run by
 traffic the far engine's bench compares CNT_FAR_PENDING's event, summed over
 every cycle, with the cycles from each AXI atomic's AW handshake to its last
 response, with and without AW backpressure. In every cycle it also compares the
-event with the AXI atomics outstanding in that cycle. The register file's bench
-resets it with an APB read of ID and a write of AGE_LIMIT set up in the last
+event with the AXI atomics outstanding in that cycle, checks that CNT_FAR's event
+is high exactly in the first cycle of each AW, and checks that CNT_FAR_ERR's
+event equals the AXI atomics whose first error response was taken in the cycle
+before. A directed case holds memory until a failing REDUCE and a failing ATOMIC
+of one chunk are both due, so that the REDUCE's B and the ATOMIC's R come in one
+cycle and must give two error events, and the ATOMIC's B none. The register
+file's bench resets it with an APB read of ID and a write of AGE_LIMIT set up in the last
 cycle of reset. Each access phase must last 2 cycles without PSLVERR, the read
 must return 0, the write must have no effect and no assertion may fire.
 

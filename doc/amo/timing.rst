@@ -17,26 +17,25 @@ targets therefore set a derate of 0.08 on the estimate (``AMO_SYNTH_DERATE``),
 which makes synthesis build for paths 8% longer than it estimates. The clock
 stays 2.5 ns and every slack below is timed against it.
 
-The last ``make amo-synth`` was run on the unit with the F32 adder's
-leading-zero guess corrected from its one-hot place, the zero sum told from the
-registered operands, the F32 sum placed by a byte select of its own, and the far
-engine's pending count given to the registers in the cycle it describes (all
-seven blocks, 40 far request entries). It gives 498,512 cells (103,853
-registers) and an area of 71,830 um2. The layout estimate meets the clock with
-33 ps to spare, on the path from ``u_hold.retry_r`` into ``u_buf.clean_req_r``.
+The last ``make amo-synth`` was run on the unit with the far engine's CNT_FAR
+event taken from the load of the AW register and its CNT_FAR_ERR event from the
+B and R match, which the register file adds without its entry register (all
+seven blocks, 40 far request entries). It gives 494,982 cells (103,852
+registers) and an area of 71,459 um2. The layout estimate meets the clock with
+48 ps to spare, on the path from ``u_hold.retry_r`` into ``u_buf.clean_req_r``.
 The netlist view meets the clock in every block:
 
 =========  ===========  =================  ======================================
 block      worst (ps)   failing endpoints  worst endpoint
 =========  ===========  =================  ======================================
-u_in       +323.0       0                  ``staged_r``
-u_hold     +410.7       0                  ``failed_r``
-u_buf      +349.1       0                  ``u_pick.older_r``
-u_alu      +85.4        0                  ``w_wr`` (result register)
-u_far      +297.5       0                  ``ready_r``
-u_down     +272.8       0                  ``out_r`` (output queue)
-u_csr      +224.2       0                  ``events_r``
-ports      +538.3       0                  ``o_dn_req_tag``
+u_in       +306.4       0                  ``step_r``
+u_hold     +373.0       0                  ``index_r``
+u_buf      +261.0       0                  ``writes_r``
+u_alu      +64.6        0                  ``w_wr`` (result register)
+u_far      +141.0       0                  ``slot_state_r``
+u_down     +230.1       0                  ``out_r`` (output queue)
+u_csr      +199.4       0                  ``count_r`` (CNT_FAR_ERR)
+ports      +551.4       0                  ``o_dn_req_tag``
 =========  ===========  =================  ======================================
 
 The five worst paths of the run:
@@ -44,24 +43,26 @@ The five worst paths of the run:
 =  ==========================================  ========================  ==========
 #  start                                       end                       slack (ps)
 =  ==========================================  ========================  ==========
-1  ``u_alu.g_fadd[4].u_fadd.stage_q[0]``       ``u_alu.w_wr[144]``       +85.4
-2  ``u_alu.g_fadd[4].u_fadd.stage_q[0]``       ``u_alu.w_wr[129]``       +87.6
-3  ``u_alu.g_fadd[15].u_fadd.stage_q[2]``      ``u_alu.w_wr[510]``       +88.1
-4  ``u_alu.g_fadd[10].u_fadd.stage_q[3]``      ``u_alu.w_wr[349]``       +89.5
-5  ``u_alu.g_fadd[11].u_fadd.stage_q[0]``      ``u_alu.w_wr[382]``       +89.8
+1  ``u_alu.g_fadd[0].u_fadd.stage_q[2]``       ``u_alu.w_wr[2]``         +64.6
+2  ``u_alu.g_fadd[8].u_fadd.stage_q[3]``       ``u_alu.w_wr[285]``       +81.7
+3  ``u_alu.g_fadd[12].u_fadd.stage_q[0]``      ``u_alu.w_wr[412]``       +87.1
+4  ``u_alu.g_fadd[9].u_fadd.stage_q[0]``       ``u_alu.w_wr[315]``       +101.3
+5  ``u_alu.g_fadd[9].u_fadd.stage_q[0]``       ``u_alu.w_wr[317]``       +102.1
 =  ==========================================  ========================  ==========
 
-The run before it, without the change of the pending count and with the hold
-queue's marking of atomics behind a failed fetch not yet narrowed, gave 496,671
-cells, +105.1 ps in the netlist view and 9 ps by the estimate, with the same
-kind of worst paths, so the figures move by about 20 ps with any change of the
-netlist.
+All five are the F32 second stage, from the stage register through the 28-bit
+sum, which synthesis builds as a chain of full adders, and the choice of
+placement into the result register. The leading-zero guess and its
+normalization shift, which ended an earlier run, are not among them.
 
-All five are the F32 second stage, from the subtract flag or the low addend bits
-through the 28-bit sum, which synthesis builds as a chain of full adders, and the
-choice of placement into the exponent bits of the result register. The
-leading-zero guess and its normalization shift, which ended an earlier run, are
-no longer among them.
+The worst path of ``u_csr`` ends in CNT_FAR_ERR. It starts at the far engine's
+registered B ID and runs through the match of the transaction table and the
+error event into the 32-bit counter. The worst of ``u_far`` starts at the
+answer tag port ``i_dn_rsp_tag`` and runs through the drop answer into the slot
+state, away from the counter events. The ALU did not change since the run
+before it, which gave 498,512 cells, +85.4 ps in the netlist view and 33 ps by
+the estimate, so its worst path moved by about 20 ps with the rest of the
+netlist.
 
 The ALU alone (``make amo-alu-synth``) gave these figures in the netlist view
 for the versions we tried, with the ALU's own port budgets:
@@ -128,6 +129,16 @@ The runs on the integrated unit before the latest, oldest first:
   (3 endpoints, exponent bits of one F32 lane, from the larger significand
   through the leading-zero guess, the normalization shift and the guess's
   correction, over nets of 28 to 48 loads), every other block passing.
+* The F32 adder's leading-zero guess corrected from its one-hot place, the zero
+  sum told from the registered operands and the F32 sum placed by a byte select
+  of its own, with the hold queue's marking of atomics behind a failed fetch not
+  yet narrowed: 496,671 cells, layout estimate met by 9 ps, netlist view
+  ``u_alu`` at +105.1 ps through the F32 second stage.
+* The same with the narrowed marking and the far engine's pending count given
+  to the registers in the cycle it describes: 498,512 cells (103,853
+  registers), area 71,830 um2, layout estimate met by 33 ps, netlist view
+  ``u_alu`` at +85.4 ps, ``u_far`` at +297.5 ps and ``u_csr`` at +224.2 ps,
+  every block passing.
 
 The ALU did not change from the second of these runs to the fourth, nor
 between the last two, so its figure moves by up to about 140 ps from one

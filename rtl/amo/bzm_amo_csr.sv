@@ -189,7 +189,9 @@ module bzm_amo_csr
 
   // COUNTERS
   // Events are registered on entry, so a counter takes an event one cycle after it
-  // happens. The clear drops the registered events with the count.
+  // happens. The clear drops the registered events with the count. The far engine gives
+  // the AXI error a cycle late, from its registered B and R, so CNT_FAR_ERR adds it without
+  // the entry register.
   amo_events_t                           events_r;
   logic        [COUNTERS-1:0][CNT_W-1:0] increment;
 
@@ -202,15 +204,15 @@ module bzm_amo_csr
     increment[CNT_BUF_MISS]    = CNT_W'(events_r.buf_miss);
     increment[CNT_HOLD]        = CNT_W'(events_r.hold_cycle);
     increment[CNT_FAR_PENDING] = CNT_W'(events_r.far_pending);
-    increment[CNT_FAR_ERR]     = CNT_W'(events_r.far_error);
+    increment[CNT_FAR_ERR]     = CNT_W'(i_events.far_error);
     increment[CNT_REL_ERR]     = CNT_W'(events_r.release_error);
     increment[CNT_FETCH_ERR]   = CNT_W'(events_r.fetch_error);
     increment[CNT_REFUSED]     = CNT_W'(events_r.refused);
   end
 
-  // The drop error has a status bit and no counter.
+  // The drop error has a status bit and no counter, and the far error is counted as it comes.
   logic unused_event;
-  assign unused_event = events_r.drop_error;
+  assign unused_event = ^{events_r.drop_error, events_r.far_error};
 
   // ERROR STATUS
   // Error bits take the events unregistered, and a new error wins over a clear of its bit.
@@ -221,7 +223,7 @@ module bzm_amo_csr
     err_set              = '0;
     err_set[ERR_REFUSED] = i_events.refused;
     err_set[ERR_FETCH]   = i_events.fetch_error;
-    err_set[ERR_FAR]     = i_events.far_error;
+    err_set[ERR_FAR]     = |i_events.far_error;
     err_set[ERR_REL]     = i_events.release_error;
     err_set[ERR_DROP]    = i_events.drop_error;
   end

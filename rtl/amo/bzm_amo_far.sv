@@ -71,7 +71,7 @@ module bzm_amo_far
     // EVENTS
     output logic                 o_evt_far,
     output logic [FAR_CNT_W-1:0] o_evt_pending,
-    output logic                 o_evt_far_error,
+    output logic [FAR_ERR_W-1:0] o_evt_far_error,
     output logic                 o_evt_drop_error
 );
 
@@ -421,8 +421,8 @@ module bzm_amo_far
   end
 
   // COMPLETION
-  // One finished transaction is retired per cycle, which keeps one lane update and one
-  // error event per cycle. Each transaction has one B, so retiring keeps up with issue.
+  // One finished transaction is retired per cycle, which keeps one lane update per cycle.
+  // Each transaction has one B, so retiring keeps up with issue.
   logic [TXNS-1:0] finished;
   logic retire;
   logic [TXN_W-1:0] retire_txn;
@@ -450,6 +450,16 @@ module bzm_amo_far
   assign end_b = |(b_match & (txn_r_done_r | ~txn_has_r_r | r_match));
   assign end_r = |(r_match & txn_b_done_r);
   assign pending_nxt = pending_r + FAR_CNT_W'(aw_taken_r) - FAR_CNT_W'(end_b) - FAR_CNT_W'(end_r);
+
+  // ERROR EVENT
+  // An AXI atomic counts at its first response with an error, in the match cycle, which is
+  // one cycle after that response's handshake. The registers add the event as it comes. A B
+  // and an R of two transactions can both count in one cycle.
+  logic [TXNS-1:0] b_error_new;
+  logic [TXNS-1:0] r_error_new;
+
+  assign b_error_new = b_error_r ? b_match & ~txn_error_r : '0;
+  assign r_error_new = r_error_r ? r_match & ~txn_error_r & ~b_error_new : '0;
 
   // RESPONSES
   logic [FAR_REQS-1:0] req_done;
@@ -780,7 +790,7 @@ module bzm_amo_far
       evt_far_r        <= 1'b0;
       evt_drop_error_r <= 1'b0;
     end else begin
-      evt_far_r        <= issue;
+      evt_far_r        <= load;  // the AW is valid from the next cycle
       evt_drop_error_r <= i_drop_done_valid && i_drop_done.error;
       if (evict_load) begin
         evict_valid_r <= 1'b1;
@@ -860,7 +870,7 @@ module bzm_amo_far
 
   assign o_evt_far        = evt_far_r;
   assign o_evt_pending    = pending_nxt;
-  assign o_evt_far_error  = retire && txn_error_r[retire_txn];
+  assign o_evt_far_error  = FAR_ERR_W'(|b_error_new) + FAR_ERR_W'(|r_error_new);
   assign o_evt_drop_error = evt_drop_error_r;
 
   // Fields checked before the far engine, byte mask bits inside a lane, and the low
@@ -904,6 +914,12 @@ module bzm_amo_far
       {o_wdata, o_wstrb}
   ))
   else $error("bzm_amo_far: W changed before it was accepted");
+  a_far_event_aw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_far |-> o_awvalid)
+  else $error("bzm_amo_far: AXI atomic event without its AW");
+  a_far_event_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_awvalid && !i_awready |=> !o_evt_far)
+  else $error("bzm_amo_far: AXI atomic event on a stalled AW");
   a_evict_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_evict_valid && !i_evict_ready |=> o_evict_valid && $stable(

@@ -27,6 +27,7 @@ package bzm_amo_pkg;
   localparam int unsigned HOLD_CNT_W = 5;
   localparam int unsigned FAR_OUTSTANDING = 32;  // AXI atomics in flight
   localparam int unsigned FAR_CNT_W = 6;
+  localparam int unsigned FAR_ERR_W = 2;  // AXI error events in one cycle, a B and an R
   localparam int unsigned FAR_SLOTS = 32;  // chunks in far hold, one AXI ID each
   localparam int unsigned FAR_SLOT_W = 5;
   localparam int unsigned FAR_REQS = 40;  // far requests gathering lane results
@@ -289,7 +290,7 @@ package bzm_amo_pkg;
     logic [FAR_CNT_W-1:0] far_pending;  // AXI atomics past their AW handshake and not past their last response
     logic refused;  // an upstream request answered with error at decode
     logic fetch_error;  // a fetch answered with error
-    logic far_error;  // an AXI atomic with SLVERR or DECERR
+    logic [FAR_ERR_W-1:0] far_error;  // AXI atomics with a first error response, one cycle late
     logic release_error;  // an own release answered with error
     logic drop_error;  // a drop answered with error
   } amo_events_t;

@@ -217,7 +217,7 @@ module bzm_amo_top
   logic                                    evt_fetch_error;
   logic                                    evt_far;
   logic             [       FAR_CNT_W-1:0] evt_pending;
-  logic                                    evt_far_error;
+  logic             [       FAR_ERR_W-1:0] evt_far_error;
   logic                                    evt_drop_error;
 
   always_comb begin

@@ -32,7 +32,7 @@ module amo_csr_harness
     input  logic [                     FAR_CNT_W-1:0] i_far_pending,
     input  logic                                      i_refused,
     input  logic                                      i_fetch_error,
-    input  logic                                      i_far_error,
+    input  logic [                     FAR_ERR_W-1:0] i_far_error,
     input  logic                                      i_release_error,
     input  logic                                      i_drop_error
 );

@@ -18,6 +18,7 @@ constexpr unsigned ERR_BITS = 5;
 constexpr uint64_t PAGE_LO_MASK = 0xFFFFF;
 constexpr unsigned POLICY_WB = 0;
 constexpr uint64_t CYCLES = 200000;
+constexpr unsigned FAR_ERR_COUNTER = 7;
 
 // counter offsets in the order of the event inputs
 constexpr uint32_t COUNTER_OFFSET[COUNTERS] = {
@@ -28,8 +29,8 @@ constexpr uint32_t COUNTER_OFFSET[COUNTERS] = {
 
 struct Events {
   bool local_atomic, far_atomic, reduce, buf_hit, buf_miss, hold_cycle;
-  unsigned far_pending;
-  bool refused, fetch_error, far_error, release_error, drop_error;
+  unsigned far_pending, far_error;
+  bool refused, fetch_error, release_error, drop_error;
 
   uint32_t increment(unsigned c) const {
     switch (c) {
@@ -173,7 +174,7 @@ class Bench {
     e.far_pending = pick(33);
     e.refused = chance(5);
     e.fetch_error = chance(5);
-    e.far_error = chance(5);
+    e.far_error = chance(5) ? 1 + pick(2) : 0;
     e.release_error = chance(5);
     e.drop_error = chance(5);
     return e;
@@ -255,7 +256,11 @@ class Bench {
     m.region_change = region_ctrl || ctrl;
 
     bool count_clear = apply_write && addr == BZM_AMO_CNT_CTRL_OFFSET && (data & BZM_AMO_CNT_CTRL_CLEAR_MASK);
-    for (unsigned c = 0; c < COUNTERS; c++) m.count[c] = count_clear ? 0 : m.count[c] + m.counted.increment(c);
+    // the far engine gives its error a cycle late, so CNT_FAR_ERR takes it at this edge
+    for (unsigned c = 0; c < COUNTERS; c++) {
+      uint32_t increment = c == FAR_ERR_COUNTER ? now.far_error : m.counted.increment(c);
+      m.count[c] = count_clear ? 0 : m.count[c] + increment;
+    }
     m.counted = now;
 
     if (apply_write) {

@@ -15,7 +15,7 @@ unit-amo-far:
 	  $(AMO_FAR_OUT)/vl/tb +verilator+rand+reset+2 +verilator+seed+$$s +seed=$$s > $(AMO_FAR_OUT)/vl-$$s.log 2>&1 \
 	    || { tail -20 $(AMO_FAR_OUT)/vl-$$s.log; exit 1; }; \
 	  grep -q '^PASS ' $(AMO_FAR_OUT)/vl-$$s.log || { tail -20 $(AMO_FAR_OUT)/vl-$$s.log; exit 1; }; \
-	  grep -E '^(timing|outstanding limit|far pending)' $(AMO_FAR_OUT)/vl-$$s.log; \
+	  grep -E '^(timing|error pair|outstanding limit|far pending|far events)' $(AMO_FAR_OUT)/vl-$$s.log; \
 	  echo "unit amo_far simulator seed $$s"; \
 	  $(SIM) -f dv/unit/amo_far/files.f dv/unit/amo_far/tb.sv --top tb --seed $$s +seed=$$s \
 	    > $(AMO_FAR_OUT)/sim-$$s.log 2>&1 || { tail -20 $(AMO_FAR_OUT)/sim-$$s.log; exit 1; }; \

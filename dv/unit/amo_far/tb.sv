@@ -66,7 +66,7 @@ module tb;
   logic                        rlast;
   logic                        evt_far;
   logic       [ FAR_CNT_W-1:0] evt_pending;
-  logic                        evt_far_error;
+  logic       [ FAR_ERR_W-1:0] evt_far_error;
   logic                        evt_drop_error;
 
   bzm_amo_far u_dut (
@@ -287,6 +287,10 @@ module tb;
   int unsigned evt_far_count = 0;
   int unsigned evt_far_error_count = 0;
   int unsigned evt_drop_error_count = 0;
+  int unsigned evt_far_misses = 0;  // cycles whose AXI atomic event is not the first AWVALID
+  int unsigned evt_error_misses = 0;  // cycles whose error event is not last cycle's first errors
+  int unsigned error_pairs = 0;  // cycles with two error events
+  int unsigned error_both = 0;  // AXI atomics with an error on B and R in one cycle
   bit source_on = 0;
   int unsigned take_limit = 0;
   bit took = 0;
@@ -387,6 +391,9 @@ module tb;
   int unsigned pending_peak = 0;
   int open_before = 0;  // outstanding at the start of the cycle
   int unsigned pending_misses = 0;  // cycles whose pending event differs from open_before
+  longint txn_failed_at[int];  // cycle of the transaction's first error response
+  int unsigned first_errors = 0;  // first error responses taken in this cycle
+  int unsigned first_errors_before = 0;  // the same, in the cycle before
 
   function automatic logic [63:0] axi_apply(input aw_t aw, input logic [63:0] old,
                                             input logic [63:0] x, input logic [63:0] c,
@@ -507,12 +514,19 @@ module tb;
   chunk_t evicting_chunk[$];
 
   task automatic beat_taken(input beat_t beat);
+    if (beat.resp[1] && !txn_failed_at.exists(beat.txn)) begin
+      txn_failed_at[beat.txn] = cycle;
+      first_errors++;
+    end else if (beat.resp[1] && txn_failed_at[beat.txn] == cycle) begin
+      error_both++;
+    end
     txn_owed[beat.txn]--;
     if (txn_owed[beat.txn] == 0) begin
       interval_total += cycle - txn_aw_at[beat.txn];
       closed_total++;
       txn_aw_at.delete(beat.txn);
       txn_owed.delete(beat.txn);
+      txn_failed_at.delete(beat.txn);
       outstanding--;
     end
   endtask
@@ -533,6 +547,13 @@ module tb;
       if (aw_wait_r && (!awvalid || {awid, awaddr, awsize, awatop, awuser} != aw_seen_r))
         fail("AW changed before AWREADY");
       if (w_wait_r && (!wvalid || {wdata, wstrb} != w_seen_r)) fail("W changed before WREADY");
+      // event of an AXI atomic in the first cycle of its AW
+      if (evt_far != (awvalid && !aw_wait_r)) begin
+        if (evt_far_misses == 0)
+          $display("cycle %0d: far atomic event %0d, AWVALID %0d after %0d AW stall", cycle,
+                   evt_far, awvalid, aw_wait_r);
+        evt_far_misses++;
+      end
       aw_wait_r <= awvalid && !awready;
       w_wait_r  <= wvalid && !wready;
       aw_seen_r <= {awid, awaddr, awsize, awatop, awuser};
@@ -628,9 +649,18 @@ module tb;
       while (aw_queue.size() > 0 && w_queue.size() > 0)
       axi_perform(aw_queue.pop_front(), w_queue.pop_front());
 
-      // B and R
+      // B and R, and the error event one cycle after the first error response
+      first_errors = 0;
       if (bvalid && bready) beat_taken(b_queue[bid].pop_front());
       if (rvalid && rready) beat_taken(r_queue[rid].pop_front());
+      if (int'(evt_far_error) != first_errors_before) begin
+        if (evt_error_misses == 0)
+          $display("cycle %0d: far error event %0d, %0d first error responses the cycle before",
+                   cycle, evt_far_error, first_errors_before);
+        evt_error_misses++;
+      end
+      if (evt_far_error == FAR_ERR_W'(2)) error_pairs++;
+      first_errors_before = first_errors;
 
       // responses
       if (rsp_valid && rsp_ready) begin
@@ -858,6 +888,48 @@ module tb;
     wait_quiet(1000);
   endtask
 
+  // TWO ERROR EVENTS IN ONE CYCLE
+  // A REDUCE and then an ATOMIC on the failing word, with memory held until both are due.
+  // On release the REDUCE's B and the ATOMIC's R come in one cycle, which must give two
+  // error events, and the ATOMIC's B after them none.
+  function automatic far_req_t failing_lane(input logic atomic);
+    far_req_t r;
+    r = one_lane(3);
+    r.req.op = atomic ? REQ_ATOMIC : REQ_REDUCE;
+    r.req.chunk = chunk_at(LANE_ERROR_CHUNK);
+    return r;
+  endfunction
+
+  task automatic directed_error_pair();
+    int unsigned pairs;
+    int unsigned aws;
+    directed = 1;
+    ready_permille = 1000;
+    lat_min = 10;
+    lat_max = 10;
+    axi_stall = 1;
+    pairs = error_pairs;
+    aws = aw_count;
+    for (int k = 0; k < 2; k++) begin
+      @(negedge clk);
+      while (req_valid) @(negedge clk);
+      req_valid <= 1'b1;
+      req <= failing_lane(k == 1);
+    end
+    while (aw_count < aws + 2) @(posedge clk);
+    repeat (20) @(posedge clk);
+    axi_stall = 0;
+    wait_quiet(1000);
+    $display("error pair: %0d cycles with two error events", error_pairs - pairs);
+    if (error_pairs != pairs + 1)
+      fail($sformatf("%0d cycles with two error events after a B and an R with error in one cycle",
+                     error_pairs - pairs));
+    directed = 0;
+    ready_permille = 700;
+    lat_min = 2;
+    lat_max = 40;
+  endtask
+
   task automatic wait_quiet(input int unsigned limit);
     int unsigned waited;
     waited = 0;
@@ -940,15 +1012,17 @@ module tb;
     // DIRECTED TIMING
     directed_timing();
     check_pending("directed timing");
+    directed_error_pair();
+    check_pending("error pair");
 
     // OUTSTANDING LIMIT
     // Requests of every lane, more than 32 in all, with memory stalled: exactly 32 AWs go out.
     full_lanes = 1;
     source_chunks = 3;
     axi_stall = 1;
-    take_limit = STALL_REQUESTS;
+    take_limit = taken_count + STALL_REQUESTS;
     source_on = 1;
-    while (taken_count < STALL_REQUESTS) @(posedge clk);
+    while (taken_count < take_limit) @(posedge clk);
     source_on = 0;
     repeat (300) @(posedge clk);
     stall_aw = max_outstanding;
@@ -1021,6 +1095,15 @@ module tb;
       fail($sformatf("%0d far atomic events, expected one per AW (%0d)", evt_far_count, aw_count));
     if (evt_far_error_count != error_txns)
       fail($sformatf("%0d far error events, expected %0d", evt_far_error_count, error_txns));
+    $display(
+        "far events: %0d AXI atomics, %0d with error (%0d with B and R in one cycle), %0d cycles with two",
+        evt_far_count, evt_far_error_count, error_both, error_pairs);
+    if (evt_far_misses != 0)
+      fail($sformatf("far atomic event not in the first cycle of its AW in %0d cycles",
+                     evt_far_misses));
+    if (evt_error_misses != 0)
+      fail($sformatf("far error event not one cycle after the first error response in %0d cycles",
+                     evt_error_misses));
     if (evt_drop_error_count != drop_errors)
       fail($sformatf("%0d drop error events, expected %0d", evt_drop_error_count, drop_errors));
     if (errors > 0) $fatal(1, "FAIL amo_far: %0d errors", errors);
