@@ -22,9 +22,11 @@ the RTL.
   besides the directed edge cases.
 * An AXI memory (``far_mem``) that performs AtomicStore, AtomicLoad, AtomicSwap
   and AtomicCompare with the AWUSER operations, 40 to 400 cycles after the AW, in
-  AW order per ID and in any order across IDs. It injects SLVERR and DECERR, runs a
-  remote agent that adds to the same words, and checks every AW against the
-  specification's AXI encodings.
+  AW order per ID and in any order across IDs. It injects SLVERR and DECERR, also on
+  only one of the B and R of a transaction, runs a remote agent that adds to the
+  same words, and checks every AW against the specification's AXI encodings. It
+  can hold AWREADY low for a set number of cycles of each AW, and it logs the
+  first AWVALID cycle and the B and R handshakes of every AXI atomic.
 * A model of the slice (``slice_port``) that follows the slice's "Where requests
   meet": requests of one group to one line take effect in acceptance order, other
   requests in any order after a random latency. Its contents are sectors cached
@@ -160,8 +162,16 @@ The lists are ``dv/amo/tests.list`` (the unit alone) and
    * - CNT_FAR_PENDING exact under AW stalls, W stalls, both, and long held
        responses, also from a clear in mid-traffic; CNT_FAR_ERR against a
        clear two to six cycles after an error B
-     - ``amo_rules_far_pending``, ``amo_rules_far_error_clear`` (listed
-       failure)
+     - ``amo_rules_far_pending``, ``amo_rules_far_error_clear``
+   * - CNT_FAR against a clear whose access phase runs from two cycles before
+       to three after the first AWVALID cycle of an AXI atomic, with AWREADY
+       low for 0, 1 and 5 cycles. CNT_FAR_ERR against a clear around the
+       first error response of an AXI atomic whose R, B or both fail, four
+       cycles apart in either order or in one cycle, and of six AXI atomics of
+       one far ATOMIC with three failing. Reads of both counters from two
+       cycles before to ten after the event
+     - ``amo_far_count_clear``, ``amo_far_error_clear_r``,
+       ``amo_far_error_clear_lanes``, ``amo_far_counter_read``
    * - Random local and far atomics with passed requests, fences and errors
        from the slice and AXI, checked by the scoreboard, with every error kind
        required to occur
@@ -212,27 +222,31 @@ outstanding and a mean of at least 0.95 times 32 over 40,000 cycles.
 Status
 ------
 
-On the current tree, ``make amo-test`` passes with 106 of 108 runs of the unit
-alone and 13 of 13 in front of the slice with DROP. The other two,
-``amo_rules_pass_beside_own`` and ``amo_rules_far_error_clear``, fail and are
-listed in ``dv/amo/known_issues.list`` and in the README's known issues. ``make amo-targets`` meets all six targets, and ``make amo-coverage``
-gives 98.9% of lines and 98.7% of branches. The coverage figure leaves out the
+On the current tree, ``make amo-test`` passes with 112 of 112 runs of the unit
+alone and 13 of 13 in front of the slice with DROP.
+``make amo-targets`` meets all six targets, and ``make amo-coverage`` gives
+98.9% of lines and 98.6% of branches. The coverage figure leaves out the
 macro models and the RAM wrapper's tiling functions, as the slice's does
 (Verification, section "Coverage"); before the exclusions matched the
 unit's file paths, the same runs gave 90.5% of lines.
 
 Limits of the testbench:
 
-* The specification gives no port cycle for the events of CNT_FAR (an AXI
-  atomic issued, seen one cycle before its AW handshake), CNT_FAR_ERR and the
-  ERR_STATUS bits, so ``amo_reg_rules_counter_read`` and
-  ``amo_reg_rules_err_status`` check these with bounds, not exact cycles.
-  CNT_FAR divided into CNT_FAR_PENDING is a mean latency only once the far
-  traffic has stopped, because CNT_FAR counts atomics still waiting for their AW.
+* The specification gives no port cycle for the events of the ERR_STATUS bits,
+  so ``amo_reg_rules_err_status`` checks them with bounds, not exact cycles.
+* The specification gives CNT_FAR and CNT_FAR_ERR their events at the AXI port
+  (section "Registers"). ``amo_far_count_clear``, ``amo_far_error_clear_r``,
+  ``amo_far_error_clear_lanes`` and ``amo_far_counter_read`` check them to the
+  cycle at the unit's ports for uncached far atomics at DIE scope, and the far
+  engine's bench checks both events in every cycle of its traffic, AW
+  backpressure included, at the engine's own ports. ``amo_reg_rules_counter_read``
+  checks them with bounds.
+* CNT_FAR divided into CNT_FAR_PENDING is a mean latency only once the far
+  traffic has stopped, because CNT_FAR counts an atomic from its first AW cycle,
+  before its AW handshake starts its outstanding cycles.
 * The slice-port model cannot answer a WRITE, an ACQUIRE or the unit's own WRITE
-  with an error at a valid scope, give data with a non-READ answer, give
-  different responses on the B and R of one AXI transaction, or give EXOKAY, so
-  these cases are not tested.
+  with an error at a valid scope or give data with a non-READ answer, and no
+  test gives EXOKAY, so these cases are not tested.
 * The search of orders grows with the number of different operations in flight on
   one word. Past 60,000 states the run fails. The random tests keep at most four
   requests in flight where operations are mixed.

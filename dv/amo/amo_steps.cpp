@@ -1,6 +1,9 @@
 #include "amo_steps.h"
 
+#include <algorithm>
 #include <cinttypes>
+
+#include "bzm_amo_regs.h"
 
 bool far_placed(int policy, int scope) {
   if (policy == kPolicyUncached) return true;
@@ -16,6 +19,15 @@ void ready_setup(AmoHarness& h) {
   setup(h);
   h.response_stall = 0;
   h.slice.config.req_ready = 1.0;
+}
+
+void rules_setup(AmoHarness& h) {
+  ready_setup(h);
+  h.slice.config.fixed = true;
+  h.far.config.latency_min = 20;
+  h.far.config.latency_max = 20;
+  h.far.config.aw_ready = 1.0;
+  h.far.config.w_ready = 1.0;
 }
 
 void program_regions(AmoHarness& h) {
@@ -70,6 +82,13 @@ AmoResponse add_one(AmoHarness& h, int id, uint64_t addr, uint64_t operand, int 
   auto req = atomic(op, kAmoAdd, kTypeU32, addr, lane_mask(kTypeU32, int((addr & 63) / 4)), scope, sem, id, -1);
   req.set_operand(int((addr & 63) / 4), operand);
   return one(h, req);
+}
+
+AmoRequest far_reduce(AmoHarness& h, uint64_t addr, int id) {
+  auto req = atomic(kReqReduce, kAmoAdd, kTypeU32, addr, lane_mask(kTypeU32, int((addr & 63) / 4)), 0, kSemRelaxed, id,
+                    h.alloc_tag(id));
+  req.set_operand(int((addr & 63) / 4), 1);
+  return req;
 }
 
 uint32_t old_value(const AmoResponse& rsp, uint64_t addr) {
@@ -160,4 +179,80 @@ bool run_until(AmoHarness& h, const std::function<bool()>& done, uint64_t limit,
   if (done()) return true;
   TB_ERROR("%s not seen within %" PRIu64 " cycles", what, limit);
   return false;
+}
+
+// FAR EVENTS AND SCHEDULED ACTIONS
+Events::Events(AmoHarness& h) : h_(h), aw_(h.far.aw_count), done_(h.far.completed) {
+  h.tick_hook = [this](uint64_t cycle) { sample(cycle); };
+}
+
+Events::~Events() { h_.tick_hook = nullptr; }
+
+void Events::at(uint64_t cycle, std::function<void()> action) {
+  if (cycle <= h_.cycle) TB_ERROR("testbench: action for cycle %" PRIu64 " scheduled in cycle %" PRIu64, cycle, h_.cycle);
+  actions_.emplace(cycle, std::move(action));
+}
+
+void Events::send_at(uint64_t offer, const AmoRequest& req) {
+  at(offer - 1, [this, req] { h_.send(req); });
+}
+
+bool Events::tick_to(uint64_t cycle) {
+  if (h_.cycle > cycle) {
+    TB_ERROR("testbench: cycle %" PRIu64 " already passed (now %" PRIu64 ")", cycle, h_.cycle);
+    return false;
+  }
+  while (h_.cycle < cycle && !h_.hung) h_.tick();
+  return !h_.hung;
+}
+
+bool Events::write_at(uint64_t access, uint32_t addr, uint32_t data) {
+  if (!tick_to(access - 1)) return false;
+  h_.apb_write(addr, data);
+  return true;
+}
+
+bool Events::clear_at(uint64_t access) {
+  if (!write_at(access, BZM_AMO_CNT_CTRL_OFFSET, BZM_AMO_CNT_CTRL_CLEAR_MASK)) return false;
+  cleared_ = access;
+  return true;
+}
+
+uint64_t Events::count(const std::vector<uint64_t>& events, uint64_t setup) const {
+  uint64_t n = 0;
+  for (uint64_t cycle : events) n += cycle >= cleared_ && cycle + 2 <= setup;
+  return n;
+}
+
+// Each AXI atomic counts in the cycles after its AW up to its last response. Those are the
+// cycles c with aw < c <= done, so the sum is taken as cycles after each AW less cycles after
+// each completion.
+uint64_t Events::pending(uint64_t setup) const {
+  int64_t n = 0;
+  auto after = [&](uint64_t from) {
+    uint64_t first = std::max(from + 1, cleared_);
+    return setup >= 2 && setup - 2 >= first ? int64_t(setup - 2 - first + 1) : int64_t(0);
+  };
+  for (uint64_t cycle : aw) n += after(cycle);
+  for (uint64_t cycle : done) n -= after(cycle);
+  return uint64_t(n);
+}
+
+bool Events::check(uint32_t addr, const char* name, uint64_t expected, const char* when) {
+  uint64_t setup = h_.cycle;
+  uint32_t value = h_.apb_read(addr);
+  ++checks;
+  if (value == uint32_t(expected)) return true;
+  TB_ERROR("%s read with setup @%" PRIu64 " (%s): %u, expected %" PRIu64, name, setup, when, value, expected);
+  return false;
+}
+
+void Events::sample(uint64_t cycle) {
+  for (; aw_ < h_.far.aw_count; ++aw_) aw.push_back(cycle);
+  for (; done_ < h_.far.completed; ++done_) done.push_back(cycle);
+  auto range = actions_.equal_range(cycle + 1);
+  std::vector<std::function<void()>> due;
+  for (auto it = range.first; it != range.second; ++it) due.push_back(it->second);
+  actions_.erase(range.first, range.second);
+  for (auto& action : due) action();
 }

@@ -1,6 +1,8 @@
 #pragma once
 
 #include <functional>
+#include <map>
+#include <vector>
 
 #include "amo_harness.h"
 
@@ -14,6 +16,8 @@ constexpr int kRequesterIds = 63;  // 0 to 62, since 63 is the unit's own id
 bool far_placed(int policy, int scope);
 void setup(AmoHarness& h);  // reset, then program_regions
 void ready_setup(AmoHarness& h);  // setup, with answers taken at once and the slice port always ready
+// ready_setup, with the slice answering in fixed time and memory after 20 cycles without backpressure
+void rules_setup(AmoHarness& h);
 void program_regions(AmoHarness& h);
 void figure(const char* name, double value, const char* relation, double target, bool met);
 int free_id(AmoHarness& h);
@@ -23,6 +27,7 @@ AmoRequest plain(int op, uint64_t addr, uint64_t mask, int scope, int id, int ta
 AmoResponse one(AmoHarness& h, AmoRequest req);
 AmoResponse add_one(AmoHarness& h, int id, uint64_t addr, uint64_t operand, int scope, int sem = kSemRelaxed,
                     int op = kReqAtomic);
+AmoRequest far_reduce(AmoHarness& h, uint64_t addr, int id);  // one-lane REDUCE ADD of 1 at DIE, not yet sent
 uint32_t old_value(const AmoResponse& rsp, uint64_t addr);
 
 // PORT EVENTS
@@ -46,3 +51,37 @@ struct Mix {
 
 bool random_atomic(AmoHarness& h, const Mix& mix, AmoRequest& req);
 void random_run(AmoHarness& h, const Mix& mix, uint64_t cycles);
+
+// FAR EVENTS AND SCHEDULED ACTIONS
+// Records the AW handshake and the last response of every AXI atomic, runs actions in the cycle
+// they are scheduled for, and gives the counter values the Registers section allows.
+class Events {
+ public:
+  explicit Events(AmoHarness& h);
+  ~Events();
+
+  std::vector<uint64_t> aw, done;
+
+  void at(uint64_t cycle, std::function<void()> action);
+  // a request sent by an action of cycle c is offered in cycle c+1
+  void send_at(uint64_t offer, const AmoRequest& req);
+
+  bool tick_to(uint64_t cycle);
+  bool write_at(uint64_t access, uint32_t addr, uint32_t data);
+  bool clear_at(uint64_t access);
+  void clear_now() { clear_at(h_.cycle + 1); }
+
+  // events from the last clear on that a read set up in `setup` shows
+  uint64_t count(const std::vector<uint64_t>& events, uint64_t setup) const;
+  uint64_t pending(uint64_t setup) const;
+
+  bool check(uint32_t addr, const char* name, uint64_t expected, const char* when);
+  int checks = 0;
+
+ private:
+  void sample(uint64_t cycle);
+  AmoHarness& h_;
+  uint64_t aw_, done_;
+  uint64_t cleared_ = 0;
+  std::multimap<uint64_t, std::function<void()>> actions_;
+};

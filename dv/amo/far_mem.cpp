@@ -43,6 +43,8 @@ void FarMem::reset() {
   txns_.clear();
   w_waiting_.clear();
   aw_ready_ = w_ready_ = false;
+  aw_open_ = false;
+  aw_waited_ = 0;
   b_valid_ = r_valid_ = false;
   outstanding = 0;
 }
@@ -132,30 +134,35 @@ void FarMem::perform(Txn& txn, uint64_t cycle) {
     if ((txn.atop & 7) == kAtopClr) record.operand = ~record.operand & (wide ? ~0ull : 0xFFFFFFFFull);
   }
 
-  // error injection: a failed transaction has no effect
-  int resp = kRespOkay;
+  // error injection: a failed transaction has no effect, also when only one of its B and R fails
+  int resp = kRespOkay, rresp = kRespOkay;
   auto forced = forced_error_.find(txn.addr);
   if (forced != forced_error_.end()) {
-    resp = forced->second;
+    resp = forced->second.first;
+    rresp = forced->second.second;
     forced_error_.erase(forced);
   } else if ((config.error_all || config.error_lines.count(txn.addr >> 7)) && rng_.chance(config.error_rate)) {
     resp = rng_.chance(config.decerr_share) ? kRespDecErr : kRespSlvErr;
+    rresp = resp;
   }
+  if (kind == kAtopStore) rresp = kRespOkay;
+  bool failed = resp >= kRespSlvErr || rresp >= kRespSlvErr;
   record.old = store_.read(txn.addr, bytes);
-  if (resp == kRespOkay) {
+  if (!failed) {
     record.value = amo_apply(record.amo_op, record.amo_type, record.old, record.operand, record.compare);
     store_.write(txn.addr, bytes, record.value);
   } else {
     record.value = record.old;
     ++errors_injected;
   }
-  record.resp = resp;
+  record.resp = resp >= kRespSlvErr ? resp : rresp;
   txn.resp = resp;
+  txn.rresp = rresp;
   txn.old = record.old;
   txn.performed = true;
   txn.needs_r = kind != kAtopStore;
-  txn.b_at = cycle + uint64_t(rng_.range(0, 6));
-  txn.r_at = cycle + uint64_t(rng_.range(0, 6));
+  txn.b_at = cycle + uint64_t(rng_.range(config.b_delay_min, config.b_delay_max));
+  txn.r_at = cycle + uint64_t(rng_.range(config.r_delay_min, config.r_delay_max));
   ++performed;
   (void)kind;
   log.push_back(record);

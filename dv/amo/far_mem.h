@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <deque>
 #include <functional>
 #include <map>
@@ -52,11 +53,32 @@ struct FarRecord {
   int resp = kRespOkay;
 };
 
+// PORT CYCLES OF ONE AXI ATOMIC
+struct FarCycles {
+  uint64_t addr = 0;
+  uint64_t aw_valid = kNever;  // first cycle with AWVALID high for this AW
+  uint64_t aw = kNever;  // AW handshake
+  uint64_t b = kNever;
+  uint64_t r = kNever;  // stays kNever for an AtomicStore
+  int bresp = kRespOkay;
+  int rresp = kRespOkay;
+  // handshake of the first response with SLVERR or DECERR, or kNever
+  uint64_t first_error() const {
+    uint64_t first = kNever;
+    if (b != kNever && bresp >= kRespSlvErr) first = b;
+    if (r != kNever && rresp >= kRespSlvErr) first = std::min(first, r);
+    return first;
+  }
+};
+
 struct FarConfig {
   int latency_min = 40;
   int latency_max = 400;
   double aw_ready = 0.8;
+  int aw_wait = -1;  // AWREADY low in exactly the first aw_wait cycles of each AW; aw_ready rules when negative
   double w_ready = 0.8;
+  int b_delay_min = 0, b_delay_max = 6;  // from performing to offering the B
+  int r_delay_min = 0, r_delay_max = 6;
   double error_rate = 0.0;  // per transaction, on error_lines (or every line with error_all)
   bool error_all = false;
   std::set<uint64_t> error_lines;
@@ -89,7 +111,9 @@ class FarMem {
 
   // directed controls
   void hold(bool held) { held_ = held; }  // perform nothing while held
-  void force_error(uint64_t addr, int resp) { forced_error_[addr] = resp; }
+  void force_error(uint64_t addr, int resp) { forced_error_[addr] = {resp, resp}; }
+  // an AtomicLoad, AtomicSwap or AtomicCompare whose B and R carry different responses
+  void force_responses(uint64_t addr, int bresp, int rresp) { forced_error_[addr] = {bresp, rresp}; }
 
   // statistics
   uint64_t aw_count = 0;
@@ -106,6 +130,7 @@ class FarMem {
   uint64_t latency_sum = 0;  // over those, cycles from the AW handshake to the last response
   uint64_t full_cycles = 0;  // cycles with kFarMaxOutstanding outstanding
   std::vector<FarRecord> log;
+  std::vector<FarCycles> port_log;  // every AW from its first valid cycle on, in order
 
  private:
   struct Txn {
@@ -123,7 +148,9 @@ class FarMem {
     bool b_sent = false;
     bool r_sent = false;
     bool needs_r = false;
-    int resp = kRespOkay;
+    int resp = kRespOkay;  // on the B
+    int rresp = kRespOkay;
+    size_t port_entry = 0;  // index into port_log
     uint64_t old = 0;
     uint64_t b_at = 0, r_at = 0;
     uint64_t serial = 0;
@@ -143,9 +170,11 @@ class FarMem {
   ByteStore& store_;
   std::deque<Txn> txns_;  // in AW order
   std::deque<Beat> w_waiting_;
-  std::map<uint64_t, int> forced_error_;
+  std::map<uint64_t, std::pair<int, int>> forced_error_;  // B and R responses by lane address
   bool held_ = false;
   bool aw_ready_ = false, w_ready_ = false;
+  bool aw_open_ = false;  // an AW is valid and not yet taken
+  int aw_waited_ = 0;  // its cycles with AWREADY low
   bool b_valid_ = false, r_valid_ = false;
   uint64_t b_serial_ = 0, r_serial_ = 0;  // transaction on B and R
   uint64_t serial_ = 0;

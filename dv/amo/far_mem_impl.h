@@ -38,6 +38,8 @@ void FarMem::observe(const Top& top, uint64_t cycle) {
   if (b_valid_ && top.o_bready) {
     Txn* txn = find(b_serial_);
     txn->b_sent = true;
+    port_log[txn->port_entry].b = cycle;
+    port_log[txn->port_entry].bresp = txn->resp;
     if ((txn->addr & ~7ull) == (trace_addr & ~7ull))
       TB_INFO("far: B of id %d addr %" PRIx64 " resp %d, R %s", txn->id, txn->addr, txn->resp,
               txn->needs_r ? (txn->r_sent ? "before" : "after") : "none");
@@ -46,8 +48,10 @@ void FarMem::observe(const Top& top, uint64_t cycle) {
   if (r_valid_ && top.o_rready) {
     Txn* txn = find(r_serial_);
     txn->r_sent = true;
+    port_log[txn->port_entry].r = cycle;
+    port_log[txn->port_entry].rresp = txn->rresp;
     if ((txn->addr & ~7ull) == (trace_addr & ~7ull))
-      TB_INFO("far: R of id %d addr %" PRIx64 " old 0x%" PRIx64 " resp %d", txn->id, txn->addr, txn->old, txn->resp);
+      TB_INFO("far: R of id %d addr %" PRIx64 " old 0x%" PRIx64 " resp %d", txn->id, txn->addr, txn->old, txn->rresp);
     r_valid_ = false;
   }
   if (!top.o_rready && cycle >= rready_from) TB_ERROR("far: o_rready low outside reset");
@@ -64,7 +68,22 @@ void FarMem::observe(const Top& top, uint64_t cycle) {
               txns_.end());
 
   // ADDRESS
-  if (top.o_awvalid && !aw_ready_) ++aw_stalls;
+  if (aw_open_ && !top.o_awvalid) TB_ERROR("far: AWVALID dropped before its handshake");
+  if (aw_open_ && top.o_awvalid && uint64_t(top.o_awaddr) != port_log.back().addr)
+    TB_ERROR("far: AWADDR changed from %" PRIx64 " to %" PRIx64 " while AWVALID waited", port_log.back().addr,
+             uint64_t(top.o_awaddr));
+  aw_open_ = aw_open_ && top.o_awvalid;
+  if (top.o_awvalid && !aw_open_) {
+    FarCycles port;
+    port.addr = uint64_t(top.o_awaddr);
+    port.aw_valid = cycle;
+    port_log.push_back(port);
+    aw_open_ = true;
+  }
+  if (top.o_awvalid && !aw_ready_) {
+    ++aw_stalls;
+    ++aw_waited_;
+  }
   if (top.o_awvalid && aw_ready_) {
     Txn txn;
     txn.id = int(top.o_awid);
@@ -81,7 +100,11 @@ void FarMem::observe(const Top& top, uint64_t cycle) {
         TB_ERROR("far: AW id %d addr %" PRIx64 " while id %d addr %" PRIx64 " is outstanding", txn.id, txn.addr,
                  other.id, other.addr);
     }
+    port_log.back().aw = cycle;
+    aw_open_ = false;
+    aw_waited_ = 0;
     if (check_aw(txn, int(top.o_awlen), int(top.o_awburst), int(top.o_awcache), int(top.o_awprot))) {
+      txn.port_entry = port_log.size() - 1;
       txns_.push_back(txn);
       ++aw_count;
       ++outstanding;
@@ -125,7 +148,7 @@ void FarMem::drive(Top& top, uint64_t cycle) {
   }
   remote_step(cycle);
 
-  aw_ready_ = rng_.chance(config.aw_ready);
+  aw_ready_ = config.aw_wait >= 0 ? aw_waited_ >= config.aw_wait : rng_.chance(config.aw_ready);
   w_ready_ = rng_.chance(config.w_ready);
   top.i_awready = aw_ready_;
   top.i_wready = w_ready_;
@@ -168,7 +191,7 @@ void FarMem::drive(Top& top, uint64_t cycle) {
       for (int b = 0; b < bytes; ++b) data[(txn->addr + uint64_t(b)) & 31] = uint8_t(txn->old >> (8 * b));
       bus_set(top.i_rdata, data, 32);
       top.i_rid = uint8_t(txn->id);
-      top.i_rresp = uint8_t(txn->resp);
+      top.i_rresp = uint8_t(txn->rresp);
       top.i_rlast = 1;
     }
   }

@@ -159,6 +159,20 @@ void far_checks() {
   far_atomic(b, 5, addr, 2, kAtopStore | kAtopAdd, 0, window, lane_strobe(addr, 4), &bresp);
   expect(bresp == kRespSlvErr && b.store.read(addr, 4) == 7, "SLVERR without effect");
   expect(b.far.log.size() == 8, "every transaction performed once");
+
+  // B and R apart, AWREADY held for a set number of cycles
+  b.far.config.aw_wait = 2;
+  b.far.config.b_delay_min = b.far.config.b_delay_max = 0;
+  b.far.config.r_delay_min = b.far.config.r_delay_max = 3;
+  b.far.force_responses(addr, kRespOkay, kRespSlvErr);
+  b.tick();  // AWREADY of this cycle was drawn before the change
+  far_atomic(b, 6, addr, 2, kAtopLoad | kAtopAdd, 0, window, lane_strobe(addr, 4), &bresp);
+  const FarCycles& port = b.far.port_log.back();
+  expect(bresp == kRespOkay && port.bresp == kRespOkay && port.rresp == kRespSlvErr && b.store.read(addr, 4) == 7,
+         "an R with SLVERR beside an OKAY B, without effect");
+  expect(port.aw == port.aw_valid + 2, "AWREADY low in exactly the first aw_wait cycles of the AW");
+  expect(port.r == port.b + 3 && port.first_error() == port.r, "the first error response is the R, three cycles after the B");
+  expect(b.far.port_log.size() == 9 && b.far.port_log.front().aw != kNever, "every AW in the port log");
   std::printf("far memory: %zu transactions checked\n", b.far.log.size());
 }
 

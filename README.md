@@ -175,9 +175,9 @@ its units are described in the unit's microarchitecture notes, both in
 | F32 ADD with return on one word / on 16 chunks | at least 0.45 / 0.95 per cycle | 0.500 / 0.970 | `make amo-target-f32` |
 | far atomics, DEVICE scope, write-through region, 40 to 400 cycles of memory latency | 32 outstanding sustained, final values exact with a remote agent adding | peak 32, mean 31.27 over the run, exact | `make amo-target-far` |
 | local atomic on a buffered chunk | response at most 6 cycles after acceptance | 6 cycles | `make amo-target-latency` |
-| unit tests: alone against the slice-port, AXI atomic memory and reference models, and in front of the real slice | every run passes | missed: 106 of 108 alone, the other 2 listed failures (see known issues), 13 of 13 in front of the slice | `make amo-test` |
-| line and branch coverage of the unit's RTL (with the RAM wrapper it uses) | at least 90% | 98.9% of lines, 98.7% of branches | `make amo-coverage` |
-| worst setup slack at 2.5 ns, slow corner, full size (498,512 cells) | at least 0 | +85.4 ps in the netlist view (F32 second stage), +33 ps by the layout estimate | `make amo-synth` |
+| unit tests: alone against the slice-port, AXI atomic memory and reference models, and in front of the real slice | every run passes | 112 of 112 alone, 13 of 13 in front of the slice | `make amo-test` |
+| line and branch coverage of the unit's RTL (with the RAM wrapper it uses) | at least 90% | 98.9% of lines, 98.6% of branches | `make amo-coverage` |
+| worst setup slack at 2.5 ns, slow corner, full size (494,982 cells) | at least 0 | +64.6 ps in the netlist view (F32 second stage), +48 ps by the layout estimate | `make amo-synth` |
 
 Hot reductions use 63 requesters because id 63 is the unit's own. The far target
 is judged as a peak of 32 and a mean of at least 0.95 times 32 over the run
@@ -228,5 +228,4 @@ notes), `syn/` (constraints), `pnr/` (layout settings and checks), `tools/`
 | The gate-level runs check function only | both runs are zero-delay with timing checks off, and the run from unknown values drives a short AXI sequence with no error responses or backpressure |
 | The atomic unit has no layout, mutant table or list of cover points | these sign-off steps of the slice have not been built for the unit yet; its line and branch coverage is measured (`make amo-coverage`) |
 | The atomic unit's scoreboard bounds its search of orders | a run fails past 60,000 states, so its random tests keep at most four requests in flight where different operations meet on one word; the slice-port model has no fills in flight or evictions (Atomic and reduction unit verification) |
-| The atomic unit counts an AXI error a cycle late | CNT_FAR_ERR takes the error when the far engine retires the transaction, two cycles after its B, so a CNT_CTRL clear two cycles after the B keeps it (`amo_rules_far_error_clear`, a listed failure of `make amo-test`) |
 | A release through the atomic unit stops the requesters behind it | a release part keeps the head of the unit's request stage until its releases are answered, so a release at DEVICE or SYSTEM scope holds every later request for a round trip to memory; no release throughput is specified (Atomic and reduction unit microarchitecture, "Known limits") |
