@@ -6,45 +6,85 @@ against its one clock of 2.5 ns (400 MHz). In the first run the netlist met that
 clock only by the synthesis estimate of the layout, with 2 ps to spare, and missed
 it by up to 334 ps when timed as it stands. The failing paths came from five
 structures, each of which needed an RTL change. The clock is the requirement's figure and is never relaxed to
-make a path pass. The latest run meets it by the layout estimate and misses it in the
-netlist view, as described below.
+make a path pass. The latest run meets it in both views, as described below.
 
 Latest run
 ----------
 
 The slice is synthesized for paths 8% longer than its layout estimate (the make
 variable ``SYNTH_DERATE``, 0.08), and the reports time the netlist at the clock
-of the constraints. The last ``make synth``, on commit acfc71c (the RTL of this
-release, with the replay queue at 35 places and reads not held back by drops
-that write nothing), gives 355,449 cells (70,200 registers). The layout estimate, with the derate,
-meets the clock with 6 ps to spare. The netlist view misses it by 56.5 ps at 7
-endpoints, the bits of one entry's ``successor_r`` in ``bzm_mshr``, reached from
-the T2 tag entries through the T2 decision. This miss is listed in the known
-issues of the README.
+of the constraints. The last ``make synth``, on this tree, gives 353,262 cells
+(70,333 registers). The layout estimate, with the derate, meets the clock with
+14 ps to spare, and the netlist view meets it with 183.5 ps to spare at every
+endpoint.
 
 =========  ===========  =================  ==================================
 unit       worst (ps)   failing endpoints  worst endpoint
 =========  ===========  =================  ==================================
-bzm_req    +72.5        0                  T2 tag entries
-bzm_mshr   -56.5        7                  ``successor_r`` of entry 19
-bzm_scope  +60.1        0                  fence slot state
-bzm_fair   +107.0       0                  ``committed_r``
-bzm_data   +244.6       0                  ``cmdq_wr_r``
-bzm_wb     +167.7       0                  ``captured_r``
-bzm_axi    +87.5        0                  ``u_read.keep_r``
-bzm_csr    +381.2       0                  ``alloc_count_r``
-ports      +625.3       0                  ``o_wdata``
+bzm_req    +214.7       0                  T2 tag entries
+bzm_mshr   +185.7       0                  ``chain_error_r``
+bzm_scope  +187.5       0                  ``rel_out_r``
+bzm_fair   +183.5       0                  ``offer_slot_r``
+bzm_data   +419.8       0                  ``cmdq_r``
+bzm_wb     +313.4       0                  ``captured_r``
+bzm_axi    +284.3       0                  ``u_write.awaddr_r``
+bzm_csr    +393.2       0                  ``u_region_table.regions_r``
+ports      +745.4       0                  ``o_wdata``
 =========  ===========  =================  ==================================
 
-All seven failing endpoints start at ``u_req.t2_entries_r[511]``. The layout
-estimate's worst path runs from ``u_req.u_tags.fill_claim_r[0]`` into
-``u_mshr.u_cam.t2_r[74]``, through two nets of 176 and 184 loads that the
-estimate leaves to the layout's buffering.
+The worst path of the netlist view stays inside ``bzm_fair``, from the ``id_r``
+of one replay slot into ``offer_slot_r``. The T2 tag entries follow at +214.7
+ps, from ``u_req.t1_r``. CAM stage 2, the PLRU bits, the fence slot state and
+the successor bits are not among the 100 worst endpoints, the last of which is
+at +242.3 ps. The layout estimate's
+worst path runs from ``u_req.u_tags.fill_claim_r[0]`` into
+``u_mshr.u_cam.t2_r[76]``.
 
-Two more runs bracket this one. The tree with only the larger replay queue gave
-350,799 cells, -15.3 ps in the netlist view at one endpoint (from
-``u_mshr.merge_r`` into CAM stage 2) and 6 ps by the estimate. The current RTL
-synthesized for paths 12% longer (``make synth SYNTH_DERATE=0.12``) gave
+The run before, on commit acfc71c (the RTL of this release, with the replay
+queue at 35 places and reads not held back by drops that write nothing), gave
+355,449 cells (70,200 registers) and 6 ps by the estimate, and missed the clock
+in the netlist view by 56.5 ps at 7 endpoints. These were the bits of
+``successor_r`` of entry 19 in ``bzm_mshr``, and every path started at
+``u_req.t2_entries_r[511]``, the line-valid bit of way 7. It ran through the
+victim pick and the outcome into the allocation valid, which was formed after
+1.59 ns. The allocation valid and its supersede term then drove nets of 126 and
+70 loads, which took 537 ps, and the hold and redirect enable of the entry took
+another 400 ps to the successor bits. The tree before the changes below, whose
+slice RTL differs from that commit only in comments, gave the same figures. We
+made three changes, each against the path that failed in the run before it (see
+Attempts):
+
+* Successor. An entry that is not held loads the free entry into
+  ``successor_r`` in every cycle, so a hold finds its successor already loaded.
+  The redirect of a held entry to a new successor is registered with the new
+  entry and the entry's match, and written one cycle later. Every reader of the
+  successor (the release and redirect compares and the assertions) takes
+  ``successor_now``, which applies the registered redirect, so an entry
+  redirected twice in a row still matches. No T2 signal reaches the successor
+  bits.
+* Merge register. ``merge_r`` in ``bzm_mshr`` loads the T2 request's target in
+  every cycle, and synthesis joined its id bits with the registered allocation
+  group of ``bzm_fair`` and ``bzm_csr``. The joined flop then drove the 128 tail
+  targets of the MSHR file ahead of the admission grant. With only the successor
+  change, 65 endpoints failed in ``bzm_wb``, ``bzm_scope`` and ``bzm_req``
+  (-80.8 ps at worst). The worst path into every failing register started at
+  ``u_mshr.merge_r[22]`` and took 570 ps through its first two nets.
+  ``merge_r`` now carries the keep attribute, so it is no longer joined.
+* Grant. The next run failed by 26.5 ps at ``u_fair.committed_r[7]``, from one
+  slot's ``valid_r`` (fan-out 39 on a small flop, then 41) through the
+  oldest-waiter pick of the admission grant. The pick now reads ``waiter_r``, as
+  T2 and the group rotation already did, and the assertion on the waiter copies
+  holds them equal to the slot state in every simulation.
+
+The units that none of these changes touches moved by up to 394 ps over the four
+runs (``bzm_wb`` from -80.8 to +313.4 ps), so the margin of one run holds only
+for its own netlist (section "Repeatability"). The tree after the last change
+gave the same netlist byte for byte after edits to its comments and alignment.
+
+Two more runs bracket the run on commit acfc71c. The tree with only the larger
+replay queue gave 350,799 cells, -15.3 ps in the netlist view at one endpoint (from
+``u_mshr.merge_r`` into CAM stage 2) and 6 ps by the estimate. The RTL of that
+commit synthesized for paths 12% longer (``make synth SYNTH_DERATE=0.12``) gave
 351,501 cells, -73.5 ps at 27 endpoints of ``bzm_mshr`` and -32.3 ps at 23 of
 ``bzm_wb``, with 7 ps by the estimate. None of the failing paths runs through
 the changed logic, so we read the miss as the same movement of tens of
@@ -265,13 +305,43 @@ had to spare.
      - +125.2
      - +313.3
      - +6
+   * - the tree before the changes below, whose slice RTL differs from commit
+       acfc71c only in comments (also ``bzm_fair`` +107.0, ``bzm_wb`` +167.7)
+     - +72.5
+     - -56.5 (7)
+     - +60.1
+     - +87.5
+     - +6
+   * - the successor loaded in every cycle and its redirect registered (kept,
+       also ``bzm_wb`` -80.8 (61))
+     - -5.7 (2)
+     - +173.9
+     - -17.9 (2)
+     - +157.5
+     - +5
+   * - the same with ``merge_r`` kept apart from equal registers (kept, also
+       ``bzm_fair`` -26.5 (1))
+     - +125.4
+     - +211.5
+     - +77.1
+     - +116.1
+     - +4
+   * - the same with the grant's waiter pick from ``waiter_r`` (kept, the clock
+       met in both views)
+     - +214.7
+     - +185.7
+     - +187.5
+     - +284.3
+     - +14
 
 ``bzm_fair`` also failed in two runs (-187.8 ps at 154 endpoints with the read
 issue only, -3.6 ps in the first attempt) and ``bzm_wb`` in two (-3.9 and
 -16.3 ps). Every failing path of every run after the first row starts in the T2
 tag entries or the T2 request, with the one exception of ``bzm_wb`` at -16.3 ps
 (the reset input through the fill port handshake into the buffer read port,
-fixed by the registered read address).
+fixed by the registered read address). Two of the last four rows are exceptions
+as well. Their failing paths start at ``u_mshr.merge_r`` and at the ``valid_r``
+of a replay slot (section "Latest run").
 
 The run of the second attempt's fence slots (a copy of the release's write
 count, loaded at T2 through an 8-bit select of 256 counters by the T2 request's

@@ -346,8 +346,8 @@ module bzm_fair
     pool = credited_waits != '0 ? credited_waits : group_waits;
   end
 
-  // T2 and the group rotation read the waiters from registers of their own, because
-  // valid_r drives the whole queue and its fan-out made both late.
+  // T2, the group rotation and the grant read the waiters from registers of their own,
+  // because valid_r drives the whole queue and its fan-out made all three late.
   assign waiter_pending = update_r.valid && update_r.requeue && update_r.wake.kind == WAKE_ENTRY;
   assign o_entry_waiters = |waiter_r || waiter_pending;
 
@@ -357,7 +357,7 @@ module bzm_fair
   // oldest waiter of the selected group
   always_comb begin
     for (int i = 0; i < RQ_ENTRIES; i++) begin
-      candidates[i] = waiter[i] && id_group(id_r[i]) == grant_group_r;
+      candidates[i] = waiter_r[i] && id_group(id_r[i]) == grant_group_r;
     end
     for (int i = 0; i < RQ_ENTRIES; i++) begin
       grant_pick[i] = candidates[i] && !(|(candidates & older_r[i]));

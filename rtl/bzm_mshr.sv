@@ -86,7 +86,7 @@ module bzm_mshr
   logic [ENTRIES-1:0] held_r;  // handed its write targets over, waits for the successor
   logic [ENTRIES-1:0] parked_r;  // filled while held, not yet in the walk queue
   logic [ENTRIES-1:0] chain_error_r;  // error of the successor chain
-  logic [ENTRY_W-1:0] successor_r[ENTRIES];
+  logic [ENTRY_W-1:0] successor_r[ENTRIES];  // a redirect lands one cycle late
   logic [FENCES-1:0] wait_r[ENTRIES];
   logic [TARGET_W-1:0] head_r[ENTRIES];
   logic [TARGET_W-1:0] tail_r[ENTRIES];
@@ -117,6 +117,7 @@ module bzm_mshr
   logic [ENTRIES-1:0] close_hit;
   logic [ENTRIES-1:0] supersede_hit;
   logic [ENTRIES-1:0] hold_hit;
+  logic [ENTRIES-1:0] redirect_match;
   logic [ENTRIES-1:0] redirect_hit;
   logic [ENTRIES-1:0] release_hit;
   logic [ENTRIES-1:0] mark_hit;
@@ -153,6 +154,33 @@ module bzm_mshr
   logic [ENTRIES-1:0] free_onehot_r;
   logic [ENTRY_W-1:0] free_entry_r;
 
+  // SUCCESSOR
+  // A redirect is written into successor_r one cycle late, to keep the handover of the
+  // T2 allocation off the successor bits. Every reader takes successor_now, which
+  // applies the redirect of the cycle before.
+  logic               handover_r;
+  logic [ENTRY_W-1:0] heir_r;
+  logic [ENTRIES-1:0] redirect_match_r;
+  logic [ENTRY_W-1:0] successor_now    [ENTRIES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      handover_r       <= 1'b0;
+      heir_r           <= '0;
+      redirect_match_r <= '0;
+    end else begin
+      handover_r       <= handover;
+      heir_r           <= free_entry_r;
+      redirect_match_r <= redirect_match;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      successor_now[i] = handover_r && redirect_match_r[i] ? heir_r : successor_r[i];
+    end
+  end
+
   assign line_now  = t2_line_match & valid_r;
   assign writer_now = line_now & allocating_r & ~filled_r;
   assign ar_fire   = ar_valid_r && i_ar_ready;
@@ -171,7 +199,8 @@ module bzm_mshr
                        || (i_alloc_valid && line_now[i] && scope_r[i] == i_alloc.scope);
       supersede_hit[i] = i_alloc_valid && i_alloc.supersede && writer_now[i];
       hold_hit[i]      = handover && writer_now[i] && !superseded_r[i];
-      redirect_hit[i]  = handover && held_r[i] && successor_r[i] == writer_entry;
+      redirect_match[i] = held_r[i] && successor_now[i] == writer_entry;
+      redirect_hit[i]  = handover && redirect_match[i];
       mark_hit[i]      = i_mark.valid && valid_r[i] && !filled_r[i]
                        && (i_mark.all || scope_r[i] >= i_mark.scope);
       issue_hit[i] = ar_fire && ar_entry_r == ENTRY_W'(i);
@@ -185,8 +214,10 @@ module bzm_mshr
   // A merge, decided late in T2, is registered and written into its entry and the
   // target table one cycle later. Readers take the entry through the views below,
   // which include the registered merge, so they see it from the next cycle on.
+  // merge_r is kept apart from the equal registers of the T2 request in other units,
+  // which would otherwise carry its 128 entry loads into the admission grant.
   logic                                    merge_valid_r;
-  mshr_merge_t                             merge_r;
+  (* keep *) mshr_merge_t                  merge_r;
   logic        [TARGET_W-1:0]              merge_slot_r;
   logic        [ ENTRIES-1:0]              merge_pend;
   logic        [ ENTRIES-1:0][SECTORS-1:0] fetch_now;
@@ -297,6 +328,10 @@ module bzm_mshr
       end
     end else begin
       for (int i = 0; i < ENTRIES; i++) begin
+        // An entry that is not held takes the free entry in every cycle, so a hold in
+        // this cycle finds its successor already loaded and needs no late enable.
+        successor_r[i] <= held_r[i] ? successor_now[i] : free_entry_r;
+
         if (free_onehot_r[i]) begin
           valid_r[i]       <= i_alloc_valid;
           line_r[i]        <= i_alloc.line;
@@ -337,8 +372,7 @@ module bzm_mshr
             chain_error_r[i] <= push_error;
           end
           if (hold_hit[i] || redirect_hit[i]) begin
-            held_r[i]      <= 1'b1;
-            successor_r[i] <= free_entry_r;
+            held_r[i] <= 1'b1;
           end
           if (last_hit[i] && (held_r[i] || hold_hit[i])) begin
             parked_r[i] <= 1'b1;
@@ -620,7 +654,7 @@ module bzm_mshr
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      release_hit[i] = push_candidate && held_r[i] && successor_r[i] == push_entry;
+      release_hit[i] = push_candidate && held_r[i] && successor_now[i] == push_entry;
     end
   end
 
@@ -797,8 +831,8 @@ module bzm_mshr
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      held_lost[i] = held_r[i] && (!valid_r[successor_r[i]] || successor_r[i] == ENTRY_W'(i)
-                                   || held_r[successor_r[i]]);
+      held_lost[i] = held_r[i] && (!valid_r[successor_now[i]] || successor_now[i] == ENTRY_W'(i)
+                                   || held_r[successor_now[i]]);
     end
   end
 

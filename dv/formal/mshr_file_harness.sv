@@ -290,7 +290,7 @@ module mshr_file_harness
 
       // held: superseded, waits for a valid, unfilled, unheld successor and is not queued;
       // parked: filled while held, not yet pushed; a filled held entry is parked
-      successor = u_mshr.successor_r[i];
+      successor = u_mshr.successor_now[i];
       holds_agree[i] = (!u_mshr.held_r[i] || (u_mshr.valid_r[i] && u_mshr.superseded_r[i]
                                               && successor != ENTRY_W'(i)
                                               && u_mshr.valid_r[successor]
