@@ -23,7 +23,10 @@ invariant or deadlock, and on a run longer than five minutes.
   superseded before, between or after its beats. A superseded entry is closed,
   takes a copy of the sectors it does not fetch and of its write-target
   sectors into its fill buffer line, and hands its write targets to the new
-  entry, whose fill keeps them and leaves them dirty.
+  entry, whose fill keeps them and leaves them dirty. S0 admits an acquire
+  from the port without a replay queue place when it is sure, and otherwise
+  only when the queue has a place for it, which the model grants or
+  withholds freely in each cycle.
 
 The message model also issues drops (``DROPS``) on either line, at either
 sector or both. A drop waits in the replay queue while an entry of its line is
@@ -81,7 +84,9 @@ a forward starts, which only the proofs cover.
 Neither model has the replay queue's capacity, the places it keeps for
 acquires or the port stage. A queued request is a phase of the request itself,
 so a full queue never holds a request back in the models, and the sizes of the
-queue are checked only by the queue's proof and in simulation.
+queue are checked only by the queue's proof and in simulation. The exception
+is an acquire at the port that is not sure, which the pipeline model can hold
+there for want of a place (section "Acquires admitted without a queue place").
 
 Each model names, at the top of its file, what it leaves out. Rules that the
 microarchitecture leaves open are switches (constants) in the model. The
@@ -108,6 +113,9 @@ Both models check the same properties:
 * No fill overtakes a write of its line. An AR must not be in flight while a
   write of its line that was live at AR issue is unacknowledged, and memory
   never receives a write older than the one it holds.
+* Sure acquires (pipeline model). An acquire that entered S0 without needing
+  a queue place is never sent back by its T2 decision, and T2 answers it at
+  once, without a fence slot.
 * Deadlock freedom. Rumur's stuttering check flags any state whose every
   successor is itself, apart from the finished state.
 * Bounded overtaking (message model). A read accepted after a write that waits
@@ -150,7 +158,8 @@ run (``run.sh`` arguments)                   states     rules fired  time (s)  r
 ``scope_msg CONFIG=2`` (routine)             996,631    2,644,617    82        no error
 ``scope_msg CONFIG=3`` (routine)             2,315,023  7,344,542    208       no error
 ``scope_msg CONFIG=4 NREQ=3`` (routine)      1,235,068  3,564,252    155       no error
-``pipeline`` (routine)                       1,591,833  3,879,863    154       no error
+``pipeline`` (routine)                       1,620,796  3,987,315    172       no error
+``pipeline NREQ=3``                          4,758,904  14,239,001   833       no error, past the limit
 ``pipeline SUP_CLOSE=0``                     1,730,605  4,283,563    201       no error
 ``pipeline WAIT_SUP=0 WAIT_WT=0``            1,350,000  2,840,309    300       stopped at the time limit
 ``scope_msg CONFIG=1 NREQ=3``                1,312,986  4,111,150    168       no error
@@ -165,17 +174,31 @@ run (``run.sh`` arguments)                   states     rules fired  time (s)  r
 ``scope_msg CONFIG=3 WB_ERRORS=0``           1,718,566  5,413,674    200       no error
 ===========================================  =========  ===========  ========  =========================
 
-The routine rows and the ``WB_ERRORS=0`` row were run on the model files of
-this tree. In the last ``make model``, on a machine shared with testbench
-builds, the routine rows gave the same counts and took 52, 113, 295, 193 and
-154 s. A run before it, beside a layout run and six testbench builds, stopped
-``scope_msg CONFIG=3`` at the 300 s limit, so the figure counts only from the
-quieter run. The other rows were run on earlier versions of the files and have not
+The routine ``scope_msg`` rows and the ``WB_ERRORS=0`` row were run on the
+message model of this tree. In the last ``make model``, on a machine shared
+with testbench builds, the routine ``scope_msg`` rows gave the same counts and
+took 52, 113, 295 and 193 s. A run before it, beside a layout run and six
+testbench builds, stopped ``scope_msg CONFIG=3`` at the 300 s limit, so the
+figure counts only from the quieter run. That ``make model`` ran before the S0
+admission of acquires was added to the pipeline model, and has not been
+repeated since.
+
+The routine ``pipeline`` row and the ``NREQ=3`` row were run with
+``make model-run`` on the present pipeline model, on a machine shared with
+other jobs. The routine row took 186 s in an earlier run beside the ``NREQ=3``
+run. Before the S0 admission was added, the routine run explored 1,591,833
+states in 155 s on the same machine.
+``NREQ=3`` ran with ``MODEL_TIMEOUT=1200``, which raises the limit of
+``run.sh``. It found no error, but at 833 s it is past the five-minute limit,
+so it is not routine.
+
+The other rows were run on earlier versions of the files and have not
 been repeated on these, so their counts are not those of the present models.
 Among them, the ``pipeline`` rows below the routine one lack some of the
-superseding rules, write-back line 1 or the hold of a handed-over write target
-(``WT_HOLD``), and the ``scope_msg`` rows lack forwarding and write-back
-errors, and all but ``DROP_WAIT_LINE=0`` lack drops as well.
+superseding rules, write-back line 1, the hold of a handed-over write target
+(``WT_HOLD``) or the S0 admission of acquires, and the ``scope_msg`` rows lack
+forwarding and write-back errors, and all but ``DROP_WAIT_LINE=0`` lack drops
+as well.
 
 ``DROP_WAIT_LINE=0`` lets a drop wait only for entries that fetch one of its
 sectors, will read one from the array for a read target, or hold its
@@ -220,10 +243,20 @@ entries and one write buffer entry.
 Counterexamples
 ---------------
 
-M1 to M9 and P4 to P7 are reproduced with the model files of this tree. P1 to
-P3 come from an earlier version of the pipeline model, without fill beats and
-the superseding rules, and have not been run on the present one. The search is
-breadth first, so each trace is a shortest one.
+M1 to M9 are reproduced with the message model of this tree, and P4, P5 and
+P7 with the present pipeline model. P1 to P3 come from an earlier version of
+the pipeline model, without fill beats and the superseding rules, and have not
+been run on the present one. The search is breadth first, so each trace is a
+shortest one.
+
+P5 and P6 were found before the hold of a handed-over write target
+(``WT_HOLD``) and the check of acknowledged writes at every step were added.
+P5 now fails that check, in the step in which E0's walk acknowledges the
+write, before the stale read below is reached. P6 is no longer reproduced,
+and ``SUP_WT_COPY=0`` explores the same 1,620,796 states as the routine run.
+E0 now walks only after E1 has filled, and R1 is a target of E1, so neither
+requester is free to make E2 while E1 is unfilled. The copy of write-target
+sectors is therefore left without a check in the model.
 
 =====  =====================================================  ================================  =========
 trace  run (``run.sh`` arguments)                             failed check                      states
@@ -240,10 +273,10 @@ M9     ``scope_msg CONFIG=3 FWD_OTHERS=0``                    no fill overtakes 
 P1     ``pipeline FWD_EPOCH=0``                               stale read                        1,076,774
 P2     ``pipeline FWD_S0=0``                                  victim way pinned                 80,463
 P3     ``pipeline FWD_FILL=0``                                fence counter against wait masks  79,693
-P4     ``pipeline FB_ALL=0``                                  target without data               631,875
-P5     ``pipeline SUP_WT=0``                                  stale read                        1,498,637
-P6     ``pipeline SUP_WT_COPY=0``                             target without data               1,580,097
-P7     ``pipeline WT_HOLD=0``                                 acknowledged write not held       410,011
+P4     ``pipeline FB_ALL=0``                                  target without data               648,601
+P5     ``pipeline SUP_WT=0``                                  acknowledged write not held       418,457
+P6     ``pipeline SUP_WT_COPY=0``                             none (not reproduced)             1,620,796
+P7     ``pipeline WT_HOLD=0``                                 acknowledged write not held       418,457
 =====  =====================================================  ================================  =========
 
 Each trace lists requests at the point where they are ordered. R0 to R2 are
@@ -411,6 +444,66 @@ fetches every clean sector of its line.
   entries that are already superseded. On write-back lines the run stopped at
   the time limit after 3.6 million states without a counterexample, so this
   claim is checked in full only for write-through lines.
+
+Acquires admitted without a queue place
+---------------------------------------
+
+An acquire at the port enters S0 without a replay queue place when it is
+sure, because T2 will then answer it at once and never send it back. The
+pipeline model judges this as the request unit does, on the counts and the
+stages at the start of the S0 cycle:
+
+* the count of unfilled entries of the acquire's scope or wider is zero (of
+  every scope for a DIE acquire);
+* neither T1 nor T2 holds a read or a write, replays included, because only
+  those can allocate an entry before the acquire reaches T2.
+
+An allocation decided at T2 in one cycle is in the counts from the next, as in
+the fence engine. A SYSTEM acquire that reaches S0 in the cycle after a
+replayed SYSTEM read allocated, with T1 and T2 empty, is therefore not sure. A
+copy of the model with a probe for that sequence showed that the routine run
+reaches it.
+
+An acquire that is not sure needs a place, which the clock rule grants or
+withholds freely in each cycle. While the acquire holds the port, no other
+read or write passes it. While it holds the port with an empty wait, S0 takes
+no replay, so that T1 and T2 drain and it enters sure. Two invariants check
+the admission: a sure acquire is never sent back, and it is answered at its
+T2 without a fence slot.
+
+The model has no scrubber, no acknowledgment queue and no merge modes, so it
+checks neither the terms of the rule for an overdue visit and for
+acknowledgment room nor the merge mode that an acquire captures at
+acceptance. The queue's capacity, the places kept for acquires and the port
+stage stay outside both models.
+
+At the routine bounds the first invariant cannot fail. With two requesters
+and one request outstanding each, the fence slot is taken only while the other
+requester is a target of an entry that the fence waits for, so no acquire is
+ever sent back for the slot. A probe invariant held over the whole routine
+run. The second invariant carries the check there, because a sure acquire
+whose wait is not empty at T2 would take the free slot. A second probe showed
+that the drain never holds a replay back at these bounds either, because that
+needs a third requester. With three requesters it was not reached in 600 s of
+a probe run, and we expect that it also needs a fourth request, to wake that
+requester's replay. Three requesters (``NREQ=3``) do reach acquires that are
+sent back, and that run found no error, but it is past the five-minute limit.
+
+To show that the invariants can fail, the judgement was made on the counts of
+the cycle before in a copy of the model. This is a deliberate test bug and is
+not kept in the tree. The copy fails both invariants:
+
+* Two requesters, 209,111 states, ``a sure acquire is answered at its T2``.
+  R1's DIE read of line 0 enters S0 in cycle 1 and allocates E0 at T2 in cycle
+  3, while R0's DIE acquire waits at the port for a place. In cycle 4 the
+  acquire enters sure on the counts of cycle 3, and at its T2 in cycle 6 it
+  takes the fence slot for E0.
+* Three requesters, with the invariant on answers at T2 removed, 1,898,254
+  states, ``a sure acquire is never sent back``. R1's DIE read enters S0 in cycle 1 and R0's
+  DIE acquire in cycle 2. The read allocates E0 in cycle 3, and R0's acquire
+  takes the fence slot for it in cycle 4. R2's DIE acquire, held at the port
+  in cycle 3, enters sure in cycle 4 on the counts of cycle 3 and is sent back
+  at its T2 in cycle 6.
 
 Decisions
 ---------

@@ -17,12 +17,17 @@
 --   * The T2 hold for a free entry and the fairness credits. Admission is
 --     first come.
 --   * Epoch wrap and the scrubber: G counts to GMAX and never wraps.
---   * Errors, poison, the failed-write table and mode changes.
+--   * Errors, poison, the failed-write table and mode changes. Acquires
+--     wait in scoped mode only.
+--   * The replay queue's capacity and the port stage. Whether an acquire
+--     that is not sure finds a queue place is chosen freely each cycle, and
+--     there is no acknowledgment queue to wait for.
 --   * Memory is one store. Memory reads and B are asynchronous to the
 --     clock, which covers every latency; AR issue is in the cycle after
 --     allocation unless the write buffer holds a write of the line. A fill
 --     of both sectors has two beats, the first asynchronous as well.
---   * Each requester has one request outstanding.
+--   * Each requester has one request outstanding, so with two requesters
+--     no acquire is ever sent back for the fence slot. NREQ=3 reaches it.
 
 const
   NREQ: 2;
@@ -74,6 +79,7 @@ type
   epoch_t: 0..GMAX;
   ops_t: 0..OPS;
   tidx_t: 0..NREQ-1;
+  rmask_t: array [req_t] of boolean;
   tcnt_t: 0..NREQ;
   fcnt_t: 0..NENT;
   wcnt_t: 0..NWB;
@@ -107,6 +113,7 @@ type
     after_rel: boolean;      -- ghost
     synced: array [scope_t] of boolean;  -- ghost
     wcnt: wcnt_t;
+    sure: boolean;           -- entered S0 without needing a queue place
   end;
 
   -- the tag and freshness state of the set's one way
@@ -247,6 +254,7 @@ begin
   undefine rq[r].ver;
   undefine rq[r].lb;
   undefine rq[r].after_rel;
+  undefine rq[r].sure;
 end;
 
 procedure read_data(r: req_t; d: vals_t);
@@ -297,20 +305,67 @@ begin
   return rq[r].ph = R_PORT | (rq[r].ph = R_QUEUED & wake_ready(r));
 end;
 
--- S0 priority: a fence at the port, then a replay, then the port
-function s0_allowed(r: req_t): boolean;
+-- S0 ADMISSION
+
+-- unfilled entries of scope sc or wider
+function pending(sc: scope_t): fcnt_t;
+var n: fcnt_t;
 begin
-  if rq[r].ph = R_PORT & (rq[r].op = ACQ | rq[r].op = REL) then
+  n := 0;
+  for s: scope_t do
+    if s >= sc then n := n + unf[s]; endif;
+  endfor;
+  return n;
+end;
+
+-- Only a read or a write can allocate an entry between S0 and T2.
+function may_allocate(lk: look_rec): boolean;
+begin
+  if !lk.v then return false; endif;
+  return rq[lk.r].op = RD | rq[lk.r].op = WR;
+end;
+
+function empty_at_port(r: req_t): boolean;
+begin
+  return rq[r].ph = R_PORT & rq[r].op = ACQ & pending(rq[r].sc) = 0;
+end;
+
+-- Sure: nothing ahead can make the wait non-empty before T2, so the
+-- acquire needs no queue place. It is judged on the counts and stages at
+-- the start of the cycle, before this cycle's T2 decision.
+function sure_at_port(r: req_t): boolean;
+begin
+  return empty_at_port(r) & !may_allocate(t1) & !may_allocate(t2);
+end;
+
+function held_at_port(r: req_t): boolean;
+begin
+  return rq[r].ph = R_PORT & rq[r].op = ACQ & !sure_at_port(r);
+end;
+
+function port_fence(r: req_t; room: boolean; sure: rmask_t): boolean;
+begin
+  return rq[r].ph = R_PORT & (rq[r].op = REL | (rq[r].op = ACQ & (room | sure[r])));
+end;
+
+-- S0 priority: a fence at the port, then a replay, then the port. An acquire
+-- that is not sure enters only with a queue place (room) and otherwise holds
+-- the port. While it holds the port with an empty wait, S0 takes no replay,
+-- so that T1 and T2 drain and the acquire enters sure.
+function s0_allowed(r: req_t; room: boolean; empty: rmask_t; sure: rmask_t): boolean;
+begin
+  if port_fence(r, room, sure) then
     return true;
   endif;
-  if exists x: req_t do rq[x].ph = R_PORT & (rq[x].op = ACQ | rq[x].op = REL) endexists then
+  if exists x: req_t do port_fence(x, room, sure) endexists then
     return false;
   endif;
   if rq[r].ph = R_QUEUED then
-    return wake_ready(r);
+    return wake_ready(r) & (room | !exists x: req_t do empty[x] & !sure[x] endexists);
   endif;
-  if rq[r].ph = R_PORT then
-    return !exists x: req_t do rq[x].ph = R_QUEUED & wake_ready(x) endexists;
+  if rq[r].ph = R_PORT & rq[r].op != ACQ then
+    return !exists x: req_t do rq[x].ph = R_PORT & rq[x].op = ACQ endexists &
+           !exists x: req_t do rq[x].ph = R_QUEUED & wake_ready(x) endexists;
   endif;
   return false;
 end;
@@ -693,10 +748,7 @@ begin
   sc := rq[r].sc;
 
   -- per-scope counts decide whether the wait is empty
-  n := 0;
-  for s: scope_t do
-    if s >= sc then n := n + unf[s]; endif;
-  endfor;
+  n := pending(sc);
   if FWD_FILL = 0 & fill_now then
     if ent[fill_e].sc >= sc then n := n + 1; endif;
   endif;
@@ -835,7 +887,9 @@ begin
   endfor;
   read_data(t, d);
   endif;
-  if ent[e].nt = 2 then ent[e].tgt[0] := ent[e].tgt[1]; endif;
+  for i: tidx_t do
+    if i + 1 < ent[e].nt then ent[e].tgt[i] := ent[e].tgt[i + 1]; endif;
+  endfor;
   undefine ent[e].tgt[ent[e].nt - 1];
   ent[e].nt := ent[e].nt - 1;
   if ent[e].nt = 0 then
@@ -845,7 +899,7 @@ begin
 end;
 
 -- accept a request into S0
-procedure accept(r: req_t);
+procedure accept(r: req_t; sure: boolean);
 begin
   if rq[r].ph = R_PORT then
     -- ghost bounds at acceptance
@@ -868,6 +922,7 @@ begin
       rq[r].after_rel := rw_done & rq[r].sc >= rw_sc;
     endif;
   endif;
+  rq[r].sure := sure;
   rq[r].ph := R_PIPE;
   undefine rq[r].wake;
   undefine rq[r].went;
@@ -1028,26 +1083,35 @@ begin
   return n;
 end;
 
-function n_s0(): 0..NREQ;
+function n_s0(room: boolean): 0..NREQ;
 var n: 0..NREQ;
+    empty: rmask_t;
+    sure: rmask_t;
 begin
+  for r: req_t do
+    empty[r] := empty_at_port(r);
+    sure[r] := sure_at_port(r);
+  endfor;
   n := 0;
   for r: req_t do
     if candidate(r) then
-      if s0_allowed(r) then n := n + 1; endif;
+      if s0_allowed(r, room, empty, sure) then n := n + 1; endif;
     endif;
   endfor;
   return n;
 end;
 
 -- f: which ready fill completes (NENT: none); w: which entry walks;
--- s0: which allowed candidate enters S0. S0 and the walk never idle.
-ruleset f: 0..NENT; w: 0..NENT; s0: 0..NREQ do
+-- s0: which allowed candidate enters S0; room: whether the replay queue has
+-- a place for an acquire that is not sure. The walk never idles, and S0
+-- leaves a candidate waiting only while an acquire holds the port.
+ruleset f: 0..NENT; w: 0..NENT; s0: 0..NREQ; room: boolean do
   rule "clock"
     pipe_busy() &
     (f = NENT | f < n_ready()) &
     (n_walk() = 0 & w = NENT | w < n_walk()) &
-    (n_s0() = 0 & s0 = NREQ | s0 < n_s0())
+    (room | exists x: req_t do held_at_port(x) endexists) &
+    (s0 = NREQ & n_s0(room) = 0 | s0 < NREQ & s0 < n_s0(room))
   ==>
   var changed: boolean;
       gmoved: boolean;
@@ -1059,12 +1123,19 @@ ruleset f: 0..NENT; w: 0..NENT; s0: 0..NREQ do
       picked: boolean;
       nl: look_rec;
       k: 0..NENT;
+      j: 0..NREQ;
+      empty: rmask_t;
+      sure: rmask_t;
   begin
     changed := false;
     gmoved := false;
     g0 := G;
     way0 := way;
     fill_now := false;
+    for r: req_t do
+      empty[r] := empty_at_port(r);
+      sure[r] := sure_at_port(r);
+    endfor;
 
     -- fill completion: the f-th entry with R data
     if f < NENT then
@@ -1126,16 +1197,16 @@ ruleset f: 0..NENT; w: 0..NENT; s0: 0..NREQ do
 
     -- S0: the s0-th allowed candidate; its tag read sees the start of this cycle
     if s0 < NREQ then
-      k := 0;
+      j := 0;
       picked := false;
       for r: req_t do
-        if candidate(r) & s0_allowed(r) then
-          if k = s0 then pick := r; picked := true; endif;
-          k := k + 1;
+        if candidate(r) & s0_allowed(r, room, empty, sure) then
+          if j = s0 then pick := r; picked := true; endif;
+          j := j + 1;
         endif;
       endfor;
       if picked then
-        accept(pick);
+        accept(pick, sure[pick]);
         undefine nl;
         nl.v := true;
         nl.r := pick;
@@ -1297,3 +1368,9 @@ invariant "an acknowledged write is in the way, the write buffer or memory"
     (!(way.tv & way.tag = l & way.dty[s]) & mem[l][s] >= acked[l][s]) |
     (exists x: wb_t do wb[x].v & wb[x].ln = l & wb[x].m[s] & wb[x].val[s] >= acked[l][s] endexists)
   endforall endforall;
+
+invariant "a sure acquire is never sent back"
+  forall r: req_t do rq[r].ph != R_QUEUED | !rq[r].sure endforall;
+
+invariant "a sure acquire is answered at its T2"
+  forall r: req_t do rq[r].ph != R_FENCE | !rq[r].sure endforall;
