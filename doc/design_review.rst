@@ -544,16 +544,13 @@ or the fairness credits.
        for a B, as in the case the kept places were made for.
      - high
      - Releases need the same room as reads and writes, so only acquires use
-       the three kept places. Not fixed: when every fence slot holds a release
-       waiting for its B and acquires that wait on a pending fill are sent
-       back into the kept places, an acquire with an empty wait still waits
-       for a place. Letting an acquire into S0 without a place needs its wait
-       known at S0, which a merge-mode change between S0 and T2 can alter.
-       Listed in the known issues.
+       the three kept places. When every fence slot holds a release waiting
+       for its B and acquires that wait on a pending fill are sent back into
+       the kept places, an acquire with an empty wait enters S0 without a
+       place (review of acquire admission without a place).
      - ``fence_room_sent_back``, ``fence_room_walk_releases``,
-       ``acquire_behind_queued_releases``; the case not fixed:
-       ``fence_room_acquires_sent_back``, ``acquire_fences_queue_full``
-       (known failures)
+       ``acquire_behind_queued_releases``, ``fence_room_acquires_sent_back``,
+       ``acquire_fences_queue_full``
    * - F2
      - With one kept place only one fence can be between S0 and T2, so three
        acquires accepted back to back behind a full queue are answered 9
@@ -714,9 +711,10 @@ lint, elaboration, synthesis and the gate-level runs on it.
    * - RQ6
      - Acquires sent back for a fence slot still take the kept places (F1).
      - high
-     - Not fixed, listed in the known issues.
-     - ``fence_room_acquires_sent_back``, ``acquire_fences_queue_full``
-       (known failures)
+     - An acquire that T2 is sure to take needs no place (review of acquire
+       admission without a place).
+     - ``fence_room_acquires_sent_back``, ``acquire_fences_queue_full``,
+       ``acquire_wait_sent_back``
    * - RQ7
      - The queue's proof runs at 4 places, a power of two, so it never meets
        slot codes that name no slot. At 5 places the harness's watched slot
@@ -732,6 +730,98 @@ lint, elaboration, synthesis and the gate-level runs on it.
      - info
      - The layout was run again on this RTL (layout notes, "Results").
      - ``make pnr``
+
+Review of acquire admission without a place
+--------------------------------------------
+
+An acquire whose wait is empty now enters S0 without a replay queue place when
+T2 is sure to take it, the merge mode of an acquire is taken at its acceptance,
+and S0 takes no replay while such an acquire waits only for the reads and writes
+between S0 and T2 (interface specification, "Replay service" and "Merge modes").
+A fresh review read the plan of the change against the requirements, the plan
+and the interface specification and unit notes, before its RTL, and worked its
+cases cycle by cycle. The pipeline model was extended with the admission and two
+invariants before the RTL was merged (protocol model notes, "Acquires admitted
+without a queue place").
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - If the fence engine took a T2 allocation into its counts two cycles
+       late, an acquire judged in the cycle after a read allocated a SYSTEM
+       entry would be sure with a count of zero, and T2 would then send it
+       back into a full queue.
+     - high
+     - None needed: the counts take an allocation in the cycle after the T2
+       decision, so the judgement in that cycle already sees it. The pipeline
+       model checks it, and a copy of the model that judges on the counts of
+       the cycle before fails both invariants.
+     - ``make model`` (``pipeline``), assertion ``a_sure_acquire_taken``
+   * - S2
+     - A DIE acquire that waits on a DIE fill and finds no place stays in the
+       port stage, and a DEVICE acquire with an empty wait accepted behind it
+       waits for the fill (about 330 cycles).
+     - high
+     - An acquire whose wait would be empty leaves the port stage ahead of an
+       earlier acquire whose wait would not. A bad acquire, which T2 answers
+       without the fence engine, needs no place.
+     - ``acquire_fences_queue_full``, ``acquire_wait_sweep``
+   * - S3
+     - The rule "whose wait is empty when it is ordered" also covers acquires
+       sent back for a slot whose fill ends while they wait, which are then
+       ordered with an empty wait long after their acceptance, and an acquire
+       whose last fill ends two cycles after its acceptance.
+     - medium
+     - The rule is stated at the ports: the 8-cycle answer holds when no fill
+       the acquire would wait for is pending from its acceptance to its answer.
+     - ``acquire_wait_sweep``, ``acquire_wait_random``
+   * - S4
+     - If the marking of the entries an acquire waits for kept the live mode,
+       a mode write between acceptance and T2 would leave it unanswered or
+       answer it early.
+     - medium
+     - The count, the close and the mark all take the mode captured at
+       acceptance.
+     - ``acquire_mode_at_acceptance``, ``acquire_mode_boundary``,
+       ``acquire_mode_accepted_before``, ``rand_acquire_mode``
+   * - S5
+     - The admission reads fence engine state in S0 and relies on it at T2,
+       which the pipeline model did not cover.
+     - medium
+     - The pipeline model has the admission, the drain and the invariants
+       that a sure acquire is never sent back and is answered at its T2.
+     - ``make model`` (``pipeline``)
+   * - S6
+     - A T2 hold that ends with a read in the S0 skid makes the drain take
+       three cycles, and the acquire is answered exactly at the bound.
+     - low
+     - None: the answer stays within 8 cycles.
+     - ``acquire_wait_sweep`` (worst 5 counted cycles)
+   * - S7
+     - The unit notes' sentence that an upstream request enters S0 only with
+       room for every request between S0 and T2 is false for a sure acquire.
+     - low
+     - The sentence was rewritten, and the assertion follows each sure
+       acquire to T2.
+     - assertion ``a_sure_acquire_taken``
+   * - S8
+     - The replay bound's closed cycles, the conservative-mode sentence and
+       the captured fields of the port stage needed the new rules.
+     - info
+     - The documents were brought up to date.
+     - none
+
+When both places of the port stage hold acquires that wait for a place, ready is
+low, so an acquire with an empty wait offered behind them is accepted only once
+one of them leaves. This is listed in the known issues (``acquire_wait_port_full``,
+a listed failure).
 
 Protocol model counterexamples
 ------------------------------

@@ -36,9 +36,12 @@ high and one request per cycle is accepted. When S0 takes none, ready is low fro
 the cycle after the second place fills until the cycle after a request leaves.
 
 Requests leave the stage in acceptance order, except that an ACQUIRE leaves ahead
-of an earlier request in the stage that is not an ACQUIRE. The policy of a request
-(see Policies) and the clean walk's count of writes are taken in its acceptance
-cycle, whatever time the request then spends in the stage.
+of an earlier request in the stage that is not an ACQUIRE, and an ACQUIRE whose
+wait would be empty leaves ahead of an earlier ACQUIRE whose wait would not (see
+Replay service). The policy of a request
+(see Policies), the merge mode of an acquire (see Merge modes) and the clean walk's
+count of writes are taken in its acceptance cycle, whatever time the request then
+spends in the stage.
 
 =================  =====  ===========================================================
 signal             width  meaning
@@ -260,12 +263,18 @@ pending when it was ordered has completed; narrower fills neither delay it nor
 take later reads at S. It closes those entries to further merging, and a DEVICE
 or SYSTEM acquire advances the acquire epoch, so lines filled before it stop
 being served to reads at DEVICE or SYSTEM scope (DIE acquires close every entry
-and advance nothing). An acquire whose wait is empty when it is ordered is
-answered within 8 cycles of its acceptance. Cycles in which ``i_rsp_ready`` is
-low, and cycles in which another ACQUIRE_ACK or RELEASE_ACK is taken, are not
-counted, because fence acknowledgments that are ready together leave one per
-cycle in no fixed order. In conservative mode an acquire closes and waits for
-every pending fill.
+and advance nothing). An acquire accepted in conservative mode closes and waits
+for every pending fill.
+
+An acquire at scope S is answered within 8 cycles of its acceptance when no fill
+that it would wait for is pending in any cycle from its acceptance to its answer:
+no fill of scope S or wider, and no fill at all for a DIE acquire or one accepted
+in conservative mode. Busy fence slots and a full replay queue do not change
+this. Cycles in which ``i_rsp_ready`` is low, and cycles in which another
+ACQUIRE_ACK or RELEASE_ACK is taken, are not counted, because fence
+acknowledgments that are ready together leave one per cycle in no fixed order.
+An acquire that waits for a fill, or for a fence slot while its fills are
+pending, has no such bound.
 
 A RELEASE from requester r at any scope is answered once every write that r had
 issued before the release was accepted is performed (write-back) or acknowledged
@@ -326,9 +335,10 @@ Merge modes
 * No merging (2): every entry is born closed, so every miss has its own entry.
   Acquires wait as in scoped mode.
 
-A mode write takes effect for acquires and allocations ordered from the cycle
-after its access phase. Entries already pending keep their closed state, so an
-entry opened before a change to no merging still takes reads at its scope until
+A mode write takes effect for acquires accepted, and for allocations ordered, from
+the cycle after its access phase. An acquire accepted before the write keeps the
+old mode, also when it is ordered after the write. Entries already pending keep
+their closed state, so an entry opened before a change to no merging still takes reads at its scope until
 it fills or an acquire closes it, and an entry born closed stays closed after a
 change back. An acquire waits for the fills it counted when it was ordered, and
 a later mode write does not change that set.
@@ -392,10 +402,23 @@ Replay service
 A request that cannot proceed at T2 waits in the replay queue (35 places) until
 its wake condition holds, and then replays through S0 to T2. Reads, writes,
 drops and releases from the request port use at most 32 of the places, and the
-other three are kept for acquires, which need a place only when T2 sends them
-back to wait. Reads, writes, drops and releases waiting in the queue therefore
-never keep an acquire out of S0. A release waits in the port stage while the 32
-places are taken. With the 16 write buffer entries, the slice thus holds 48
+other three are kept for acquires that T2 may send back to wait.
+
+An acquire needs no place when T2 is sure to take it. That is the case when, in
+the cycle S0 would take it, its wait is empty, no scrubber visit is overdue (or
+it is a DIE acquire), the fence engine has room for its acknowledgment, and no
+read or write is between S0 and T2, because only reads and writes can allocate
+an entry ahead of it. When only such reads or writes keep an acquire with an
+empty wait out of S0, S0 takes no replay and no walk visit until they have
+passed T2. A bad acquire is answered at T2 without the fence engine and needs no
+place either. Any other acquire needs a place for itself and for every request
+between S0 and T2, and waits in the port stage while three acquires wait in the
+queue. An acquire with an empty wait leaves the port stage ahead of such an
+acquire. Only acquires take the kept places, so no request waiting in the queue
+keeps an acquire with an empty wait out of S0. When both places of the port stage
+hold acquires that wait for a place, ready is low, so a further acquire is taken
+only once one of them leaves. A release waits in the
+port stage while the 32 places are taken. With the 16 write buffer entries, the slice thus holds 48
 waiting writes and one more in the port stage, and an acquire behind them is
 still accepted, and it overtakes that write in the port stage. Behind 50 or more
 such writes the port stage is full as well, and because ready does not depend on
@@ -413,12 +436,13 @@ ready request nearest the front of the service order is offered to S0.
 A request that stays ready is taken by S0 within 36 cycles (RQ_ENTRIES + 1) in
 which S0 is open to a replay, counted from the first cycle it is ready, whatever
 the other queued requests and T2 do. S0 is closed to replays, for example, in a
-cycle in which it takes a set visit, a walk visit or a fence from the port, and
-such cycles do not count. The bound holds also when requests ahead of it are
-sent back by T2 with their wake condition true as often as the pipeline allows,
-because a request sent back goes behind it and can pass it at most once during
-its wait. The bound does not cover the time a request is held back. That time
-ends when the earlier request of its line leaves the queue, which depends on
+cycle in which it takes a set visit, a walk visit or a fence from the port, or
+in which an acquire at the port waits for the reads and writes between S0 and T2
+to pass, and such cycles do not count. The bound holds also when requests ahead
+of it are sent back by T2 with their wake condition true as often as the pipeline
+allows, because a request sent back goes behind it and can pass it at most once
+during its wait. The bound does not cover the time a request is held back. That
+time ends when the earlier request of its line leaves the queue, which depends on
 that request passing T2.
 
 Leaving write-back

@@ -11,8 +11,9 @@ Pipeline timing
 ---------------
 
 * Port stage (``bzm_req_port``): two places that take the request port into
-  flops. The region lookup and the drain generation are made here, in the
-  acceptance cycle, and kept with the request.
+  flops. The region lookup, the drain generation and the merge mode bit
+  (``req.wait_all``, set in conservative mode and for code 3) are taken here, in
+  the acceptance cycle, and kept with the request.
 * S0: ``bzm_req`` picks one request (a scrubber visit, then a fence from the
   port stage, then a clean visit, then a replay from ``bzm_fair``, then the port
   stage), writes write data into the write data buffer and reads the tag array
@@ -183,20 +184,46 @@ requester accepted before it. The clean walk counts writes at acceptance
 instead, with the drain generation they carry.
 
 Three places of the replay queue are kept for acquires, one for each of S0, T1
-and T2. An acquire needs a place for itself and for every request between S0 and
-T2 (``fence_room``), while any other request, releases included, also leaves the
-three places free (``port_room``). Without the reserve, writes that wait in the
-queue for their Bs fill it, and an acquire behind them waits for the Bs too.
-Releases are kept out of the reserve because T2 sends a release back while an
-earlier release of its requester is unanswered (``WAKE_RELEASE``) or every
-fence slot is taken (``WAKE_FENCE``), and enough such releases would fill any
-number of kept places. T2 sends an acquire back only while every slot is taken
-and its wait is not empty, while a scrubber visit is overdue, or, for a replay,
-while the acknowledgment queue is full, so an acquire waits for a place only
-while three acquires wait in the queue. Such an acquire can wait past its
-8-cycle answer even with an empty wait, for example while every slot holds a
-release whose Bs are held and three acquires that wait on a DIE fill have been
-sent back.
+and T2. An acquire that T2 may send back needs a place for itself and for every
+request between S0 and T2 (``fence_room``), while any other request, releases
+included, also leaves the three places free (``port_room``). Without the
+reserve, writes that wait in the queue for their Bs fill it, and an acquire
+behind them waits for the Bs too. Releases are kept out of the reserve because
+T2 sends a release back while an earlier release of its requester is unanswered
+(``WAKE_RELEASE``) or every fence slot is taken (``WAKE_FENCE``), and enough
+such releases would fill any number of kept places. T2 sends an acquire back
+only while every slot is taken and its wait is not empty, while a scrubber
+visit is overdue, or, for a replay, while the acknowledgment queue is full.
+
+An acquire that T2 is sure to take enters S0 without a place. ``bzm_scope``
+gives per scope whether its count of unfilled entries of that scope or wider is
+zero (``unfilled_zero``), and the acquire in the port stage is sure when, in
+the same cycle:
+
+* the count it will wait on is zero (the DIE count when it carries
+  ``wait_all`` or is a DIE acquire, else the count of its scope);
+* it is a DIE acquire or no scrubber visit is overdue (``scrub_ok``);
+* the acknowledgment queue has room for it and every fence in T1 and T2
+  (``ack_room``, below);
+* neither T1 nor T2 holds a read or a write, replays included.
+
+Only reads and writes allocate entries, and the engine counts an allocation from
+the cycle after the T2 decision, so the zero count already holds every
+allocation ahead of the acquire and none can follow before its own decision.
+A visit never becomes overdue in the slice as built (see Set visits), so
+``scrub_ok`` holds up to that decision as well. T2 then acknowledges the acquire
+at once, and ``a_sure_acquire_taken`` checks that it is never sent back.
+
+When the acquire lacks ``fence_room`` but would be sure except for reads or
+writes in T1 or T2, and the acknowledgment queue is not full, ``acquire_drain``
+keeps replays and clean visits out of S0. T1 and T2 then empty, normally in two
+cycles, and the acquire enters. Scrubber visits keep their priority. Other
+acquires still wait for a place while three acquires wait in the queue. The port
+stage computes the same empty-wait term for both of its places, and an acquire
+whose wait would be empty leaves ahead of an older acquire whose wait would not
+(``o_clear`` of ``bzm_req_port`` gives the term of the request it offers). A bad
+acquire is answered through a data command and never sent back, so it needs only
+data command room.
 
 An acquire also enters S0 only while the fence engine's acknowledgment queue has
 a place for it and for every fence in T1 and T2 (``ack_free``). T2 then never
@@ -205,7 +232,9 @@ make it wait for a free fence slot as well. Each cycle in which the acquire wait
 for this place, the response port takes another acknowledgment or is stalled.
 The room terms compare the queue's free count and the engine's ``ack_free``
 with counts of the requests in T1 and T2, which come from registers, so they add
-little depth to the ready of the port stage.
+little depth to the ready of the port stage. The terms of a sure acquire
+(``unfilled_zero``, ``scrub_ok`` and the ops in T1 and T2) come from registers
+as well.
 
 Set visits (bzm_req_visit)
 --------------------------
@@ -213,7 +242,8 @@ Set visits (bzm_req_visit)
 The epoch scrubber and the clean walk share one kind of pipeline slot, the set
 visit. A scrubber visit enters S0 ahead of every request, and a clean visit
 enters after a fence at the head of the port stage and ahead of replays and the
-rest of the port. A visit reads the tags of its set like a lookup, makes no
+rest of the port. A clean visit also waits while ``acquire_drain`` holds.
+A visit reads the tags of its set like a lookup, makes no
 lookup in the other units and decides in T2, where it holds T2 alone. S0 takes nothing while a visit is in T1, so no
 request is in T1 when the visit writes its tags in T2, and the T1 to T2 merge of
 ``bzm_req`` carries only the request's own write. Lookups further behind see the
@@ -470,8 +500,14 @@ Fence engine (bzm_scope)
   queued release, so releases of one requester pass T2, and are answered, in
   acceptance order.
 * An acquire at scope S counts the unfilled entries it must wait for (scope S or
-  wider in scoped and no-merge modes, every entry in conservative mode), drives ``o_close`` and ``o_mark`` in the same cycle and advances G for
-  DEVICE and SYSTEM. A count of zero acknowledges it at T2 without a slot.
+  wider, or every entry when the fence carries ``wait_all``, which the port stage
+  took from the merge mode at acceptance), drives ``o_close`` and ``o_mark`` in
+  the same cycle and advances G for DEVICE and SYSTEM. A count of zero
+  acknowledges it at T2 without a slot. The engine never reads the live mode, so
+  a mode write between acceptance and T2 cannot turn an acquire that S0 judged
+  sure into one that must wait.
+* ``o_unfilled_zero[s]`` is set while no entry of scope s or wider is unfilled,
+  from the registered counts, for the admission of acquires.
 * Each slot counter is decremented by every ``fill_done`` whose wait mask holds
   its bit. A slot reaching zero queues its acknowledgment.
 * Acknowledgments leave on ``o_rsp`` ahead of every other response, those of

@@ -121,6 +121,7 @@ package bzm_pkg;
     colour_t              colour;  // colour a write counts against or a release waits on
     logic                 bad;  // unknown op, reserved scope or empty mask
     logic                 drain_gen;  // clean walk drain generation at acceptance
+    logic                 wait_all;  // acquire: the mode at acceptance waits for every fill
   } req_t;
 
   typedef enum logic [3:0] {
@@ -384,6 +385,7 @@ package bzm_pkg;
     logic [REQ_ID_W-1:0]  id;
     logic [TXN_TAG_W-1:0] tag;
     colour_t              colour;  // release: colour taken at acceptance
+    logic                 wait_all;  // acquire: waits for and closes every entry
   } fence_req_t;
 
   typedef struct packed {

@@ -53,6 +53,7 @@ module bzm_req
     input  colour_t       [  REQUESTERS-1:0] i_colours,
     input  logic          [  REQUESTERS-1:0] i_rel_room,
     input  logic          [             2:0] i_ack_free,
+    input  logic          [             2:0] i_unfilled_zero,
     output logic                             o_t2_fence_valid,
     output fence_req_t                       o_t2_fence,
     input  fence_result_t                    i_t2_fence_result,
@@ -112,6 +113,11 @@ module bzm_req
   logic                              port_room;
   logic                              fence_room;
   logic                              ack_room;
+  logic                              acquire_clear;
+  logic                              stages_quiet;
+  logic                              acquire_sure;
+  logic                              acquire_drain;
+  logic                              scrub_ok;
   logic            [            2:0] fences_ahead;
   logic            [   RQ_CNT_W-1:0] upstream_in_flight;
   logic            [DCMD_ROOM_W-1:0] in_flight;
@@ -189,6 +195,10 @@ module bzm_req
     return (op == OP_ACQUIRE || op == OP_RELEASE) && !bad;
   endfunction
 
+  function automatic logic stage_access(input logic [2:0] op);
+    return op == OP_READ || op == OP_WRITE;
+  endfunction
+
   function automatic tag_entry_t apply_write(input tag_entry_t entry, input tag_entry_t data,
                                              input tag_entry_t mask);
     return tag_entry_t'((entry & ~mask) | (data & mask));
@@ -237,11 +247,22 @@ module bzm_req
   assign fences_ahead = 3'(t1_valid_r && !t1_visit_r && stage_fence(t1_r.req.op, t1_r.req.bad)) +
                         3'(t2_valid_r && !t2_visit_r && stage_fence(t2_r.req.op, t2_r.req.bad));
   assign ack_room = i_ack_free > fences_ahead;
+
   // S0 takes nothing while a visit is in T1, so no request is in T1 when a visit
   // writes its tags in T2. Requests further behind see that write through the tag
   // array's own forwarding, and the T1 to T2 merge carries no visit term.
   assign open = walk_done && !early_hold && !(t1_valid_r && t1_visit_r);
   assign command_room = i_dcmd_room > in_flight;
+
+  // ACQUIRE ADMISSION
+  // An acquire whose wait is empty now stays empty up to its T2 decision while no read
+  // or write is in T1 or T2, because only those allocate entries, and the engine counts
+  // an allocation from the cycle after it. T2 then takes the acquire with an
+  // acknowledgment, so it needs no replay queue place.
+  assign stages_quiet  = !(t1_valid_r && !t1_visit_r && stage_access(t1_r.req.op))
+                      && !(t2_valid_r && !t2_visit_r && stage_access(t2_r.req.op));
+  assign acquire_sure  = acquire_clear && stages_quiet;
+  assign acquire_drain = port_valid && acquire_clear && !fence_room && i_ack_free != '0;
 
   bzm_req_port u_port (
       .i_clk           (i_clk),
@@ -257,13 +278,17 @@ module bzm_req
       .i_req_tag       (i_req_tag),
       .i_regions       (i_regions),
       .i_default_policy(i_default_policy),
+      .i_merge_mode    (i_merge_mode),
+      .i_unfilled_zero (i_unfilled_zero),
+      .i_scrub_ok      (scrub_ok),
       .i_drain_gen     (drain_gen),
       .i_walk_done     (walk_done),
       .o_write_accept  (port_write_accept),
       .o_valid         (port_valid),
       .i_ready         (port_ready),
       .o_req           (port_req),
-      .o_data          (port_data)
+      .o_data          (port_data),
+      .o_clear         (acquire_clear)
   );
 
   bzm_req_front u_front (
@@ -294,6 +319,8 @@ module bzm_req
       .i_command_room    (command_room),
       .i_port_room       (port_room),
       .i_fence_room      (fence_room),
+      .i_acquire_sure    (acquire_sure),
+      .i_acquire_drain   (acquire_drain),
       .i_ack_room        (ack_room),
       .i_advance         (advance),
       .o_s0_valid        (s0_valid),
@@ -418,7 +445,7 @@ module bzm_req
       .i_region_commit_index(i_region_commit_index),
       .o_clean_busy         (o_clean_busy),
       .i_epoch              (i_epoch),
-      .o_scrub_ok           (o_scrub_ok),
+      .o_scrub_ok           (scrub_ok),
       .o_visit_valid        (visit_valid),
       .o_visit_hold         (visit_hold),
       .o_visit              (visit),
@@ -451,6 +478,8 @@ module bzm_req
       .i_b_valid            (i_b_valid),
       .i_b_idx              (i_b_idx)
   );
+
+  assign o_scrub_ok = scrub_ok;
 
   // WRITE DRAIN
   // Every write is counted at the port, whatever its policy, to keep the region lookup
@@ -519,7 +548,7 @@ module bzm_req
 
   logic unused_lookup;
   assign unused_lookup = ^{lookup_req.wdb, lookup_req.tag, lookup_req.policy, lookup_req.colour,
-                          lookup_req.drain_gen};
+                          lookup_req.drain_gen, lookup_req.wait_all};
 
   // T1 TO T2
   // This cycle's T2 write and fill are ordered after T2's own view but before the
@@ -645,6 +674,37 @@ module bzm_req
   else $error("bzm_req: no replay queue place for an acquire while none is queued");
   c_acquire_queued :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) acquires_queued_r != '0);
+
+  // Acquires taken from the port as sure, followed through the skid, T1 and T2.
+  logic s0_sure;
+  logic skid_full_r;
+  logic skid_sure_r;
+  logic t1_sure_r;
+  logic t2_sure_r;
+
+  assign s0_sure = skid_full_r ? skid_sure_r : port_valid && port_ready && acquire_sure;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skid_full_r <= 1'b0;
+      skid_sure_r <= 1'b0;
+      t1_sure_r   <= 1'b0;
+      t2_sure_r   <= 1'b0;
+    end else begin
+      skid_full_r <= !advance && s0_valid;
+      skid_sure_r <= !advance && s0_valid && s0_sure;
+      if (advance) begin
+        t1_sure_r <= s0_valid && s0_sure;
+        t2_sure_r <= t1_valid_r && t1_sure_r;
+      end
+    end
+  end
+
+  a_sure_acquire_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    t2_sure_r && request_decide && !late_hold |-> o_t2_fence_valid && i_t2_fence_result.accept)
+  else $error("bzm_req: acquire of requester %0d, sure to be taken at T2, was sent back",
+              t2_r.req.id);
 
   // An acquire from the port finds a place in the T2 acknowledgment queue.
   a_acquire_ack_place :

@@ -715,6 +715,7 @@ module bzm_req_decide
   assign o_t2_fence.id     = req.id;
   assign o_t2_fence.tag    = req.tag;
   assign o_t2_fence.colour = req.colour;
+  assign o_t2_fence.wait_all = req.wait_all;
 
   // REPLAY QUEUE AND ADMISSION
   always_comb begin

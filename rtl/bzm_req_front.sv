@@ -41,6 +41,8 @@ module bzm_req_front
     input  logic                i_command_room,   // and other requests, with data command room
     input  logic                i_port_room,      // replay queue room for one more upstream request
     input  logic                i_fence_room,     // the same for an acquire, which may use the reserve
+    input  logic                i_acquire_sure,   // T2 will take the acquire, so it needs no place
+    input  logic                i_acquire_drain,  // the acquire waits only for T1 and T2 to clear
     input  logic                i_ack_room,       // T2 acknowledgment queue room for an acquire
     input  logic                i_advance,        // S0 moves to T1 at the end of this cycle
     output logic                o_s0_valid,
@@ -80,6 +82,8 @@ module bzm_req_front
   logic                      free_slot;
   logic                      fence_slot;
   logic                      fence_room;
+  logic                      acquire_room;
+  logic                      clean_held;  // a clean visit waits for a draining acquire
   logic                      scrub_visit;
   logic                      open;
   logic                      release_ok;
@@ -125,21 +129,26 @@ module bzm_req_front
   // For the same reason an acquire may use the replay queue places kept free of the
   // other requests, which fill the queue when writes wait for their Bs. Releases do not,
   // because a release sent back waits for an earlier release or a slot, and enough of
-  // them would use up any reserve. An acquire also waits until the T2 acknowledgment
-  // queue has a place for it, so that T2 never sends one back for a full queue.
+  // them would use up any reserve. An acquire that T2 is sure to take needs no place
+  // at all. When only reads or writes in T1 and T2 keep it from being sure, it keeps
+  // replays and clean visits out of S0 until they have left.
+  // An acquire also waits until the T2 acknowledgment queue has a place for it, so
+  // that T2 never sends one back for a full queue.
   // A fence issues no data command and needs no room for one, unless it is bad.
   assign free_slot      = i_open && i_command_room && !skid_valid_r;
   assign fence_slot     = i_open && (i_command_room || !port_bad) && !skid_valid_r;
-  assign fence_room     = port_acquire ? i_fence_room && i_ack_room : i_port_room;
+  assign acquire_room   = port_bad || (i_fence_room || i_acquire_sure) && i_ack_room;
+  assign fence_room     = port_acquire ? acquire_room : i_port_room;
   assign scrub_visit    = i_visit_valid && !i_visit.clean;
   assign release_ok     = !port_release || i_rel_room[i_req.id];
   assign fence_ok       = fence_slot && !scrub_visit && fence_room && release_ok;
   assign fence_first    = i_req_valid && port_fence && fence_ok;
-  assign o_visit_take   = free_slot && i_visit_valid && !fence_first;
+  assign clean_held     = i_acquire_drain && i_visit.clean;
+  assign o_visit_take   = free_slot && i_visit_valid && !fence_first && !clean_held;
   assign open           = free_slot && !i_visit_valid && !i_visit_hold;
   assign port_ok        = open && i_port_room && (!port_write || wdb_any) && release_ok;
   assign o_req_ready    = port_fence ? fence_ok : port_ok && !i_replay_valid;
-  assign o_replay_ready = open && !fence_first;
+  assign o_replay_ready = open && !fence_first && !i_acquire_drain;
   assign port_take      = i_req_valid && o_req_ready;
   assign replay_take    = i_replay_valid && o_replay_ready;
 
@@ -274,6 +283,15 @@ module bzm_req_front
   cover property (@(posedge i_clk) disable iff (!i_rst_n) port_take && i_visit_hold);
   c_fence_uses_reserve :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) port_take && port_acquire && !i_port_room);
+  c_acquire_without_place :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) port_take && port_acquire && !i_fence_room);
+  c_acquire_drains :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_req_valid && i_acquire_drain && free_slot && (i_replay_valid || i_visit_valid && i_visit.clean));
+  a_drain_acquire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_acquire_drain |-> i_req_valid && port_acquire && !port_bad && !i_fence_room)
+  else $error("bzm_req_front: S0 drained for a request that is not an acquire short of a place");
   c_fence_without_command_room :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) port_take && port_fence && !i_command_room);
   c_acquire_waits_ack_room :

@@ -17,17 +17,21 @@ module bzm_req_port
     input  logic [ TXN_TAG_W-1:0] i_req_tag,
 
     // ACCEPTANCE STATE
-    input  region_t [REGIONS-1:0] i_regions,
-    input  policy_e               i_default_policy,
-    input  logic                  i_drain_gen,       // clean walk generation of new writes
-    input  logic                  i_walk_done,       // the tag clear walk is over
-    output logic                  o_write_accept,    // a write is accepted, for the drain
+    input  region_t     [REGIONS-1:0] i_regions,
+    input  policy_e                   i_default_policy,
+    input  merge_mode_e               i_merge_mode,
+    input  logic        [        2:0] i_unfilled_zero,   // per scope, no unfilled entry of it or wider
+    input  logic                      i_scrub_ok,        // no scrubber visit is overdue
+    input  logic                      i_drain_gen,       // clean walk generation of new writes
+    input  logic                      i_walk_done,       // the tag clear walk is over
+    output logic                      o_write_accept,    // a write is accepted, for the drain
 
     // STAGED REQUEST
     output logic                  o_valid,
     input  logic                  i_ready,
     output req_t                  o_req,
-    output logic [CHUNK_BITS-1:0] o_data
+    output logic [CHUNK_BITS-1:0] o_data,
+    output logic                  o_clear            // an acquire whose wait is empty now
 );
 
   localparam int unsigned PLACES = 2;
@@ -49,6 +53,8 @@ module bzm_req_port
 
   // STAGE OUTPUT
   logic                  young;
+  logic                  old_clear;
+  logic                  young_clear;
   logic                  pass;
   logic                  pick;
   logic                  take;
@@ -62,8 +68,8 @@ module bzm_req_port
                ((i_req_op == OP_READ || i_req_op == OP_WRITE || i_req_op == OP_DROP) &&
                 i_req_mask == '0);
 
-  // The policy and drain generation are those of the acceptance cycle, so register
-  // writes keep their timing against the port whatever the request waits here.
+  // The policy, merge mode and drain generation are those of the acceptance cycle, so
+  // register writes keep their timing against the port whatever the request waits here.
   always_comb begin
     port_req = '0;
     port_req.op = i_req_op;
@@ -77,6 +83,7 @@ module bzm_req_port
         region_policy(i_regions, i_default_policy, i_req_addr[ADDR_W-1:REGION_GRAIN_W]);
     port_req.bad = bad;
     port_req.drain_gen = i_drain_gen;
+    port_req.wait_all = i_merge_mode == MODE_CONSERVATIVE || i_merge_mode == merge_mode_e'(2'd3);
   end
 
   assign o_write_accept = accept && i_req_op == OP_WRITE && !bad;
@@ -84,10 +91,29 @@ module bzm_req_port
   // PICK
   // Requests leave in acceptance order, except that an acquire overtakes a request
   // ahead of it that is not an acquire. That request has had no effect yet, and an
-  // acquire kept behind one that waits would miss its answer time.
+  // acquire kept behind one that waits would miss its answer time. For the same
+  // reason an acquire whose wait is empty overtakes an acquire whose wait is not.
+  function automatic logic acquire_clear(input logic [2:0] op, input scope_e scope, input logic wait_all,
+                                         input logic is_bad, input logic [2:0] zero, input logic scrub_ok);
+    logic wait_zero;
+    wait_zero = zero[SCOPE_DIE];
+    if (!wait_all && scope == SCOPE_DEVICE) begin
+      wait_zero = zero[SCOPE_DEVICE];
+    end else if (!wait_all && scope == SCOPE_SYSTEM) begin
+      wait_zero = zero[SCOPE_SYSTEM];
+    end
+    return op == OP_ACQUIRE && !is_bad && wait_zero && (scope == SCOPE_DIE || scrub_ok);
+  endfunction
+
   assign young = !old_r;
-  assign pass = valid_r[young] && req_r[young].op == OP_ACQUIRE && req_r[old_r].op != OP_ACQUIRE;
+  assign old_clear = acquire_clear(req_r[old_r].op, req_r[old_r].scope, req_r[old_r].wait_all, req_r[old_r].bad,
+                                   i_unfilled_zero, i_scrub_ok);
+  assign young_clear = acquire_clear(req_r[young].op, req_r[young].scope, req_r[young].wait_all,
+                                     req_r[young].bad, i_unfilled_zero, i_scrub_ok);
+  assign pass = valid_r[young] && req_r[young].op == OP_ACQUIRE
+             && (req_r[old_r].op != OP_ACQUIRE || young_clear && !old_clear);
   assign pick = pass ? young : old_r;
+  assign o_clear = pass ? young_clear : old_clear;
   assign o_valid = |valid_r;
   assign o_req = req_r[pick];
   assign o_data = data_r[pick];
@@ -169,6 +195,8 @@ module bzm_req_port
   cover property (@(posedge i_clk) disable iff (!i_rst_n) &valid_r);
   c_acquire_passes :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) take && pass);
+  c_clear_acquire_passes :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) take && pass && req_r[old_r].op == OP_ACQUIRE);
   c_back_to_back :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) accept ##1 accept);
 `endif

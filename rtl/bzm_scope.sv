@@ -6,7 +6,6 @@ module bzm_scope
 ) (
   input  logic                                i_clk,
   input  logic                                i_rst_n,
-  input  merge_mode_e                         i_merge_mode,
   input  logic                                i_wr_accept_valid,
   input  logic          [       REQ_ID_W-1:0] i_wr_accept_id,
   input  logic                                i_rel_accept_valid,
@@ -36,6 +35,7 @@ module bzm_scope
   output logic          [REQUESTER_COUNT-1:0] o_rel_pending,
   output logic                                o_slot_free,
   output logic          [                2:0] o_ack_free,     // free places of the T2 queue
+  output logic          [                2:0] o_unfilled_zero,  // per scope, none of it or wider
   output logic                                o_rsp_valid,
   output rsp_head_t                           o_rsp,
   input  logic                                i_rsp_ready,
@@ -182,7 +182,7 @@ module bzm_scope
   assign is_acquire   = i_t2_fence.op == OP_ACQUIRE;
   assign is_release   = i_t2_fence.op == OP_RELEASE;
   assign wide_acquire = i_t2_fence.scope != SCOPE_DIE;
-  assign all_entries  = i_merge_mode == MODE_CONSERVATIVE || i_merge_mode == merge_mode_e'(2'd3);
+  assign all_entries  = i_t2_fence.wait_all;
   assign rel_colour   = i_t2_fence.colour;
   assign rel_zero     = wzero[i_t2_fence.id][rel_colour];
 
@@ -532,6 +532,12 @@ module bzm_scope
 
   assign o_rel_pending = rel_pending_r;
   assign o_epoch       = epoch_r;
+
+  always_comb begin
+    for (int s = 0; s < SCOPES; s++) begin
+      o_unfilled_zero[s] = pending_r[s] == '0;
+    end
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS

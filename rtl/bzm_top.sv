@@ -153,6 +153,7 @@ module bzm_top
   logic [REQUESTERS-1:0]   rel_pending;
   logic                    fence_slot_free;
   logic [             2:0] fence_ack_free;
+  logic [             2:0] unfilled_zero;  // per scope, no unfilled entry of it or wider
 
   // FENCE ACKNOWLEDGMENTS
   logic                    fence_rsp_valid;
@@ -321,6 +322,7 @@ module bzm_top
     .i_colours            (colours),
     .i_rel_room           (rel_room),
     .i_ack_free           (fence_ack_free),
+    .i_unfilled_zero      (unfilled_zero),
     .o_t2_fence_valid     (t2_fence_valid),
     .o_t2_fence           (t2_fence),
     .i_t2_fence_result    (t2_fence_result),
@@ -379,7 +381,6 @@ module bzm_top
   bzm_scope u_scope (
     .i_clk               (i_clk),
     .i_rst_n             (i_rst_n),
-    .i_merge_mode        (merge_mode),
     .i_wr_accept_valid   (wr_accept_valid),
     .i_wr_accept_id      (wr_accept_id),
     .i_rel_accept_valid  (rel_accept_valid),
@@ -406,6 +407,7 @@ module bzm_top
     .o_rel_pending       (rel_pending),
     .o_slot_free         (fence_slot_free),
     .o_ack_free          (fence_ack_free),
+    .o_unfilled_zero     (unfilled_zero),
     .o_rsp_valid         (fence_rsp_valid),
     .o_rsp               (fence_rsp),
     .i_rsp_ready         (fence_rsp_ready),

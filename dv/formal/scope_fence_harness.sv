@@ -7,7 +7,6 @@ module scope_fence_harness
   parameter int unsigned SMALL_WRITES     = 3  // writes outstanding per requester and colour
 ) (
   input logic                i_clk,
-  input merge_mode_e         i_merge_mode,
   input logic                i_wr_accept_valid,
   input logic [REQ_ID_W-1:0] i_wr_accept_id,
   input logic                i_rel_accept_valid,
@@ -49,6 +48,7 @@ module scope_fence_harness
   logic          [         EPOCH_W-1:0] epoch;
   logic                                 slot_free;
   logic [                          2:0] ack_free;
+  logic [                          2:0] unfilled_zero;
   logic                                 rsp_valid;
   rsp_head_t                            rsp;
   logic          [           FENCE_W:0] acq_waiting;
@@ -58,7 +58,6 @@ module scope_fence_harness
   ) u_scope (
     .i_clk             (i_clk),
     .i_rst_n           (rst_n_r),
-    .i_merge_mode      (i_merge_mode),
     .i_wr_accept_valid (i_wr_accept_valid),
     .i_wr_accept_id    (i_wr_accept_id),
     .i_rel_accept_valid(i_rel_accept_valid),
@@ -85,6 +84,7 @@ module scope_fence_harness
     .o_rel_pending     (rel_pending),
     .o_slot_free       (slot_free),
     .o_ack_free        (ack_free),
+    .o_unfilled_zero   (unfilled_zero),
     .o_rsp_valid       (rsp_valid),
     .o_rsp             (rsp),
     .i_rsp_ready       (i_rsp_ready),

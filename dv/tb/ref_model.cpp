@@ -14,7 +14,6 @@ int RefModel::policy_of(uint64_t addr) const {
 
 void RefModel::note_register_write(uint32_t addr, uint32_t data, uint64_t cycle) {
   if (addr == kRegCtrl) {
-    if (merge_mode != int(data & 3)) last_mode_change = cycle;
     merge_mode = int(data & 3);
     default_policy = int((data >> 4) & 3);
     last_config_change = cycle;
@@ -145,6 +144,8 @@ void RefModel::on_accept(const Request& req, uint64_t cycle) {
     if (p.policy != kPolicyWb || p.policy_uncertain)
       requester.counted.push_back({cycle, req.addr, req.mask, p.policy_uncertain || p.policy == kPolicyWb});
   } else if (!p.bad && req.op == kOpAcquire) {
+    // The mode of the acceptance cycle decides the wait, also when a mode write lands before
+    // the acquire is ordered. A write in this cycle is mirrored only after the acceptance.
     p.wait_all = req.scope == kScopeDie || merge_mode == kModeConservative || merge_mode == 3;
     for (auto& entry : ar_inflight_) p.waits.push_back(entry.second);
   } else if (!p.bad && req.op == kOpRelease) {
@@ -391,17 +392,21 @@ void RefModel::check_acquire(const Pending& p, const Response& rsp, uint64_t cyc
   ++acquires_checked;
   acquire_wait_cycles += cycle - p.accept;
   if (rsp.error) TB_ERROR("id %d tag %d: acquire answered with error", req.id, req.tag);
-  // a mode write after acceptance may reach the acquire's ordering point, so only the scoped wait is sure
-  bool wait_all = p.wait_all && (req.scope == kScopeDie || last_mode_change <= p.accept);
+  const ArRecord* unfilled = nullptr;
+  int others = 0;
   for (const auto& ar : p.waits) {
-    if (!wait_all && ar->scope < req.scope) continue;
-    if (ar->done == kNever || ar->done >= cycle)
-      TB_ERROR("id %d tag %d: %s acquire (accepted @%llu, %s) answered while ARID %d (%s, line %llx, "
-               "issued @%llu) had not filled",
-               req.id, req.tag, scope_name(req.scope), (unsigned long long)p.accept,
-               wait_all ? "waits for every fill" : "waits for its scope and wider", ar->id,
-               scope_name(ar->scope), (unsigned long long)ar->line, (unsigned long long)ar->cycle);
+    if (!p.wait_all && ar->scope < req.scope) continue;
+    if (ar->done != kNever && ar->done < cycle) continue;
+    if (unfilled) ++others;
+    else unfilled = ar.get();
   }
+  if (unfilled)
+    TB_ERROR("id %d tag %d: %s acquire (accepted @%llu, %s) answered while ARID %d (%s, line %llx, "
+             "issued @%llu) and %d more fills it waits for had not filled",
+             req.id, req.tag, scope_name(req.scope), (unsigned long long)p.accept,
+             p.wait_all ? "waits for every fill" : "waits for its scope and wider", unfilled->id,
+             scope_name(unfilled->scope), (unsigned long long)unfilled->line, (unsigned long long)unfilled->cycle,
+             others);
   if (!rsp.error) {
     uint64_t& last = requesters_[req.id].acquire_accept[req.scope];
     last = std::max(last, p.accept);

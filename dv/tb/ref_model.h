@@ -142,7 +142,6 @@ class RefModel : public AxiListener {
   uint64_t drops_checked = 0;
   uint64_t acquire_wait_cycles = 0;
   bool check_release_order = true;
-  uint64_t last_mode_change = 0;
   bool verbose = false;  // print AXI writes and their responses
   bool expect_no_aw = false;  // no eviction can happen in the test's address pool, and no drop is sent
 
@@ -156,7 +155,7 @@ class RefModel : public AxiListener {
     uint64_t serial = 0;
     uint64_t acquire_accept[3] = {0, 0, 0};
     std::vector<std::shared_ptr<ArRecord>> waits;
-    bool wait_all = false;  // conservative mode or a DIE acquire
+    bool wait_all = false;  // conservative at acceptance, or a DIE acquire
     std::vector<CountedWrite> writes;
     std::vector<uint64_t> drops;  // release: serials of the drops it counts
   };

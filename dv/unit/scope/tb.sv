@@ -13,7 +13,7 @@ module tb;
   // DUT PORTS
   logic                           clk;
   logic                           rst_n;
-  merge_mode_e                    merge_mode;
+  merge_mode_e                    merge_mode;  // mode the fence at T2 was accepted in
   logic                           wr_accept_valid;
   logic          [  REQ_ID_W-1:0] wr_accept_id;
   logic                           rel_accept_valid;
@@ -38,6 +38,7 @@ module tb;
   logic          [REQUESTERS-1:0] rel_pending;
   logic                           slot_free;
   logic          [           2:0] ack_free;
+  logic          [           2:0] unfilled_zero;
   logic                           rsp_valid;
   rsp_head_t                      rsp;
   logic                           rsp_ready;
@@ -46,7 +47,6 @@ module tb;
   bzm_scope u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
-      .i_merge_mode      (merge_mode),
       .i_wr_accept_valid (wr_accept_valid),
       .i_wr_accept_id    (wr_accept_id),
       .i_rel_accept_valid(rel_accept_valid),
@@ -73,6 +73,7 @@ module tb;
       .o_rel_pending     (rel_pending),
       .o_slot_free       (slot_free),
       .o_ack_free        (ack_free),
+      .o_unfilled_zero   (unfilled_zero),
       .o_rsp_valid       (rsp_valid),
       .o_rsp             (rsp),
       .i_rsp_ready       (rsp_ready),
@@ -335,6 +336,7 @@ module tb;
     t2_fence.id      = st_fence_id;
     t2_fence.tag     = rel_head.tag;
     t2_fence.colour  = rel_head.colour;
+    t2_fence.wait_all = merge_mode == MODE_CONSERVATIVE || merge_mode == merge_mode_e'(2'd3);
     alloc_valid      = st_alloc_valid;
     alloc_scope      = st_alloc_scope;
     fill_done_valid  = st_fill_valid;
@@ -390,6 +392,16 @@ module tb;
     end
     if (32'(acq_waiting) != waiting_acquires()) begin
       fail($sformatf("acquires waiting %0d, expected %0d", acq_waiting, waiting_acquires()));
+    end
+    for (int s = 0; s < 3; s++) begin
+      bit none = 1;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (ent_valid[e] && ent_scope[e] >= scope_e'(s)) none = 0;
+      end
+      if (unfilled_zero[s] !== none) begin
+        fail($sformatf("no unfilled entry of scope %0d or wider is %0b, expected %0b", s,
+                       unfilled_zero[s], none));
+      end
     end
 
     // expected fence result
@@ -638,6 +650,8 @@ module tb;
       st_fence_acquire = id < 0;
       st_fence_scope   = scope_e'($urandom_range(2));
       st_fence_id      = id < 0 ? REQ_ID_W'($urandom_range(id_range - 1)) : REQ_ID_W'(id);
+      // a mode write between the acceptances of two fences
+      if ($urandom_range(3) == 0) merge_mode = merge_mode_e'($urandom_range(3));
     end else if ($urandom_range(99) < p_alloc && entry_count() < entry_limit) begin
       st_alloc_valid = 1;
       st_alloc_scope = scope_e'($urandom_range(2));
