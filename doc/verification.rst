@@ -159,6 +159,12 @@ counters has a point.
    * - Fence at T2 waits for a free slot
      - ``bzm_scope.c_fence_waits_slot``
      - ``fence_slots_full``, ``acquire_stream_long_fill``, ``clean_walk_under_traffic`` and 27 other tests
+   * - Acquire that T2 is sure to take enters S0 without a replay queue place
+     - ``bzm_req_front.c_acquire_without_place``
+     - ``fence_room_acquires_sent_back``, ``acquire_fences_queue_full``
+   * - Replay or clean visit kept out of S0 while such an acquire waits for reads and writes to leave T1 and T2
+     - ``bzm_req_front.c_acquire_drains``
+     - ``acquire_fences_queue_full``
    * - **Epoch scrubber**
      -
      -
@@ -1087,7 +1093,7 @@ test                                 check
                                      within 8 cycles of its acceptance
 ``acquire_fences_waiting``           a SYSTEM acquire, while 15, 16 or 20 DEVICE acquires wait on
                                      a held DEVICE fill, is answered within 8 cycles of acceptance
-``acquire_fences_queue_full``        the same with 16 to 20 DEVICE acquires waiting and 45
+``acquire_fences_queue_full``        the same with 16 to 20 DEVICE acquires waiting and 48
                                      write-through writes held in the write buffer and the replay
                                      queue, for an acquire that the port takes while all this is
                                      held
@@ -1135,8 +1141,58 @@ The acquire tests make the wait empty by construction. Either no read is sent
 and no AR is issued in the run, or every pending fill is narrower than the
 acquire. They keep ``i_rsp_ready`` high and leave out of the 8 cycles those in
 which another fence answer is taken, as the specification counts them. The events of CNT_RD_ERR, CNT_MERGE and CNT_ALLOC lie inside the
-slice, so the ports bound their cycle without fixing it. The tests that the
-slice does not pass yet stand in the known-issues list with their reason.
+slice, so the ports bound their cycle without fixing it.
+
+``acquire_fences_queue_full`` passes every round, also the one with 20 waiting
+acquires. There 16 DEVICE acquires take the fence slots, the next three are sent
+back into the replay queue places kept for acquires, and the last waits in the
+port stage for a place, because its wait is not empty. The SYSTEM acquire
+accepted behind it leaves the stage ahead of it and enters S0 without a place.
+
+The tests below take the case of acquires sent back for a fence slot further.
+Memory answers every R 400 cycles after its AR and every B 400 cycles after the
+last W beat, and the response port is always ready. An acquire is judged only
+while no fill it would wait for can be pending at the ports, from the cycle
+before its acceptance to the cycle after its 8-cycle deadline.
+
+==================================  ================================================================
+test                                case
+==================================  ================================================================
+``acquire_wait_sent_back``          a DEVICE read, 16 DEVICE acquires on its fill, 48 full-mask
+                                    write-through writes, three more DEVICE acquires sent back for
+                                    a slot, and ten cycles later a SYSTEM acquire with an empty
+                                    wait, answered within 8 counted cycles
+``acquire_wait_sent_back_held``     the same with every B held and the R 3,000 cycles after its AR
+``acquire_wait_no_sent_back``       the same without the three sent-back acquires
+``acquire_wait_sweep``              1 to 4 acquires sent back, 0 to 12 idle cycles, two or three
+                                    empty-wait acquires back to back, DIE fill with DEVICE and
+                                    SYSTEM acquires and DEVICE fill with SYSTEM acquires; every
+                                    waiting acquire answered after the last R beat of its fill
+``acquire_wait_port_full``          the same with 5 or 6 sent back, so two acquires wait in the
+                                    port stage for a place; the empty-wait acquire must be accepted
+                                    while the fill is pending (listed failure)
+``acquire_wait_random``             writes behind held Bs near a full replay queue, fence slots
+                                    kept busy by acquires on long fills and acquires of every
+                                    scope at random, against the reference model
+``acquire_mode_at_acceptance``      a DEVICE acquire held in the port stage behind a full
+                                    acknowledgment queue while CTRL.MERGE_MODE is written waits by
+                                    the mode of its acceptance
+``acquire_mode_boundary``           a CTRL write between scoped and conservative with its access
+                                    phase in cycle w, and a SYSTEM acquire accepted in w-2 to w+3
+                                    with a DEVICE fill held: up to w it waits by the old mode,
+                                    from w+1 by the new one
+``acquire_mode_accepted_before``    an acquire sent back for a slot and ordered after a mode
+                                    write waits by the mode of its acceptance, in both directions
+                                    and between no merging and code 3
+``rand_acquire_mode``               reads of random scopes on varied latency, acquires of every
+                                    scope and mode writes of all four codes at random times
+==================================  ================================================================
+
+``acquire_wait_port_full`` fails and stands in the known-issues list. With five
+or six acquires sent back, three wait in the kept places and two in the port
+stage, so ready is low and the empty-wait acquires are accepted only once the
+fill ends (260 of 260 judged acquires in ``make tb-test``). Once accepted, every
+one is answered within 5 counted cycles.
 
 Evicted-data, fence burst, register edge and poison variants
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1507,6 +1563,18 @@ agent.
 ``mode_change_in_flight`` holds a write in the replay queue while its region
 turns write-back, and an entry born closed in no-merge mode while the mode
 returns to scoped.
+``acquire_mode_at_acceptance`` holds a DIE fill and, with ``i_rsp_ready`` low,
+fills the response port's output register and the fence engine's
+acknowledgment queue with six releases, so that a DEVICE acquire accepted behind
+them waits in the port stage while CTRL.MERGE_MODE is written. An acquire
+accepted in conservative mode or with code 3 must not be answered while the
+fill is held after the write to scoped. One accepted in scoped mode must be
+answered with the fill still held after the write to conservative, within 8
+counted cycles of ``i_rsp_ready`` rising. The reference model takes the mode of
+every acquire from its acceptance cycle. In a copy of the tree whose fence
+engine reads the live mode at T2, the test failed in all three rounds, and the
+reference model flagged the two rounds accepted in conservative mode or with
+code 3.
 ``clean_walk_way_replaced`` pins 15 ways of a set with held fills, so that every
 allocation in the set replaces the sixteenth way, which holds a dirty line of a
 region that then leaves write-back. During the walk a stream of full-sector

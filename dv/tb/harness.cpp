@@ -206,6 +206,14 @@ void Harness::observe() {
 
   mem->observe(*top_, cycle);
 
+  if (apb_hook && top_->i_psel && top_->i_penable && top_->o_pready) {
+    ApbAccess access;
+    access.write = top_->i_pwrite;
+    access.addr = top_->i_paddr;
+    access.data = top_->i_pwdata;
+    apb_hook(access, cycle);
+  }
+
   // APB access phase
   if (apb_phase_ == 2) {
     if (!top_->o_pready) TB_ERROR("PREADY low in an APB access phase");

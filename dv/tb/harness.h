@@ -100,6 +100,14 @@ class Harness {
   std::function<void(const Response&, uint64_t)> response_hook;
   std::function<void(uint64_t)> tick_hook;  // after every edge, with the cycle just ended
 
+  // APB access phase seen at the port, whoever drives it
+  struct ApbAccess {
+    bool write = false;
+    uint32_t addr = 0;
+    uint32_t data = 0;
+  };
+  std::function<void(const ApbAccess&, uint64_t)> apb_hook;
+
  private:
   void observe();
   void drive();

@@ -375,8 +375,8 @@ void watch_fence_answers(Harness& h) {
   };
 }
 
-void acquire_bound_setup(Harness& h) {
-  fixed_memory_setup(h, 20);
+void acquire_bound_setup(Harness& h, int cycles) {
+  fixed_memory_setup(h, cycles);
   h.request_idle = 0.0;
   watch_fence_answers(h);
 }

@@ -122,8 +122,8 @@ bool acquire_behind_held_fill(Harness& h, uint64_t line, int& read, int& acquire
 // Cycles of the fence answers taken since watch_fence_answers
 extern std::vector<uint64_t> fence_answers;
 void watch_fence_answers(Harness& h);
-// fixed_memory_setup at 20 cycles with requests back to back and the fence answers watched
-void acquire_bound_setup(Harness& h);
+// fixed_memory_setup at `cycles` with requests back to back and the fence answers watched
+void acquire_bound_setup(Harness& h, int cycles = 20);
 // Cycles from acceptance to answer, leaving out those in which another fence answer is taken.
 // The fence tests keep i_rsp_ready high, so those are the only cycles left out.
 uint64_t counted_delay(Harness& h, int key);

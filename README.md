@@ -32,8 +32,11 @@ reduction unit that sits in front of it (see its section below).
 
 - Request port with a two-place staging register, so `o_req_ready` comes from a
   flop and one request per cycle is still accepted; acquires leave the stage
-  ahead of other requests, and three replay queue places are kept for them, so
-  writes waiting for their B do not hold them out of the pipeline. Every output of `bzm_top` leaves a register.
+  ahead of other requests, and an acquire with an empty wait ahead of acquires
+  that wait. Such an acquire enters the pipeline without a replay queue place,
+  and three places are kept for acquires that may be sent back, so requests
+  waiting in the queue do not hold an acquire with an empty wait out of the
+  pipeline. The merge mode of an acquire is taken at its acceptance. Every output of `bzm_top` leaves a register.
 - Two-stage tag pipeline at one request per cycle with forwarding, so requests to
   one set or line never stall for a hazard; way-sliced tag array with per-sector
   valid, dirty and poison bits and per-line freshness scope and epoch.
@@ -219,8 +222,7 @@ notes), `syn/` (constraints), `pnr/` (layout settings and checks), `tools/`
 | Two mutants are waived, not killed | M23 and M24 change reset values that no test tells apart; an equivalence check of each unit alone finds differences only under traffic that the slice never gives it during reset (`dv/mutants/waivers.tsv`) |
 | Tag writes of T2 and a fill to one way slice in different sets | T2 pauses one cycle instead of queueing and forwarding the later write |
 | Writes wait longer than needed on superseded entries | a write to a sector that a superseded entry fetches waits for that fill, and a write-target wait lasts until the entry is freed |
-| An acquire with an empty wait can wait behind acquires sent back for a fence slot | when every fence slot is taken, by releases waiting for their B or by acquires waiting on a held fill, acquires that wait on a pending fill are sent back into the three replay queue places kept for acquires, and when writes fill the rest of the queue, a later acquire with an empty wait waits for a place: 211 and 309 counted cycles in `fence_room_acquires_sent_back` and `acquire_fences_queue_full` (listed failures of `make test`). Admitting it without a place needs its wait known in S0, which a merge-mode change before T2 can alter (Design review, row F1) |
-| An acquire behind 50 or more held writes waits at the request port | the port's ready does not depend on the request, and 16 write buffer entries, 32 replay queue places and the two places of the port stage hold 50 writes, so an acquire offered behind them is accepted only once a B frees an entry; behind 49 or fewer it is accepted and answered within 8 cycles (`acquire_replay_full`) |
+| An acquire can wait at the request port behind a full port stage | the port's ready does not depend on the request. Behind 50 or more held writes (16 write buffer entries, 32 replay queue places and the two places of the port stage) an acquire offered behind them is accepted only once a B frees an entry; behind 49 or fewer it is accepted and answered within 8 cycles (`acquire_replay_full`). Likewise, when three acquires sent back for a fence slot wait in the kept places and two more wait for a place in the port stage, an acquire with an empty wait offered behind them is accepted only once their fill ends (`acquire_wait_port_full`, a listed failure of `make test`); with one acquire waiting there it passes it and is answered within 8 cycles (`acquire_wait_sweep`) |
 | Two combinations of pipeline events can answer an acquire in 9 cycles | found by reasoning and not simulated: the end of a T2 hold for an MSHR entry followed by a due scrubber visit, or a tag write pause on top of a clean and a scrubber visit (Design review, row F3) |
 | Reads of partly dirty evicted lines are served one at a time | a read that takes sectors from an eviction and needs a downstream read for the others waits while an earlier such read is outstanding, and a read whose line has an older write holding a sector that the newest eviction lacks waits for that older write's B before it is served |
 | A full failed-write table lets a read return memory without a failed write's bytes | when a write-back's B fails while the 16-line failed-write table is full (ERR_STATUS.FWT_FULL), the line is not entered, and a read of it that reaches issue after the B is issued as usual and answered OKAY with memory's bytes, so the rule that a write answered OKAY is seen by every later read answered OKAY does not hold for it (`forward_fwt_full` checks this behaviour) |
