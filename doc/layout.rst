@@ -2,7 +2,7 @@ Layout
 ======
 
 The slice is laid out whole, at reduced sizes, for ASAP7 with the OpenROAD flow
-scripts. The full slice (355,449 cells and 64 data macros in ``make synth``) is far
+scripts. The full slice (354,530 cells and 64 data macros in ``make synth``) is far
 past the 40,000 cells up to which a block is laid out as it ships, so ``make pnr``
 lays out the same top level with a smaller package. Every unit and every
 connection between units is placed and routed, and the RTL is the shipped RTL.

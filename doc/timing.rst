@@ -13,32 +13,32 @@ Latest run
 
 The slice is synthesized for paths 8% longer than its layout estimate (the make
 variable ``SYNTH_DERATE``, 0.08), and the reports time the netlist at the clock
-of the constraints. The last ``make synth``, on this tree, gives 353,262 cells
-(70,333 registers). The layout estimate, with the derate, meets the clock with
-14 ps to spare, and the netlist view meets it with 183.5 ps to spare at every
-endpoint.
+of the constraints. The last ``make synth``, on commit 829595c (the RTL of this
+release), gives 354,530 cells (70,341 registers). The layout estimate, with the
+derate, meets the clock with 4 ps to spare, on a path from
+``u_req.t2_entries_r[447]`` into ``u_req.t2_entries_r[243]``, and the netlist
+view meets it with 112.2 ps to spare at every endpoint.
 
 =========  ===========  =================  ==================================
 unit       worst (ps)   failing endpoints  worst endpoint
 =========  ===========  =================  ==================================
-bzm_req    +214.7       0                  T2 tag entries
-bzm_mshr   +185.7       0                  ``chain_error_r``
-bzm_scope  +187.5       0                  ``rel_out_r``
-bzm_fair   +183.5       0                  ``offer_slot_r``
-bzm_data   +419.8       0                  ``cmdq_r``
-bzm_wb     +313.4       0                  ``captured_r``
-bzm_axi    +284.3       0                  ``u_write.awaddr_r``
-bzm_csr    +393.2       0                  ``u_region_table.regions_r``
-ports      +745.4       0                  ``o_wdata``
+bzm_req    +203.6       0                  T2 tag entries
+bzm_mshr   +210.5       0                  ``u_cam.t2_r`` (CAM stage 2)
+bzm_scope  +157.1       0                  ``werror_r``
+bzm_fair   +112.2       0                  ``offer_slot_r``
+bzm_data   +242.9       0                  ``u_out.u_rsp.out_data_r``
+bzm_wb     +197.6       0                  ``park_fwd_part_r``
+bzm_axi    +205.2       0                  ``u_read.park_count_r``
+bzm_csr    +505.3       0                  ``prdata_r``
+ports      +616.3       0                  ``o_wdata``
 =========  ===========  =================  ==================================
 
 The worst path of the netlist view stays inside ``bzm_fair``, from the ``id_r``
-of one replay slot into ``offer_slot_r``. The T2 tag entries follow at +214.7
-ps, from ``u_req.t1_r``. CAM stage 2, the PLRU bits, the fence slot state and
-the successor bits are not among the 100 worst endpoints, the last of which is
-at +242.3 ps. The layout estimate's
-worst path runs from ``u_req.u_tags.fill_claim_r[0]`` into
-``u_mshr.u_cam.t2_r[76]``.
+of one replay slot (fan-out 35, then 36) into ``offer_slot_r``. The tree before
+the acquire admission of this release, with the changes below, gave 353,262
+cells (70,333 registers), +183.5 ps in the netlist view on the same kind of path
+and 14 ps by the estimate, with CAM stage 2, the PLRU bits, the fence slot state
+and the successor bits outside the 100 worst endpoints.
 
 The run before, on commit acfc71c (the RTL of this release, with the replay
 queue at 35 places and reads not held back by drops that write nothing), gave
@@ -333,6 +333,14 @@ had to spare.
      - +187.5
      - +284.3
      - +14
+   * - the same with the acquire admission without a place and the merge mode
+       taken at acceptance (commit 829595c, kept, the clock met in both views,
+       also ``bzm_fair`` +112.2)
+     - +203.6
+     - +210.5
+     - +157.1
+     - +205.2
+     - +4
 
 ``bzm_fair`` also failed in two runs (-187.8 ps at 154 endpoints with the read
 issue only, -3.6 ps in the first attempt) and ``bzm_wb`` in two (-3.9 and

@@ -2346,6 +2346,7 @@ On a netlist of 347,163 cells, from the RTL before the read-after-evict forward 
 partly dirty lines and the replay queue places kept for acquires, ``make gates``
 passed again: 12 responses checked by ``smoke``, and 421 cycles with 5 read and
 1 write bursts from unknown values, with the ready first high in cycle 257.
-On the netlist of this release (355,449 cells, ``make synth`` on commit
-acfc71c), ``make gates`` passed with the same figures, the netlist testbench
-built in 66 s, ``smoke`` in 2 s and the run from unknown values in 4 s.
+On the netlist of commit acfc71c (355,449 cells), ``make gates`` passed with the
+same figures. On the netlist of this release (354,530 cells, ``make synth`` on
+commit 829595c) it passed again with the same figures, the netlist testbench
+built in 86 s, ``smoke`` in 2 s and the run from unknown values in 3 s.

@@ -105,10 +105,10 @@ figures of the load tests move a little from run to run (Verification,
 | protocol models (scope messages with two and three requesters, the T1/T2 pipeline) | every run passes | 5 of 5 pass, the longest in 295 s on a shared machine | `make model` |
 | formal proofs at reduced size | every proof passes | 8 proofs pass, all unbounded | `make formal` |
 | mutants killed | 30, at most 2 waived | 28 of 30 killed, 2 waived | `make mutants` |
-| worst setup slack at 2.5 ns, slow corner, full size | at least 0 | missed: -56.5 ps in the netlist view at 7 endpoints (one MSHR entry's successor register, from the T2 tag entries); the layout estimate, derated by 8%, meets the clock with 6 ps to spare (355,449 cells) | `make synth` |
+| worst setup slack at 2.5 ns, slow corner, full size | at least 0 | met: +112.2 ps in the netlist view (inside the replay queue, into its offer register); the layout estimate, derated by 8%, meets the clock with 4 ps to spare (354,530 cells) | `make synth` |
 | layout at reduced size, 2.5 ns, slow and fast corners, inputs held at least 230 ps after the clock edge | no DRC violation, every net routed, no negative slack | met: 0 violations, 0 of 212,445 nets unrouted; worst slack from extracted parasitics +85.0 ps setup and +43.3 ps hold at the slow corner, +481.2 ps and +7.0 ps at the fast corner (203,611 cells and 62 macros on a 500 um die) | `make pnr` |
 | routed netlist equal to its RTL | proved | proved | `make pnr` |
-| synthesized full slice: one top-level test, and a run from X with control outputs known after reset and AXI traffic | pass | pass (netlist of 355,449 cells; ready first high in cycle 257, an acquire answered 5 cycles after acceptance; from X, 5 read and 1 write bursts, every response checked) | `make gates` |
+| synthesized full slice: one top-level test, and a run from X with control outputs known after reset and AXI traffic | pass | pass (netlist of 354,530 cells; ready first high in cycle 257, an acquire answered 5 cycles after acceptance; from X, 5 read and 1 write bursts, every response checked) | `make gates` |
 
 `make uc1` also reads the bandwidth of use case 1 from the CNT_RD_BYTES counter
 over the same cycles and fails if it differs from the testbench's count of R
@@ -217,7 +217,6 @@ notes), `syn/` (constraints), `pnr/` (layout settings and checks), `tools/`
 | issue | reason |
 |---|---|
 | Use case 4 misses 10% when every group is backlogged | Under the second load the port accepts as many reads from every group, and the even groups merge 10 to 14% of theirs into pending entries, so they allocate about 134 a window against 151 for the odd groups. An admission that holds at most 33 misses cannot move that gap; two changes of the credit backlog were measured and made it worse (Verification, "Every group backlogged"). |
-| Full-size synthesis misses the clock in the netlist view | `make synth` misses 2.5 ns by 56.5 ps at 7 endpoints of `bzm_mshr` in the netlist view, while the layout estimate (derated by 8%) meets it with 6 ps to spare. The paths run from the T2 tag entries through the T2 decision, and runs move them by tens of picoseconds with any change of the flat netlist: the tree with only the larger replay queue gave -15.3 ps at one endpoint, and a derate of 0.12 gave -73.5 ps. The reduced layout meets the clock at both corners (Synthesis and timing, sections "Latest run" and "Repeatability"). |
 | The reduced layout is not under 40,000 cells | the full-width data path keeps about 12,000 registers, so the smallest sizes that keep every structure give about 163,000 cells after synthesis (Layout, "Reduced sizes") |
 | Two mutants are waived, not killed | M23 and M24 change reset values that no test tells apart; an equivalence check of each unit alone finds differences only under traffic that the slice never gives it during reset (`dv/mutants/waivers.tsv`) |
 | Tag writes of T2 and a fill to one way slice in different sets | T2 pauses one cycle instead of queueing and forwarding the later write |
