@@ -124,8 +124,8 @@ ports       latest change (setup)                     earliest change (hold)
 ==========  ========================================  =========================================
 inputs      1000 ps after the edge, for the           230 ps after the edge, at both corners
             neighbour's launch, logic and wire
-outputs     1500 ps after the edge, so 1000 ps        353 ps after the edge at the fast
-            remain for the neighbour's wire, logic    corner, 613 ps at the slow corner
+outputs     1500 ps after the edge, so 1000 ps        363 ps after the edge at the fast
+            remain for the neighbour's wire, logic    corner, 645 ps at the slow corner
             and setup
 ==========  ========================================  =========================================
 
@@ -140,10 +140,9 @@ neighbour on a tree like it meets the requirement without padding.
 
 A neighbour that captures an output must have its clock insertion plus its hold
 time below the earliest change of that corner. The output figures are those of
-the reduced layout (``make pnr``). At the fast corner they lie only 25 ps above
-the latest insertion of the slice's own tree (328 ps), so a neighbour on a tree
-like the slice's needs a capture flop with a hold time below 25 ps there, or
-hold padding on its side.
+the reduced layout (``make pnr``). At the fast corner they lie 6 ps below the
+latest insertion of the slice's own tree (369 ps), so a neighbour on a tree like
+the slice's needs hold padding on its side.
 
 Requests
 --------

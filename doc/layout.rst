@@ -60,8 +60,8 @@ Why it stands for the full slice
   arrays that are tiles at full size fall under 4,096 bits and become flops: the
   target table, its list of free slots and the replay queue payload.
 
-The reduced slice is not under 40,000 cells (162,777 after synthesis in the
-``make pnr`` run of section "Results", against 355,449 at full size; 158,394 with
+The reduced slice is not under 40,000 cells (163,146 after synthesis in the
+``make pnr`` run of section "Results", against 354,530 at full size; 158,394 with
 34,562 registers on an earlier tree, against 341,178 and 68,341). The data path keeps
 its full width, and its registers alone (the way outputs of the four banks, the
 bank write stages, the response queue and the fill and write buffer staging)
@@ -162,36 +162,39 @@ Results
 -------
 
 Figures of ``make pnr`` at 2.5 ns, read by ``pnr/check.py``, for the RTL of this
-release (with the read-after-evict forward, the replay queue of 35 places, reads
-not held back by drops that write nothing and the zero data of error
-responses), run on commit acfc71c. The commits after it change comments,
-documents, tests and make targets only:
+release (with the acquire admission without a place, the merge mode taken at
+acceptance and the registered successor redirect of the MSHR file), run on
+commit 829595c. The commits after it change documents only:
 
 =================================  ==============  ==========================
-figure                             target          acfc71c
+figure                             target          829595c
 =================================  ==============  ==========================
-standard cells                                     203,611 (162,777 after
+standard cells                                     206,223 (163,146 after
                                                    synthesis)
 macros                                             62
-standard cell area                                 26,603.3 um2
+standard cell area                                 26,959.5 um2
 macro area                                         53,191.5 um2
 die                                                500 x 500 um
 parasitics of the slacks           extracted       extracted
-worst setup slack, slow corner     at least 0      +85.0 ps
-worst hold slack, slow corner      at least 0      +43.3 ps
-worst setup slack, fast corner     at least 0      +481.2 ps
-worst hold slack, fast corner      at least 0      +7.0 ps
-clock insertion, slow corner       at least 200    461.5 to 536.8 ps
-clock insertion, fast corner       at least 200    266.1 to 328.1 ps
-worst input hold slack, slow       at least 0      +43.3 ps
-worst input hold slack, fast       at least 0      +79.5 ps
-earliest output change, slow                       613.2 ps
-earliest output change, fast                       353.3 ps
+worst setup slack, slow corner     at least 0      +115.2 ps
+worst hold slack, slow corner      at least 0      +40.9 ps
+worst setup slack, fast corner     at least 0      +624.2 ps
+worst hold slack, fast corner      at least 0      +15.6 ps
+clock insertion, slow corner       at least 200    502.8 to 613.1 ps
+clock insertion, fast corner       at least 200    293.1 to 369.4 ps
+worst input hold slack, slow       at least 0      +51.3 ps
+worst input hold slack, fast       at least 0      +90.0 ps
+earliest output change, slow                       645.5 ps
+earliest output change, fast                       363.5 ps
 router DRC violations              0               0
-unrouted nets                      0               0 of 212,445
+unrouted nets                      0               0 of 215,051
 routed netlist equal to the RTL    proved          proved
 =================================  ==============  ==========================
 
+The run before, on commit acfc71c, gave 203,611 cells (162,777 after
+synthesis), +85.0 ps and +43.3 ps of setup and hold slack at the slow corner,
++481.2 ps and +7.0 ps at the fast corner, insertions of 461.5 to 536.8 and
+266.1 to 328.1 ps, and 0 of 212,445 nets unrouted with no violation.
 The same constraints and settings gave, on a tree with the larger replay queue
 but without the change for drops, +119.2 ps and +47.6 ps of setup and hold
 slack at the slow corner and +688.4 ps and +15.0 ps at the fast corner, and on
@@ -207,13 +210,14 @@ paths from the inputs against their minimum delay of 230 ps. The earliest output
 change counts from the clock edge at ``i_clk`` and is the hold that a neighbour
 capturing an output can rely on (interface specification, section "Port timing").
 
-In that run the tree builder reports 554.4 to 566.0 ps of insertion and 11.6 ps
-of skew at the slow corner by the placement estimate. The hold repair found
-3,025 endpoints below 0 after the clock tree and added 11,093 buffers, and found
-1,379 after global routing and added 6,299 more. The worst hold path before
-repair was -290.0 ps at the request port stage, as in an earlier run (-309.3 ps), and the worst setup path
-at the slow corner ran from ``u_wb.rd_idx_r`` through the select of the write
-data into ``o_wdata``, which fans out to 256 outputs.
+In the run on commit 829595c the tree builder reports 580.8 to 593.9 ps of
+insertion and 13.1 ps of skew at the slow corner by the placement estimate. The
+hold repair found 3,856 endpoints below 0 after the clock tree and added 13,966
+buffers, and found 1,557 after global routing and added 6,171 more. In the run
+on commit acfc71c the worst hold path before repair was -290.0 ps at the request
+port stage, and the worst setup path at the slow corner ran from
+``u_wb.rd_idx_r`` through the select of the write data into ``o_wdata``, which
+fans out to 256 outputs. These two were not read for the later run.
 
 The platform's fast-corner library of the simple cells has a third timing group
 from A to Y in XOR2 and XNOR2 (non-unate) beside the two that the slow library

@@ -106,7 +106,7 @@ figures of the load tests move a little from run to run (Verification,
 | formal proofs at reduced size | every proof passes | 8 proofs pass, all unbounded | `make formal` |
 | mutants killed | 30, at most 2 waived | 28 of 30 killed, 2 waived | `make mutants` |
 | worst setup slack at 2.5 ns, slow corner, full size | at least 0 | met: +112.2 ps in the netlist view (inside the replay queue, into its offer register); the layout estimate, derated by 8%, meets the clock with 4 ps to spare (354,530 cells) | `make synth` |
-| layout at reduced size, 2.5 ns, slow and fast corners, inputs held at least 230 ps after the clock edge | no DRC violation, every net routed, no negative slack | met: 0 violations, 0 of 212,445 nets unrouted; worst slack from extracted parasitics +85.0 ps setup and +43.3 ps hold at the slow corner, +481.2 ps and +7.0 ps at the fast corner (203,611 cells and 62 macros on a 500 um die) | `make pnr` |
+| layout at reduced size, 2.5 ns, slow and fast corners, inputs held at least 230 ps after the clock edge | no DRC violation, every net routed, no negative slack | met: 0 violations, 0 of 215,051 nets unrouted; worst slack from extracted parasitics +115.2 ps setup and +40.9 ps hold at the slow corner, +624.2 ps and +15.6 ps at the fast corner (206,223 cells and 62 macros on a 500 um die) | `make pnr` |
 | routed netlist equal to its RTL | proved | proved | `make pnr` |
 | synthesized full slice: one top-level test, and a run from X with control outputs known after reset and AXI traffic | pass | pass (netlist of 354,530 cells; ready first high in cycle 257, an acquire answered 5 cycles after acceptance; from X, 5 read and 1 write bursts, every response checked) | `make gates` |
 
@@ -225,7 +225,7 @@ notes), `syn/` (constraints), `pnr/` (layout settings and checks), `tools/`
 | Two combinations of pipeline events can answer an acquire in 9 cycles | found by reasoning and not simulated: the end of a T2 hold for an MSHR entry followed by a due scrubber visit, or a tag write pause on top of a clean and a scrubber visit (Design review, row F3) |
 | Reads of partly dirty evicted lines are served one at a time | a read that takes sectors from an eviction and needs a downstream read for the others waits while an earlier such read is outstanding, and a read whose line has an older write holding a sector that the newest eviction lacks waits for that older write's B before it is served |
 | A full failed-write table lets a read return memory without a failed write's bytes | when a write-back's B fails while the 16-line failed-write table is full (ERR_STATUS.FWT_FULL), the line is not entered, and a read of it that reaches issue after the B is issued as usual and answered OKAY with memory's bytes, so the rule that a write answered OKAY is seen by every later read answered OKAY does not hold for it (`forward_fwt_full` checks this behaviour) |
-| Output hold is not constrained | the outputs have a minimum delay of 0, so a neighbour's hold is not checked by the layout; it reports the earliest output change per corner instead, which at the fast corner lies only 25 ps above the latest clock insertion of the slice's own tree (353.3 against 328.1 ps in the last `make pnr`), so a neighbour on such a tree needs hold padding or a capture flop with a hold below 25 ps (interface specification, "Port timing") |
+| Output hold is not constrained | the outputs have a minimum delay of 0, so a neighbour's hold is not checked by the layout; it reports the earliest output change per corner instead, which at the fast corner lies 5.9 ps below the latest clock insertion of the slice's own tree (363.5 against 369.4 ps in the last `make pnr`), so a neighbour clocked by such a tree needs hold padding on the outputs it captures (interface specification, "Port timing") |
 | The gate-level runs check function only | both runs are zero-delay with timing checks off, and the run from unknown values drives a short AXI sequence with no error responses or backpressure |
 | The atomic unit has no layout, mutant table or list of cover points | these sign-off steps of the slice have not been built for the unit yet; its line and branch coverage is measured (`make amo-coverage`) |
 | The atomic unit's scoreboard bounds its search of orders | a run fails past 60,000 states, so its random tests keep at most four requests in flight where different operations meet on one word; the slice-port model has no fills in flight or evictions (Atomic and reduction unit verification) |
