@@ -177,11 +177,11 @@ run (``run.sh`` arguments)                   states     rules fired  time (s)  r
 The routine ``scope_msg`` rows and the ``WB_ERRORS=0`` row were run on the
 message model of this tree. In the last ``make model``, on a machine shared
 with testbench builds, the routine ``scope_msg`` rows gave the same counts and
-took 52, 113, 295 and 193 s. A run before it, beside a layout run and six
-testbench builds, stopped ``scope_msg CONFIG=3`` at the 300 s limit, so the
-figure counts only from the quieter run. That ``make model`` ran before the S0
-admission of acquires was added to the pipeline model, and has not been
-repeated since.
+took 51, 112, 297 and 194 s, and the routine ``pipeline`` row gave the same
+counts in 211 s, all five passing. That run shared the machine with a whole
+``.ci/run``, so ``scope_msg CONFIG=3`` came within 3 s of the limit. A run before
+it, beside a layout run and six testbench builds, stopped ``scope_msg CONFIG=3``
+at the 300 s limit.
 
 The routine ``pipeline`` row and the ``NREQ=3`` row were run with
 ``make model-run`` on the present pipeline model, on a machine shared with

@@ -102,7 +102,7 @@ figures of the load tests move a little from run to run (Verification,
 | use case 6: region and merge-mode writes under traffic (every pair of policies and of modes) | scoreboard clean | clean | `make test` (uc6_mode_changes, uc6_wb_exit_remote) |
 | line and branch coverage of `rtl/` | at least 90% | 99.4% of lines, 99.3% of branches | `make coverage` |
 | cover points of the test plan | every point reached | 129 of 129 reached | `make coverage` |
-| protocol models (scope messages with two and three requesters, the T1/T2 pipeline) | every run passes | 5 of 5 pass, the longest in 295 s on a shared machine | `make model` |
+| protocol models (scope messages with two and three requesters, the T1/T2 pipeline) | every run passes | 5 of 5 pass, the longest in 297 s on a shared machine | `make model` |
 | formal proofs at reduced size | every proof passes | 8 proofs pass, all unbounded | `make formal` |
 | mutants killed | 30, at most 2 waived | 28 of 30 killed, 2 waived | `make mutants` |
 | worst setup slack at 2.5 ns, slow corner, full size | at least 0 | met: +112.2 ps in the netlist view (inside the replay queue, into its offer register); the layout estimate, derated by 8%, meets the clock with 4 ps to spare (354,530 cells) | `make synth` |
