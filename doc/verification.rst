@@ -1824,13 +1824,18 @@ the whole slice with the simulator and 5 run a unit testbench. The mutant run
 used 20 CPU minutes in all, so on eight idle cores it should take a few minutes.
 That was not measured.
 
-A whole ``.ci/run`` on a clean clone of this release, with an empty home folder,
-on the 8-core machine (``JOBS`` 8) with no other heavy job took 3,188 s: lint and
-elaboration check of both tops, the eight formal proofs, coverage of the slice
-(99.4% of lines, 99.3% of branches, 129 of 129 cover points) and of the atomic
-unit (98.9%, 98.7%), the 30 mutant rows (28 killed, 2 waived), and ``make test``
-with 296 regression runs of the slice (292 passed, four listed known failures),
-the atomic unit's 108 runs alone (106 passed, two listed known failures) and 13
+A whole ``.ci/run`` on a clean clone of this release (commit 4d84324), with an
+empty home folder, on the 8-core machine (``JOBS`` 8) took 3,280 s while a layout
+run and the protocol models shared the cores: lint and elaboration check of both
+tops, the eight formal proofs, coverage of the slice (99.4% of lines, 99.3% of
+branches, 131 of 131 cover points) and of the atomic unit (98.9%, 98.9%), the 30
+mutant rows (28 killed, 2 waived), and ``make test`` with 309 regression runs of
+the slice (307 passed, two listed known failures), the atomic unit's 112 runs
+alone (all passed) and 13 in front of the slice. The commits after it change
+documents only. A run on an earlier tree with the same steps took 3,188 s with
+no other heavy job, with 296 regression runs of the slice (292 passed, four
+listed known failures), the atomic unit's 108 runs alone (106 passed, two listed
+known failures) and 13
 in front of the slice. An earlier run took 2,728 s while a layout run, two synthesis runs, the
 protocol models and a proof shared the cores: lint and elaboration check of the
 slice and the atomic unit, the eight formal proofs, coverage of the slice with

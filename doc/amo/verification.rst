@@ -225,7 +225,7 @@ Status
 On the current tree, ``make amo-test`` passes with 112 of 112 runs of the unit
 alone and 13 of 13 in front of the slice with DROP.
 ``make amo-targets`` meets all six targets, and ``make amo-coverage`` gives
-98.9% of lines and 98.6% of branches. The coverage figure leaves out the
+98.9% of lines and 98.9% of branches. The coverage figure leaves out the
 macro models and the RAM wrapper's tiling functions, as the slice's does
 (Verification, section "Coverage"); before the exclusions matched the
 unit's file paths, the same runs gave 90.5% of lines.

@@ -101,7 +101,7 @@ figures of the load tests move a little from run to run (Verification,
 | use case 5: requests accepted per cycle on all-hit traffic with 25% partial writes | at least 0.95 | 0.980 | `make uc5` |
 | use case 6: region and merge-mode writes under traffic (every pair of policies and of modes) | scoreboard clean | clean | `make test` (uc6_mode_changes, uc6_wb_exit_remote) |
 | line and branch coverage of `rtl/` | at least 90% | 99.4% of lines, 99.3% of branches | `make coverage` |
-| cover points of the test plan | every point reached | 129 of 129 reached | `make coverage` |
+| cover points of the test plan | every point reached | 131 of 131 reached | `make coverage` |
 | protocol models (scope messages with two and three requesters, the T1/T2 pipeline) | every run passes | 5 of 5 pass, the longest in 297 s on a shared machine | `make model` |
 | formal proofs at reduced size | every proof passes | 8 proofs pass, all unbounded | `make formal` |
 | mutants killed | 30, at most 2 waived | 28 of 30 killed, 2 waived | `make mutants` |
@@ -179,7 +179,7 @@ its units are described in the unit's microarchitecture notes, both in
 | far atomics, DEVICE scope, write-through region, 40 to 400 cycles of memory latency | 32 outstanding sustained, final values exact with a remote agent adding | peak 32, mean 31.27 over the run, exact | `make amo-target-far` |
 | local atomic on a buffered chunk | response at most 6 cycles after acceptance | 6 cycles | `make amo-target-latency` |
 | unit tests: alone against the slice-port, AXI atomic memory and reference models, and in front of the real slice | every run passes | 112 of 112 alone, 13 of 13 in front of the slice | `make amo-test` |
-| line and branch coverage of the unit's RTL (with the RAM wrapper it uses) | at least 90% | 98.9% of lines, 98.6% of branches | `make amo-coverage` |
+| line and branch coverage of the unit's RTL (with the RAM wrapper it uses) | at least 90% | 98.9% of lines, 98.9% of branches | `make amo-coverage` |
 | worst setup slack at 2.5 ns, slow corner, full size (494,982 cells) | at least 0 | +64.6 ps in the netlist view (F32 second stage), +48 ps by the layout estimate | `make amo-synth` |
 
 Hot reductions use 63 requesters because id 63 is the unit's own. The far target
