@@ -780,7 +780,8 @@ without a queue place").
        whose last fill ends two cycles after its acceptance.
      - medium
      - The rule is stated at the ports: the 8-cycle answer holds when no fill
-       the acquire would wait for is pending from its acceptance to its answer.
+       the acquire would wait for is pending at its acceptance, or is allocated
+       before its answer for a request accepted before it.
      - ``acquire_wait_sweep``, ``acquire_wait_random``
    * - S4
      - If the marking of the entries an acquire waits for kept the live mode,

@@ -266,13 +266,13 @@ and advance nothing). An acquire accepted in conservative mode closes and waits
 for every pending fill.
 
 An acquire at scope S is answered within 8 cycles of its acceptance when no fill
-that it would wait for is pending in any cycle from its acceptance to its answer:
-no fill of scope S or wider, and no fill at all for a DIE acquire or one accepted
-in conservative mode. Busy fence slots and a full replay queue do not change
-this. Cycles in which ``i_rsp_ready`` is low, and cycles in which another
-ACQUIRE_ACK or RELEASE_ACK is taken, are not counted, because fence
-acknowledgments that are ready together leave one per cycle in no fixed order.
-An acquire that waits for a fill, or for a fence slot while its fills are
+of scope S or wider (of any scope for a DIE acquire or one accepted in
+conservative mode) is pending at its acceptance, or is allocated before its
+answer for a request accepted before it. Busy fence slots and a full replay
+queue do not change this. Cycles in which ``i_rsp_ready`` is low, and cycles in
+which another ACQUIRE_ACK or RELEASE_ACK is taken, are not counted, because
+fence acknowledgments that are ready together leave one per cycle in no fixed
+order. An acquire that waits for a fill, or for a fence slot while its fills are
 pending, has no such bound.
 
 A RELEASE from requester r at any scope is answered once every write that r had

@@ -1139,8 +1139,11 @@ test                                 check
 
 The acquire tests make the wait empty by construction. Either no read is sent
 and no AR is issued in the run, or every pending fill is narrower than the
-acquire. They keep ``i_rsp_ready`` high and leave out of the 8 cycles those in
-which another fence answer is taken, as the specification counts them. The events of CNT_RD_ERR, CNT_MERGE and CNT_ALLOC lie inside the
+acquire. The specification's bound also covers an acquire before whose answer a
+request accepted after it allocates a fill of the acquire's scope or wider;
+these tests leave that case out. They keep ``i_rsp_ready`` high and leave out of
+the 8 cycles those in which another fence answer is taken, as the specification
+counts them. The events of CNT_RD_ERR, CNT_MERGE and CNT_ALLOC lie inside the
 slice, so the ports bound their cycle without fixing it.
 
 ``acquire_fences_queue_full`` passes every round, also the one with 20 waiting
