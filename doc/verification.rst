@@ -1221,7 +1221,7 @@ test                            check
                                 the eviction's B, and a read of another group ordered after it is
                                 served from the eviction before that B, also when the drop has
                                 waited in the replay queue for a forwarded read's entry
-``forward_behind_drop_write``  a line evicted with sectors 0 and 1 dirty gets a way again by a write
+``forward_behind_drop_write``   a line evicted with sectors 0 and 1 dirty gets a way again by a write
                                 of sector 0. A drop of the first half then writes sector 0 back
                                 behind the eviction, and a read of the first half waits for both
                                 Bs and reads downstream after the drop's B. A drop of sector 1
